@@ -1,0 +1,59 @@
+# =============================================================================
+# Makefile : lint, elaboration and test targets of the block
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD        ?= build
+TOP          := mlh_top
+LARGE_PARAMS := -GNUM_PIXELS=128 -GNUM_PORTS=8 -GNUM_ECHOES=4
+SMALL_PARAMS := -GNUM_PIXELS=32 -GNUM_PORTS=2 -GNUM_ECHOES=2
+RTL_LIST     := rtl/mlh.f
+SIM_LIST     := rtl/mlh_sim.f
+
+VERILATOR    ?= verilator
+SLANG        ?= slang
+
+export SIM_CMD
+
+.PHONY: all lint lint-verilator lint-slang elab test clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint, each shipped build
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module $(TOP) $(LARGE_PARAMS) \
+	  -f $(SIM_LIST) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint_large.log ; \
+	  ! grep -q '%\(Warning\|Error\)' $(BUILD)/lint_large.log
+	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module $(TOP) $(SMALL_PARAMS) \
+	  -f $(SIM_LIST) dv/lint/waivers.vlt 2>&1 | tee $(BUILD)/lint_small.log ; \
+	  ! grep -q '%\(Warning\|Error\)' $(BUILD)/lint_small.log
+
+lint-slang:
+	$(SLANG) -q --top $(TOP) $(LARGE_PARAMS) -f $(SIM_LIST)
+	$(SLANG) -q --top $(TOP) $(SMALL_PARAMS) -f $(SIM_LIST)
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+lint-verilator lint-slang elab test: | $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Elaboration by the synthesis reader, no latch, loop or undriven net
+# -----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD) --top $(TOP) $(LARGE_PARAMS) -f $(RTL_LIST)
+	$(ELAB_CMD) --top $(TOP) $(SMALL_PARAMS) -f $(RTL_LIST)
+
+# -----------------------------------------------------------------------------
+# Self-checking tests, fixed seeds, random initial state, assertions on
+# -----------------------------------------------------------------------------
+test:
+	BUILD_DIR=$(BUILD)/tests python3 dv/run_tests.py $(TESTS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,427 @@
+// =============================================================================
+// mlh_pkg.sv : shared widths, records and unit interface types
+// =============================================================================
+
+package mlh_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Fixed sizes
+  // ---------------------------------------------------------------------------
+  localparam int NUM_BANKS       = 8;
+  localparam int BANK_W          = 3;
+  localparam int NUM_TAGS        = 8;
+  localparam int TAG_W           = 3;
+  localparam int PIXEL_W         = 7;
+  localparam int LPIX_W          = 4;   // local pixel in a bank, both builds
+  localparam int STAMP_W         = 15;
+  localparam int CTIME_W         = 17;  // signed corrected time
+  localparam int TOT_W           = 6;
+  localparam int DITHER_W        = 8;
+  localparam int CAL_W           = 12;  // signed calibration offset, steps
+  localparam int HALF_W          = 16;  // one event port half
+  localparam int EVENT_W         = 32;
+
+  localparam int BIN_W           = 12;
+  localparam int BIN_MAX         = 4095;
+  localparam int BINS_PER_WORD   = 2;
+  localparam int WORD_W          = BIN_W * BINS_PER_WORD;
+  localparam int WORD_ADDR_W     = 12;  // word in one half of a bank
+  localparam int COARSE_WORDS    = 256; // per pixel
+  localparam int FINE_WORDS      = 128; // per pixel, four windows
+  localparam int WINDOW_WORDS    = 32;
+
+  localparam int COARSE_BINS_MIN = 128;
+  localparam int COARSE_BINS_MAX = 512;
+  localparam int COARSE_BINS_W   = 10;
+  localparam int FINE_BINS_MIN   = 16;
+  localparam int FINE_BINS_MAX   = 64;
+  localparam int FINE_BINS_W     = 7;
+  localparam int BIN_IDX_W       = 9;   // bin inside a coarse pass or a window
+  localparam int MAX_WINDOWS     = 4;
+  localparam int WIN_W           = 2;
+
+  localparam int SHOTS_MIN       = 16;
+  localparam int SHOTS_MAX       = 1024;
+  localparam int SHOTS_W         = 11;
+  localparam int CYCLES_W        = 16;  // shot period, retire time, timeouts
+  localparam int DISCARD_W       = SHOTS_W;
+
+  localparam int NUM_TAPS        = 8;
+  localparam int TAP_W           = 8;
+  localparam int WALK_ENTRIES    = 64;
+  localparam int WALK_W          = 16;  // signed, 1/16 step
+  localparam int SPADS_LOG_W     = 3;   // SPADS = 1 << spads_log2, 1 to 16
+
+  // corrected bins are unsigned Q20.8 and saturate
+  localparam int CBIN_INT_W      = 20;
+  localparam int CBIN_FRAC_W     = 8;
+  localparam int CBIN_W          = CBIN_INT_W + CBIN_FRAC_W;
+
+  // record fields
+  localparam int RANGE_W         = 19;
+  localparam int INTENSITY_W     = 16;
+  localparam int PWIDTH_W        = 6;
+  localparam int CONF_W          = 8;
+  localparam int AMBIENT_W       = 16;  // UQ12.4 counts per coarse bin
+  localparam int ECHO_REC_W      = 52;
+  localparam int SEED_W          = BIN_W + COARSE_BINS_W;
+
+  // stream and memory ports
+  localparam int AXIS_W          = 128;
+  localparam int AXI_ADDR_W      = 32;
+  localparam int AXI_DATA_W      = 128;
+  localparam int AXI_ID_W        = 4;
+  localparam int APB_ADDR_W      = 12;
+  localparam int APB_DATA_W      = 32;
+
+  // one TDC step is 62.5 ps, and the window is 32,768 steps
+  localparam int STEPS_MAX       = 32768;
+
+  // ---------------------------------------------------------------------------
+  // Pass and half
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    PASS_COARSE = 1'b0,
+    PASS_FINE   = 1'b1
+  } pass_e;
+
+  // Coarse passes accumulate in half 0 and fine passes in half 1. The half
+  // still travels with every item so that row interleaving needs no new path.
+  typedef struct packed {
+    logic  half;
+    pass_e pass;
+    logic  parity;  // row parity, selects the active configuration set
+  } pass_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Event word, {pixel, stamp, tot, tag, first}
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PIXEL_W-1:0] pixel;
+    logic [STAMP_W-1:0] stamp;
+    logic [TOT_W-1:0]   tot;
+    logic [TAG_W-1:0]   tag;
+    logic               first;
+  } event_t;
+
+  // ---------------------------------------------------------------------------
+  // Shot table view, one entry per tag
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                live;      // fired and not yet retired
+    logic                ref_seen;  // reference strobe received
+    logic                invalid;   // timeout or early event
+    pass_ctx_t           ctx;
+    logic [DITHER_W-1:0] dither;
+    logic [STAMP_W-1:0]  ref_time;
+  } shot_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Port-side corrected event, from time correction to admission
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PIXEL_W-1:0]        pixel;
+    logic signed [CTIME_W-1:0] ctime;  // stamp - dither - ref
+    logic [TOT_W-1:0]          tot;
+    logic [TAG_W-1:0]          tag;
+    logic                      first;
+    pass_ctx_t                 ctx;
+  } cevent_t;
+
+  // ---------------------------------------------------------------------------
+  // Bank queue entry, from the router to bin mapping
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PIXEL_W-1:0]        pixel;
+    logic signed [CTIME_W-1:0] ctime;
+    logic [TOT_W-1:0]          tot;
+    pass_ctx_t                 ctx;
+  } bevent_t;
+
+  // ---------------------------------------------------------------------------
+  // Histogram update, from bin mapping to the accumulator
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LPIX_W-1:0]      lpix;
+    logic [WORD_ADDR_W-1:0] addr;     // word in the half
+    logic                   bin_odd;  // upper bin of the word
+    logic [WIN_W-1:0]       window;   // fine pass only
+    logic [TOT_W-1:0]       tot;
+    pass_ctx_t              ctx;
+  } hupdate_t;
+
+  // ---------------------------------------------------------------------------
+  // Readout item, from the accumulator to a lane, two bins per cycle
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [BINS_PER_WORD-1:0][BIN_W-1:0] counts;  // counts[0] is the even bin
+    logic [BINS_PER_WORD-1:0]            bin_ok; // bin below the bin count
+    logic [LPIX_W-1:0]                   lpix;
+    logic [WIN_W-1:0]                    window;
+    logic [BIN_IDX_W-2:0]                word;   // word in the pixel or window
+    logic                                first;  // first word of pixel or window
+    logic                                last;   // last word of pixel or window
+    logic                                pix_last; // last word of the pixel
+    pass_ctx_t                           ctx;
+  } lane_item_t;
+
+  // Pixel context, valid with the first item of a pixel
+  typedef struct packed {
+    logic [SHOTS_W-1:0] denom;      // shot denominator of this pass
+    logic [SHOTS_W-1:0] coarse_denom;
+    logic               saturated;
+    logic               overrun;
+    logic               link_err;
+    logic               discarded;
+  } pix_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Pixel flags, as in the pixel record
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic no_denom;
+    logic live_clamp;
+    logic ambient_fallback;
+    logic saturated;
+    logic discarded;
+    logic overrun;
+    logic link_err;
+    logic truncated;
+  } pix_flags_t;
+
+  // ---------------------------------------------------------------------------
+  // Zoom table, one entry per pixel and window
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                       valid;
+    logic [STAMP_W-1:0]         start;      // corrected time of the first fine bin
+    logic [SEED_W-1:0]          seed;       // unscaled coarse dead-span sum
+  } zoom_window_t;
+
+  typedef struct packed {
+    zoom_window_t [MAX_WINDOWS-1:0] windows;
+    logic [SHOTS_W-1:0]             coarse_denom;
+    logic [CBIN_W-1:0]              ambient;  // corrected counts per coarse bin
+    pix_flags_t                     coarse_flags;
+  } zoom_pixel_t;
+
+  // ---------------------------------------------------------------------------
+  // Pixel record beats
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [RANGE_W-1:0]     range_mm;
+    logic [INTENSITY_W-1:0] intensity;
+    logic [PWIDTH_W-1:0]    pulse_width;
+    logic [CONF_W-1:0]      confidence;
+    logic                   at_edge;
+    logic                   clamped;
+    logic                   saturated;
+  } echo_rec_t;
+
+
+  // ---------------------------------------------------------------------------
+  // Error events, one queue per row parity in the formatter
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    ERR_SRC_RX     = 4'd1,
+    ERR_SRC_SEQ    = 4'd2,
+    ERR_SRC_ROUTER = 4'd3,
+    ERR_SRC_ACCUM  = 4'd4,
+    ERR_SRC_LANE   = 4'd5,
+    ERR_SRC_RANGE  = 4'd6,
+    ERR_SRC_OUT    = 4'd7,
+    ERR_SRC_DMA    = 4'd8
+  } err_src_e;
+
+  typedef struct packed {
+    err_src_e           source;
+    logic [7:0]         code;
+    logic               parity;
+    logic               pixel_ok;
+    logic [PIXEL_W-1:0] pixel;
+    logic [7:0]         unit;   // port or bank index
+    logic [31:0]        info;
+  } err_event_t;
+
+
+
+  // ---------------------------------------------------------------------------
+  // Corrected bins, from pile-up to the peak detector
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [BINS_PER_WORD-1:0][CBIN_W-1:0] cbins;
+    logic [BINS_PER_WORD-1:0]             bin_ok;
+    logic [BINS_PER_WORD-1:0][BIN_W-1:0]  raw;      // for the dead-span seeds
+    logic [LPIX_W-1:0]                    lpix;
+    logic [WIN_W-1:0]                     window;
+    logic [BIN_IDX_W-2:0]                 word;
+    logic                                 first;
+    logic                                 last;
+    logic                                 pix_last;
+    logic                                 no_denom;
+    logic                                 live_clamp;
+    pass_ctx_t                            ctx;
+  } cbin_item_t;
+
+  // ---------------------------------------------------------------------------
+  // Coarse result of one pixel, from a lane to the zoom controller
+  // ---------------------------------------------------------------------------
+  localparam int NUM_CANDS  = 8;
+  localparam int FILT_W     = CBIN_W + TAP_W + 3;  // unsigned Q31.8
+
+  typedef struct packed {
+    logic                     valid;
+    logic [BIN_IDX_W-1:0]     bin;       // coarse bin of the filtered maximum
+    logic [FILT_W-1:0]        strength;  // filtered value
+    logic [SEED_W-1:0]        seed;      // raw counts in the dead span before bin
+  } cand_t;
+
+  typedef struct packed {
+    logic [LPIX_W-1:0]            lpix;
+    logic                         parity;
+    cand_t [NUM_CANDS-1:0]        cands;     // strongest first, above threshold only
+    logic [CBIN_W-1:0]            ambient;
+    logic [SHOTS_W-1:0]           denom;
+    pix_flags_t                   flags;
+  } coarse_result_t;
+
+  // ---------------------------------------------------------------------------
+  // Echo measurement of one fine window, from a lane to the range estimator
+  // ---------------------------------------------------------------------------
+  // Every window of every pixel gives one item, used or not, so that the
+  // range estimator and the formatter can close each pixel.
+  localparam int CSUM_W = CBIN_W + 4;   // Q24.8 sum of up to 16 corrected bins
+  localparam int CNUM_W = CSUM_W + 5;   // signed, offsets -15 to 15
+  localparam int TOTSUM_W = 22;
+
+  typedef struct packed {
+    logic [LPIX_W-1:0]          lpix;
+    logic [WIN_W-1:0]           window;
+    logic                       parity;
+    logic                       pix_last;
+    logic                       found;        // window used and a peak above threshold
+    logic [5:0]                 peak_bin;     // fine bin of the filtered maximum
+    logic signed [FILT_W:0]     y_prev;       // filtered, ambient removed
+    logic signed [FILT_W:0]     y_peak;
+    logic signed [FILT_W:0]     y_next;
+    logic signed [CNUM_W-1:0]   cen_num;      // sum (i - peak) x (c - a), Q.8
+    logic [CSUM_W-1:0]          cen_den;      // sum (c - a), clamped at zero, Q.8
+    logic [6:0]                 width;        // bins above half maximum
+    logic                       at_edge;
+    logic [TOTSUM_W-1:0]        tot_sum;
+    logic [BIN_W+6-1:0]         tot_count;    // raw events in the window
+    logic [STAMP_W-1:0]         win_start;
+    logic [1:0]                 fine_width;
+    logic [SHOTS_W-1:0]         denom;
+    logic [CBIN_W-1:0]          noise;        // ambient of the span, for confidence
+    logic [AMBIENT_W-1:0]       ambient;      // pixel record field
+    pix_flags_t                 flags;        // pixel record flags
+  } echo_meas_t;
+
+  // ---------------------------------------------------------------------------
+  // Range estimator output, one item per window
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PIXEL_W-1:0]   pixel;
+    logic [WIN_W-1:0]     window;
+    logic                 parity;
+    logic                 pix_last;
+    logic                 found;
+    echo_rec_t            echo;
+    logic [AMBIENT_W-1:0] ambient;
+    pix_flags_t           flags;
+  } range_out_t;
+
+  // ---------------------------------------------------------------------------
+  // Pass and row control between the sequencer and the readout units
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [15:0]        row;
+    logic [SHOTS_W-1:0] valid_shots;
+    pass_ctx_t          ctx;
+  } pass_info_t;
+
+  // ---------------------------------------------------------------------------
+  // Row configuration, one active set per row parity
+  // ---------------------------------------------------------------------------
+  // Bin widths are coded as shifts: a coarse bin is 16 << coarse_width steps
+  // and a fine bin is 1 << fine_width steps.
+  typedef struct packed {
+    logic [COARSE_BINS_W-1:0]         coarse_bins;
+    logic [1:0]                       coarse_width;
+    logic [FINE_BINS_W-1:0]           fine_bins;
+    logic [1:0]                       fine_width;
+    logic [2:0]                       num_windows;
+    logic [SHOTS_W-1:0]               coarse_shots;
+    logic [SHOTS_W-1:0]               fine_shots;
+    logic [CYCLES_W-1:0]              shot_period;
+    logic [CYCLES_W-1:0]              retire_time;
+    logic [CYCLES_W-1:0]              ref_timeout;
+    logic [DITHER_W-1:0]              dither_mask;
+    logic [STAMP_W-1:0]               ref_limit;
+    logic [SPADS_LOG_W-1:0]           coarse_spads_log2;
+    logic [SPADS_LOG_W-1:0]           fine_spads_log2;
+    logic [COARSE_BINS_W-1:0]         coarse_dead_span;  // 0 is the whole window
+    logic [FINE_BINS_W-1:0]           fine_dead_span;
+    logic [COARSE_BINS_W-1:0]         ambient_min_bins;
+    logic [NUM_TAPS-1:0][TAP_W-1:0]   taps;
+    logic [3:0]                       num_taps;
+    logic [15:0]                      k_thresh;          // UQ8.8
+    logic                             interp_parabola;
+    logic [5:0]                       queue_threshold;
+    logic                             dump_coarse;
+    logic                             dump_fine;
+  } row_cfg_t;
+
+  // Settings outside the row sets take effect when written
+  typedef struct packed {
+    logic                             prbs_mode;
+    logic [7:0]                       link_err_limit;
+    logic [7:0]                       link_recover;
+    logic [15:0]                      row_count;         // 0 runs until stopped
+    logic [AXI_ADDR_W-1:0]            dma_base;
+  } glb_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Statistics, one 32-bit saturating counter a slot
+  // ---------------------------------------------------------------------------
+  localparam int NUM_STATS          = 96;
+  localparam int STAT_PORT_BASE     = 0;   // 8 slots for each of 8 ports
+  localparam int STAT_PORT_SLOTS    = 8;
+  localparam int STAT_P_SINGLE      = 0;
+  localparam int STAT_P_MULTI       = 1;
+  localparam int STAT_P_SLIP        = 2;
+  localparam int STAT_P_DOWN        = 3;
+  localparam int STAT_P_PRBS_SINGLE = 4;
+  localparam int STAT_P_PRBS_MULTI  = 5;
+  localparam int STAT_P_OVERRUN     = 6;
+  localparam int STAT_P_DOWN_SHOTS  = 7;
+  localparam int STAT_SHOTS         = 64;
+  localparam int STAT_INVALID_SHOTS = 65;
+  localparam int STAT_STRAY_STROBES = 66;
+  localparam int STAT_LATE_EVENTS   = 67;
+  localparam int STAT_ORPHANS       = 68;
+  localparam int STAT_DISCARDS      = 69;
+  localparam int STAT_OUT_OF_WINDOW = 70;
+  localparam int STAT_SATURATIONS   = 71;
+  localparam int STAT_BINNED        = 72;
+  localparam int STAT_ROWS          = 73;
+  localparam int STAT_ERR_DROPPED   = 74;
+  localparam int STAT_DMA_ERRORS    = 75;
+  localparam int STAT_INVALID_EVENTS = 76;
+  localparam int STAT_ECHOES        = 77;
+
+  // ---------------------------------------------------------------------------
+  // Interrupt sources, level status bits in the register block
+  // ---------------------------------------------------------------------------
+  localparam int NUM_IRQ            = 8;
+  localparam int IRQ_ROW_DONE       = 0;
+  localparam int IRQ_RUN_DONE       = 1;
+  localparam int IRQ_COMMIT_REFUSED = 2;
+  localparam int IRQ_COMMIT_DONE    = 3;
+  localparam int IRQ_PORT_DOWN      = 4;
+  localparam int IRQ_ERR_OVERFLOW   = 5;
+  localparam int IRQ_DMA_ERROR      = 6;
+  localparam int IRQ_OVERRUN        = 7;
+
+endpackage
