@@ -2,6 +2,9 @@
 # Makefile : lint, elaboration and test targets of the block
 # =============================================================================
 
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 include tools/tools.mk
 
 BUILD        ?= build
@@ -16,9 +19,15 @@ SLANG        ?= slang
 
 export SIM_CMD
 
-.PHONY: all lint lint-verilator lint-slang elab test clean
+.PHONY: all ci lint lint-verilator lint-slang elab test synth clean print-tools
 
 all: lint elab test
+
+# checks run on every landing
+ci: lint elab test
+
+print-tools:
+	@echo $(TOOL_EXES) $(VERILATOR) $(SLANG) python3
 
 # -----------------------------------------------------------------------------
 # Lint, each shipped build
@@ -54,6 +63,16 @@ elab:
 # -----------------------------------------------------------------------------
 test:
 	BUILD_DIR=$(BUILD)/tests python3 dv/run_tests.py $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Synthesis of each build at the slow corner
+# -----------------------------------------------------------------------------
+synth: | $(BUILD)
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) --top $(TOP) $(LARGE_PARAMS) --sdc syn/constraints.sdc \
+	  -o $(BUILD)/synth/mlh_top_large.v -f $(RTL_LIST) 2>&1 | tee $(BUILD)/synth/large.log
+	$(SYNTH_CMD) --top $(TOP) $(SMALL_PARAMS) --sdc syn/constraints.sdc \
+	  -o $(BUILD)/synth/mlh_top_small.v -f $(RTL_LIST) 2>&1 | tee $(BUILD)/synth/small.log
 
 clean:
 	rm -rf $(BUILD)

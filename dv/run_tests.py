@@ -8,6 +8,7 @@ A test passes when the simulator exits 0 and the log holds the line
 TEST PASSED. A test marked known is a listed known issue: it runs, its
 result is printed, and it does not fail the run.
 """
+import glob
 import os
 import shlex
 import subprocess
@@ -62,13 +63,14 @@ def main():
     if not template:
         print('SIM_CMD is not set')
         return 2
-    listing = os.environ.get('TEST_LIST', 'dv/tests.list')
+    listing = os.environ.get('TEST_LIST')
+    lists = [listing] if listing else sorted(glob.glob('dv/tests/*.list'))
     build = os.environ.get('BUILD_DIR', 'build/tests')
     jobs = int(os.environ.get('JOBS', os.cpu_count() or 2))
     timeout = int(os.environ.get('TEST_TIMEOUT', '900'))
     only = sys.argv[1:]
     os.makedirs(build, exist_ok=True)
-    tests = parse(listing, only)
+    tests = [t for path in lists for t in parse(path, only)]
     if not tests:
         print('no test selected')
         return 2

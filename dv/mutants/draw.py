@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draws one unit's share of one-line RTL faults
+# =============================================================================
+"""Usage: draw.py UNIT COUNT TEST [SEED]
+
+Lines of rtl/UNIT/*.sv are split into control and datapath lines, shuffled
+with shuf from a fixed random source, and the first lines that an operator
+of the fixed list changes are taken, half from each class. Rows are appended
+to mutants.tsv: id, class, file, line, old text, new text, catching test.
+"""
+import glob
+import os
+import re
+import subprocess
+import sys
+
+TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'mutants.tsv')
+
+# operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r'==', '!='),
+    (r'!=', '=='),
+    (r'&&', '||'),
+    (r'\|\|', '&&'),
+    (r'>=', '>'),
+    (r'<=(?=\s*[^=])', '<'),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r'\+ 1', '- 1'),
+    (r'- 1', '+ 1'),
+    (r' \+ ', ' - '),
+    (r' - ', ' + '),
+    (r'!', ''),
+    (r' & ', ' | '),
+    (r' \| ', ' & '),
+    (r'<<', '>>'),
+    (r'>>', '<<'),
+]
+
+CONTROL = re.compile(r'\b(if|case|state|valid|ready|busy|done|start|end|full|empty|pending|enable|clear|last|first)\b')
+SKIP = re.compile(r'^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|assert|assume|cover|a_|else \$|\$)')
+
+
+def candidates(unit):
+    rows = []
+    for path in sorted(glob.glob(f'rtl/{unit}/*.sv')):
+        in_assert = False
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                body = text.rstrip('\n')
+                if '`ifndef SYNTHESIS' in body:
+                    in_assert = True
+                if in_assert:
+                    if '`endif' in body:
+                        in_assert = False
+                    continue
+                if not body.strip() or SKIP.match(body):
+                    continue
+                code = body.split('//', 1)[0]
+                for pattern, new in OPERATORS:
+                    if re.search(pattern, code):
+                        mutated = re.sub(pattern, new, code, count=1)
+                        kind = 'control' if CONTROL.search(code) else 'data'
+                        rows.append((kind, path, number, body,
+                                     mutated + body[len(code):]))
+                        break
+    return rows
+
+
+def shuffled(items, seed):
+    data = '\n'.join(str(i) for i in range(len(items))) + '\n'
+    source = f'<(yes {seed})'
+    out = subprocess.run(['bash', '-c', f'shuf --random-source={source}'],
+                         input=data, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in out.stdout.split()]
+
+
+def main():
+    unit, count, test = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+    seed = sys.argv[4] if len(sys.argv) > 4 else unit
+    rows = candidates(unit)
+    if not rows:
+        sys.exit(f'no candidate line in rtl/{unit}')
+    existing = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            existing = [l.rstrip('\n').split('\t') for l in handle if l.strip()]
+    taken = {(r[2], r[3]) for r in existing[1:]}
+    next_id = len(existing) if existing else 1
+    picked = []
+    want = {'control': (count + 1) // 2, 'data': count // 2}
+    for row in shuffled(rows, seed):
+        kind = row[0]
+        if (row[1], str(row[2])) in taken or want[kind] == 0:
+            continue
+        want[kind] -= 1
+        picked.append(row)
+    # a unit short of one class takes the rest from the other
+    for row in shuffled(rows, seed + '2'):
+        if len(picked) >= count:
+            break
+        if row not in picked and (row[1], str(row[2])) not in taken:
+            picked.append(row)
+    with open(TABLE, 'a') as handle:
+        if not existing:
+            handle.write('id\tclass\tfile\tline\told\tnew\ttest\n')
+        for kind, path, number, old, new in picked:
+            handle.write(f'M{next_id:02d}\t{kind}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t{test}\n')
+            next_id += 1
+
+
+if __name__ == '__main__':
+    main()
