@@ -19,7 +19,7 @@ SLANG        ?= slang
 
 export SIM_CMD
 
-.PHONY: all ci lint lint-verilator lint-slang elab test synth clean print-tools
+.PHONY: all ci lint lint-verilator lint-slang elab test synth formal mutants clean print-tools
 
 all: lint elab test
 
@@ -73,6 +73,24 @@ synth: | $(BUILD)
 	  -o $(BUILD)/synth/mlh_top_large.v -f $(RTL_LIST) 2>&1 | tee $(BUILD)/synth/large.log
 	$(SYNTH_CMD) --top $(TOP) $(SMALL_PARAMS) --sdc syn/constraints.sdc \
 	  -o $(BUILD)/synth/mlh_top_small.v -f $(RTL_LIST) 2>&1 | tee $(BUILD)/synth/small.log
+
+# -----------------------------------------------------------------------------
+# Formal proofs at small sizes
+# -----------------------------------------------------------------------------
+FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
+
+formal: | $(BUILD)
+	@test -n "$(FORMAL_JOBS)" || { echo "no formal job found"; exit 1; }
+	@for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job"; \
+	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# One-line RTL faults, each on a copy against its catching test
+# -----------------------------------------------------------------------------
+mutants: | $(BUILD)
+	BUILD_DIR=$(BUILD)/mutants python3 dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

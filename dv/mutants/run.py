@@ -5,6 +5,7 @@
 """A fault is killed when its test fails on the faulty copy. A row whose
 line no longer holds its old text is reported and counts as not run, which
 fails the run. Waived survivors are listed in waivers.tsv with a reason."""
+import glob
 import os
 import shutil
 import subprocess
@@ -12,6 +13,28 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+
+
+def test_sources(test):
+    """File list and testbench of the first list line whose name matches."""
+    for path in sorted(glob.glob(os.path.join(ROOT, 'dv/tests/*.list'))):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split('#', 1)[0].split()
+                if words and words[0].startswith(test):
+                    return words[3], words[4], words[1]
+    return None
+
+
+def builds(work, test):
+    """A faulty copy that does not elaborate is no kill."""
+    sources = test_sources(test)
+    if sources is None:
+        return False
+    filelist, bench, top = sources
+    proc = subprocess.run(['slang', '-q', '--top', top, '-f', filelist, bench],
+                          cwd=work, capture_output=True, text=True)
+    return proc.returncode == 0
 
 
 def main():
@@ -47,9 +70,18 @@ def main():
         lines[index] = indent + new + '\n'
         with open(target, 'w') as handle:
             handle.writelines(lines)
+        if not builds(work, test):
+            print(f'NOT BUILT {ident} {path}:{number}')
+            broken += 1
+            continue
         proc = subprocess.run(['make', '-s', 'test', f'TESTS={test}', 'BUILD=build'],
                               cwd=work, capture_output=True, text=True)
-        if proc.returncode != 0:
+        timed_out = 'wall-clock limit' in ''.join(
+            open(log).read() for log in glob.glob(os.path.join(work, 'build/tests/*.log')))
+        if timed_out:
+            print(f'NOT RUN  {ident} {path}:{number} wall-clock limit')
+            broken += 1
+        elif proc.returncode != 0:
             killed += 1
             print(f'KILLED   {ident} {kind:7s} {path}:{number} by {test}')
         elif ident in waived:

@@ -1,0 +1,77 @@
+Budgets
+=======
+
+The figures in this section are computed from the clock and the row schedule.
+They are not measurements. The measured figures, and the make target that
+measures each, are given in the README.
+
+Clock and rates
+---------------
+
+At 450 MHz one cycle is 2.222 ns, or 35.6 TDC steps. Each event port carries
+at most one event per two cycles, so eight ports carry 1.8 G events/s. The load
+cases of the requirements are listed below.
+
+.. table:: Event load
+
+   =============================================  ===================  ==========================
+   Case                                           Load                 Capacity
+   =============================================  ===================  ==========================
+   400 kHz, 128 pixels, 8 events a pixel-shot     0.91 event a cycle   4 a cycle at the ports
+   1 MHz, 128 pixels, 8 events a pixel-shot       2.28 events a cycle  4 a cycle at the ports
+   400 kHz, per bank                              0.11 event a cycle   0.5 to 1 a cycle
+   64-event burst on one pixel                    0.5 a cycle, 128 cy  0.5 a cycle, merged hits
+   =============================================  ===================  ==========================
+
+Retire time
+-----------
+
+The retire time must cover the latest event of a shot. Its minimum is the sum
+of the coarse range, the dither range, the reference delay limit, the largest
+positive calibration offset, the link latency and the port backlog. The
+backlog term is the largest load of one port in one shot with the burst
+included: 16 pixels at 8 events and a 64-event burst on one of them make 184
+events, which take 368 cycles at one event per two cycles. A margin of 64
+cycles for the Poisson spread of the load brings the term to 432 cycles
+(0.96 us). For 512 coarse bins of 2 ns, a dither range of 255 steps, a
+reference limit of 128 steps and a calibration offset of at most 512 steps,
+the minimum is 1.024 us + 0.016 us + 0.008 us + 0.032 us + 0.96 us and a few
+cycles of link latency, about 2.05 us or 4,600 cycles. The register block
+does not check this minimum, so software must program it.
+
+Zoom latency
+------------
+
+The zoom decision for row r is ready when the coarse pass has drained, its
+half has been read out through the lanes and the zoom controller has written
+the last pixel. Readout takes one word a cycle over 16 pixels of 256 words, so
+4,096 cycles. The budget for the cases of the requirements is given below.
+
+.. table:: Zoom latency at 450 MHz
+
+   ===========================  =========  ===========  ==========  =========
+   Coarse pass                  Drain      Readout      Pipeline    Total
+   ===========================  =========  ===========  ==========  =========
+   512 bins of 1 ns             1.55 us    9.10 us      0.10 us     10.8 us
+   512 bins of 2 ns             2.05 us    9.10 us      0.10 us     11.3 us
+   255 bins of 8 ns             3.06 us    4.55 us      0.10 us     7.7 us
+   ===========================  =========  ===========  ==========  =========
+
+Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.7 us, so
+the zoom target holds above about 420 MHz.
+
+A row with a coarse dump misses the zoom target. A coarse dump of 512 bins is
+8,192 beats, and readout slows to the pace of the DMA, so the readout alone
+takes more than 18 us.
+
+Row latency
+-----------
+
+All records of row r have left when the fine pass has drained, its half has
+been read out through the lanes and the range estimator, and the formatter has
+sent 2 x 128 + 2 beats plus the error records. Readout of four windows of 64
+bins takes 16 x 4 x 32 = 2,048 cycles (4.6 us). The stream needs 258 beats,
+which take 344 cycles with 25% of the cycles stalled and overlap the readout.
+With the largest drain of 3.06 us the total is about 7.8 us against the 15 us
+target. A fine dump of four 64-bin windows is 4,096 beats and keeps the row
+target.
