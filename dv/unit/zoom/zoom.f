@@ -1,0 +1,2 @@
+rtl/pkg/mlh_pkg.sv
+rtl/zoom/mlh_zoom.sv
