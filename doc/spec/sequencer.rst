@@ -1,0 +1,211 @@
+Shot Sequencer
+==============
+
+The shot sequencer (``mlh_shot_seq``) runs the rows of a run. It fires the
+laser, keeps a table of the eight shots that may be in flight, matches the
+reference strobes to their shots and decides when each pass has ended. Only
+one pass fires at a time. Its pass settings are taken from the active set of
+the row's parity in the cycle of ``o_pass_start`` and held for the pass.
+
+Run control
+-----------
+
+A run starts on ``i_run_start`` when no run is in progress, and
+``o_run_busy`` is high from then until the run ends. A start while busy and a
+stop while idle are ignored. The run covers ``row_count`` rows, or runs until
+stopped when ``row_count`` is 0. ``i_run_stop`` lets the row in progress
+finish its fine pass and starts no further row. A stop between rows starts no
+further row either. The run ends when no row is left to start and every started row
+has closed. ``o_irq_run_done`` pulses then, and ``o_irq_row_done`` pulses for
+every ``i_row_closed``.
+
+Row and pass schedule
+---------------------
+
+Rows are numbered from 0 at run start, and the parity of a row is bit 0 of its
+number. Each row runs the steps below in order.
+
+.. table:: Row steps
+
+   ====  ========================  ==============================================================
+   Step  Output                    Start condition
+   ====  ========================  ==============================================================
+   1     ``o_row_start``           half 0 clear, and the previous row of the same parity closed
+   2     coarse ``o_pass_start``   two cycles after ``o_row_start``
+   3     coarse shots              ``coarse_shots`` fires
+   4     coarse ``o_pass_end``     pass end rule
+   5     fine ``o_pass_start``     zoom table written (``i_zoom_done``) and half 1 clear
+   6     fine shots                ``fine_shots`` fires
+   7     fine ``o_pass_end``       pass end rule, then the next row may start at step 1
+   ====  ========================  ==============================================================
+
+Each output pulses in the cycle after its start condition holds. The coarse
+pass waits one cycle after ``o_row_start`` so that its settings come from the
+active set loaded at the row start. A half is clear from the ``i_half_clear``
+pulse of that half until the next pass start of that half. After reset neither half is clear. ``i_zoom_done`` is
+taken as a one-cycle pulse, remembered until the next fine pass start and
+cleared at run start. A row is open from its ``o_row_start`` until
+``i_row_closed`` with its parity. The coarse pass of row r+2 therefore waits
+for the trailer of row r, so a long output stall can never let row r+2 load
+row r's active set or write into row r's error queue. The coarse pass of row
+r+1 runs during the fine readout of row r.
+
+Coarse passes use half 0 and fine passes half 1. ``o_pass_start`` and
+``o_pass_end`` each carry the row number and the pass context (half, pass
+type and row parity). The valid-shot field is 0 at the pass start. ``o_acc_active`` is high from the cycle of ``o_pass_start`` to the
+cycle of ``o_pass_end``, and ``o_acc_ctx`` holds the context of the latest
+pass.
+
+Fire and dither
+---------------
+
+Within a pass, a shot fires when all of the following hold in the cycle
+before ``o_fire``:
+
+#. fewer than the pass's shot count have fired,
+#. the ``o_fire`` will come at least ``shot_period`` cycles (0 acts as 1) after
+   the last one of the pass, which does not apply to the first shot,
+#. the next tag is not live.
+
+So the sequencer waits rather than reuse a live tag. The first shot fires no
+earlier than the cycle after ``o_pass_start``.
+
+The dither comes from a 16-bit Fibonacci LFSR with the polynomial x^16 + x^14
++ x^13 + x^11 + 1. The register is loaded with 0xACE1 at every clock edge at
+which ``i_rst_n`` is low and steps at every other edge, running or not. A step
+shifts the register left by one and puts bits 15, 13, 12 and 10 XORed together
+into bit 0. ``o_fire_dither`` is the low byte of the register in the cycle in
+which ``o_fire`` is high, ANDed with ``dither_mask``. If the register holds
+0xACE1 in a cycle, it holds 0x59C3 in the next one.
+
+Tags and shot table
+-------------------
+
+Shots take the eight tags in turn, starting from tag 0 after reset. A tag is
+live from the cycle in which its ``o_fire`` is high for exactly
+``retire_time`` cycles (0 acts as 1). In the next cycle ``o_retire`` pulses
+with the tag, the shot's context and whether the shot was valid, and the tag
+is no longer live. The shot table entry of a tag is given below. It is
+written at the fire and keeps its values until the tag is fired again.
+
+.. table:: Shot table entry
+
+   ==============  =====  =================================================
+   Field           Width  Description
+   ==============  =====  =================================================
+   ``live``        1      fired and not yet retired
+   ``ref_seen``    1      the reference strobe has been taken
+   ``invalid``     1      the shot is invalid
+   ``ctx``         3      half, pass type and row parity of the shot
+   ``dither``      8      dither sent with ``o_fire``
+   ``ref_time``    15     ``i_ref_time`` of the strobe taken
+   ==============  =====  =================================================
+
+Reference strobe
+----------------
+
+A shot waits for its reference from its fire until a strobe is taken for it
+or its timeout expires. A strobe (``i_ref_valid``) is taken by the oldest
+waiting shot, and its ``ref_time`` is stored. A strobe with no shot waiting is
+a stray strobe. It is counted, raises an error event and is dropped. A shot
+fired in cycle F times out at the end of cycle F + ``ref_timeout`` - 1 (0
+acts as 1) if no strobe was taken for it by then, so a strobe in that last
+cycle is still taken. A shot that retires while it still waits is treated as
+timed out in its last live cycle.
+
+Invalid shots
+-------------
+
+A shot becomes invalid, once, for the first of these reasons:
+
+#. its reference times out,
+#. an event of the shot reaches time correction before its reference
+   (``i_early`` with ``i_early_tag``),
+#. the ``ref_time`` it takes is above ``ref_limit``.
+
+An invalid shot keeps waiting for its strobe after an early event, so the
+strobe that follows is taken and not counted as stray. Every later event of an
+invalid shot is refused by time correction. An invalid shot is left out of the
+valid-shot count and retires with ``o_retire_valid_shot`` low. Each invalid
+shot adds one to the invalid-shot counter and raises one error event. Where
+several things meet in one cycle, the outcome is as follows.
+
+* A strobe and the timeout of the same shot: the strobe is taken.
+* A strobe and an early event of the same shot: the strobe is taken and the
+  shot is invalid.
+* An early event in the last live cycle of a shot: the shot retires invalid.
+* Early events of several ports for one shot: the shot is counted once.
+
+.. table:: Sequencer error events
+
+   ======  ==========  ==================================================  ======================
+   Code    Source      ``info``                                            Parity
+   ======  ==========  ==================================================  ======================
+   1       sequencer   bits 2:0 tag, bits 5:4 reason (0 timeout, 1 early,   parity of the shot
+                       2 reference above limit)
+   2       sequencer   0                                                   parity of current row
+   ======  ==========  ==================================================  ======================
+
+Code 1 is an invalid shot and code 2 a stray strobe. The events are presented
+one a cycle, invalid shots first in tag order, so several in one cycle come
+out over the following cycles.
+
+Pass end
+--------
+
+A pass ends after its last shot has fired, when no tag is live, the in-flight
+count of the pass's half is zero and no bank reports that half busy, and no
+earlier than seven cycles after the last ``o_retire`` pulse. ``o_pass_end``
+pulses in the cycle after these hold. The in-flight count of a half adds every
+``i_inflight_inc`` bit and subtracts every ``i_inflight_dec`` bit whose half
+bit names that half, every cycle, with two cycles of pipeline. An event that
+time correction checks in the last live cycle of its tag is forwarded, and its
+increment reaches the count three cycles after the retire pulse, before the
+wait is over. An event checked in the retire cycle or later is late. So an event is
+either counted or late, never lost between the two.
+
+The valid-shot count of a half is cleared at the pass start of that half and
+adds one for every valid shot of that half that retires. ``o_valid_shots``
+shows both counts, and ``o_pass_end`` carries the count of its pass.
+
+Retire time
+-----------
+
+The retire time must cover the latest event of a shot. An event at the end of
+the coarse range arrives on the port after the raw time
+``c + dither + ref + cal`` plus the link latency, and it may queue behind the
+largest load of one port in one shot. In clock cycles at ``f_clk``, the
+minimum is
+
+``retire_time >= ceil(f_clk x 62.5 ps x (coarse_bins x 16 x 2^coarse_width + dither_mask + ref_limit + cal_max)) + L_link + 2 + 2 x (184 + 48)``
+
+where ``cal_max`` is the largest positive calibration offset in steps,
+``L_link`` is the sensor die's latency in cycles from the photon to the lower
+half on the port, and 2 is the receiver pipeline up to the lookup. The backlog term
+covers 16 pixels at 8 events plus a 64-event burst on one of them (184
+events) and a margin of 48 events, which is just over four standard deviations
+of the 128-event Poisson load, all at one event per two cycles (464 cycles).
+
+For 512 coarse bins of 2 ns, a dither mask of 255, a reference limit of 512
+steps, the largest calibration offset of 2,047 steps and a link latency of 32
+cycles, the range term is 19,198 steps (1.200 us), or 540 cycles at 450 MHz.
+The minimum is then 540 + 32 + 2 + 464 = 1,038 cycles (2.31 us). The register
+block does not check this, so software must program a retire time no smaller
+than the minimum. A retire time above eight shot periods slows the shot rate,
+because a tag is never reused before it retires.
+
+Reset
+-----
+
+After reset the sequencer is idle with no run in progress, no tag is live, the
+tag pointer is at tag 0, neither half is clear, no row is open, the dither
+LFSR holds 0xACE1 and every counter is zero. ``o_fire`` is low while
+``i_rst_n`` is low. A reset in the middle of a run ends it with no pass end, no
+retire and no interrupt. A run start in the first cycle after reset is taken,
+and the first row then waits for ``i_half_clear`` of half 0.
+
+Statistics
+----------
+
+The sequencer keeps three 32-bit saturating counters, cleared by a statistics
+clear: shots fired, invalid shots and stray strobes.

@@ -1,0 +1,802 @@
+// =============================================================================
+// tb_shot_seq.sv : sequencer with time correction against a spec model
+// =============================================================================
+
+module tb_shot_seq;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import mlh_pkg::*;
+
+  localparam int NUM_PORTS = 2;
+  localparam int NUM_DEC = 4;
+  localparam int WATCHDOG = 400000;
+
+  // ---------------------------------------------------------------------------
+  // Case settings
+  // ---------------------------------------------------------------------------
+`ifdef CASE_FIRE
+  localparam int PERIOD = 40, RETIRE = 100, TIMEOUT = 20, MASK = 8'h3F, LIMIT = 1000;
+  localparam int SHOTS = 64, ROWS = 1, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 0, EDGE = 0, BUSY = 0, DEC_MAX = 4, CLOSE = 100;
+`elsif CASE_RETIRE
+  localparam int PERIOD = 20, RETIRE = 400, TIMEOUT = 15, MASK = 8'hFF, LIMIT = 1000;
+  localparam int SHOTS = 48, ROWS = 1, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 2, EDGE = 0, BUSY = 0, DEC_MAX = 20, CLOSE = 100;
+`elsif CASE_INVALID
+  localparam int PERIOD = 60, RETIRE = 200, TIMEOUT = 25, MASK = 8'h0F, LIMIT = 900;
+  localparam int SHOTS = 96, ROWS = 2, P_MISS = 15, P_EARLY = 15, P_OVER = 10, P_STRAY = 30;
+  localparam int EVENTS = 3, EDGE = 0, BUSY = 0, DEC_MAX = 30, CLOSE = 100;
+`elsif CASE_PASS_END
+  localparam int PERIOD = 30, RETIRE = 120, TIMEOUT = 20, MASK = 8'hFF, LIMIT = 1000;
+  localparam int SHOTS = 32, ROWS = 3, P_MISS = 5, P_EARLY = 5, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 4, EDGE = 1, BUSY = 1, DEC_MAX = 600, CLOSE = 300;
+`elsif CASE_SCHEDULE
+  localparam int PERIOD = 16, RETIRE = 60, TIMEOUT = 10, MASK = 8'hFF, LIMIT = 1000;
+  localparam int SHOTS = 16, ROWS = 6, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 1, EDGE = 0, BUSY = 0, DEC_MAX = 10, CLOSE = 900;
+`elsif CASE_STOP
+  localparam int PERIOD = 16, RETIRE = 60, TIMEOUT = 10, MASK = 8'hFF, LIMIT = 1000;
+  localparam int SHOTS = 16, ROWS = 0, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 1, EDGE = 0, BUSY = 0, DEC_MAX = 10, CLOSE = 400;
+`elsif CASE_RESET
+  localparam int PERIOD = 16, RETIRE = 60, TIMEOUT = 10, MASK = 8'hFF, LIMIT = 1000;
+  localparam int SHOTS = 16, ROWS = 4, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 2, EDGE = 0, BUSY = 0, DEC_MAX = 10, CLOSE = 400;
+`elsif CASE_EDGE
+  localparam int PERIOD = 25, RETIRE = 150, TIMEOUT = 12, MASK = 8'hFF, LIMIT = 1000;
+  localparam int SHOTS = 40, ROWS = 2, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 2, EDGE = 1, BUSY = 0, DEC_MAX = 40, CLOSE = 100;
+`else
+  localparam int PERIOD = 0, RETIRE = 0, TIMEOUT = 0, MASK = 0, LIMIT = 0;
+  localparam int SHOTS = 0, ROWS = 0, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
+  localparam int EVENTS = 0, EDGE = 0, BUSY = 0, DEC_MAX = 1, CLOSE = 1;
+`endif
+
+`ifdef CASE_STOP
+  localparam int STOP_ROW = 2;
+`else
+  localparam int STOP_ROW = -1;
+`endif
+  localparam int RUN_ROWS = (STOP_ROW >= 0) ? STOP_ROW + 1 : ROWS;
+  localparam int REF_DELAY = 4;
+  localparam int READOUT = 150;
+  localparam int ZOOM = 40;
+
+  // ---------------------------------------------------------------------------
+  // DUT and time correction
+  // ---------------------------------------------------------------------------
+  logic                                     clk = 1'b0;
+  logic                                     rst_n;
+  row_cfg_t    [          1:0]              row_cfg;
+  glb_cfg_t                                 glb_cfg;
+  logic                                     run_start;
+  logic                                     run_stop;
+  logic                                     fire;
+  logic        [ DITHER_W-1:0]              fire_dither;
+  logic                                     ref_valid;
+  logic        [  STAMP_W-1:0]              ref_time;
+  shot_entry_t [ NUM_TAGS-1:0]              shot_table;
+  logic        [NUM_PORTS-1:0]              early;
+  logic        [NUM_PORTS-1:0][  TAG_W-1:0] early_tag;
+  logic                                     retire;
+  logic        [    TAG_W-1:0]              retire_tag;
+  logic                                     retire_valid;
+  pass_ctx_t                                retire_ctx;
+  logic        [          1:0][SHOTS_W-1:0] valid_shots;
+  logic        [NUM_PORTS-1:0]              inc;
+  logic        [NUM_PORTS-1:0]              inc_half;
+  logic        [  NUM_DEC-1:0]              dec;
+  logic        [  NUM_DEC-1:0]              dec_half;
+  logic        [NUM_BANKS-1:0][        1:0] bank_busy;
+  logic                                     pass_start;
+  pass_info_t                               pass_start_info;
+  logic                                     pass_end;
+  pass_info_t                               pass_end_info;
+  logic                                     acc_active;
+  pass_ctx_t                                acc_ctx;
+  logic        [          1:0]              half_clear;
+  logic                                     zoom_done;
+  logic                                     row_closed;
+  logic                                     row_closed_parity;
+  logic                                     row_start;
+  logic        [         15:0]              row_number;
+  logic                                     row_parity;
+  logic                                     run_busy;
+  logic        [         31:0]              stat_shots;
+  logic        [         31:0]              stat_invalid;
+  logic        [         31:0]              stat_stray;
+  logic                                     irq_row_done;
+  logic                                     irq_run_done;
+  logic                                     err_valid;
+  err_event_t                               err;
+
+  logic        [NUM_PORTS-1:0]              ev_valid;
+  event_t      [NUM_PORTS-1:0]              ev;
+  logic        [NUM_PORTS-1:0]              cev_valid;
+  cevent_t     [NUM_PORTS-1:0]              cev;
+  logic        [NUM_PORTS-1:0]              late;
+  logic        [NUM_PORTS-1:0]              invalid;
+
+  always #1 clk = ~clk;
+
+  mlh_shot_seq #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DEC  (NUM_DEC)
+  ) dut (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_row_cfg          (row_cfg),
+    .i_glb_cfg          (glb_cfg),
+    .i_run_start        (run_start),
+    .i_run_stop         (run_stop),
+    .i_stats_clear      (1'b0),
+    .o_fire             (fire),
+    .o_fire_dither      (fire_dither),
+    .i_ref_valid        (ref_valid),
+    .i_ref_time         (ref_time),
+    .o_shot_table       (shot_table),
+    .i_early            (early),
+    .i_early_tag        (early_tag),
+    .o_retire           (retire),
+    .o_retire_tag       (retire_tag),
+    .o_retire_valid_shot(retire_valid),
+    .o_retire_ctx       (retire_ctx),
+    .o_valid_shots      (valid_shots),
+    .i_inflight_inc     (inc),
+    .i_inflight_inc_half(inc_half),
+    .i_inflight_dec     (dec),
+    .i_inflight_dec_half(dec_half),
+    .i_bank_busy        (bank_busy),
+    .o_pass_start       (pass_start),
+    .o_pass_start_info  (pass_start_info),
+    .o_pass_end         (pass_end),
+    .o_pass_end_info    (pass_end_info),
+    .o_acc_active       (acc_active),
+    .o_acc_ctx          (acc_ctx),
+    .i_half_clear       (half_clear),
+    .i_zoom_done        (zoom_done),
+    .i_row_closed       (row_closed),
+    .i_row_closed_parity(row_closed_parity),
+    .o_row_start        (row_start),
+    .o_row_number       (row_number),
+    .o_row_parity       (row_parity),
+    .o_run_busy         (run_busy),
+    .o_stat_shots       (stat_shots),
+    .o_stat_invalid     (stat_invalid),
+    .o_stat_stray       (stat_stray),
+    .o_irq_row_done     (irq_row_done),
+    .o_irq_run_done     (irq_run_done),
+    .o_err_valid        (err_valid),
+    .o_err              (err)
+  );
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    mlh_time_corr u_time_corr (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (ev_valid[port]),
+      .i_event        (ev[port]),
+      .i_shot_table   (shot_table),
+      .o_valid        (cev_valid[port]),
+      .o_event        (cev[port]),
+      .o_inflight_inc (inc[port]),
+      .o_inflight_half(inc_half[port]),
+      .o_early        (early[port]),
+      .o_early_tag    (early_tag[port]),
+      .o_late         (late[port]),
+      .o_invalid      (invalid[port])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shot model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int        fire_cycle;
+    int        tag;
+    pass_ctx_t ctx;
+    logic      missing;
+    logic      early;
+    logic      over;
+    int        ref_at;
+  } shot_t;
+
+  int            cyc = 0;
+  logic          model_on = 1'b1;
+  int            errors = 0;
+  shot_t         shots                [        $];
+  int            exp_invalid = 0;
+  int            exp_stray = 0;
+  int            exp_forward = 0;
+  int            exp_late = 0;
+  int            exp_refused = 0;
+  int            seen_forward = 0;
+  int            seen_late = 0;
+  int            seen_refused = 0;
+  int            seen_err_invalid = 0;
+  int            seen_err_stray = 0;
+  int            tag_live_until       [ NUM_TAGS];
+  int            last_fire = -1;
+  int            fires_in_pass = 0;
+  int            waited_fires = 0;
+  int            retires = 0;
+  logic   [15:0] lfsr_model;
+
+  // calendars of stimulus, keyed by cycle
+  logic          ref_cal              [int];
+  int            ref_cal_time         [int];
+  event_t        ev_cal               [NUM_PORTS] [int];
+  logic   [ 1:0] dec_cal              [  NUM_DEC] [int];
+  int            outstanding          [        2];
+
+  function automatic int free_slot(input int port, input int from, input int last);
+    for (int c = from; c <= last; c++) begin
+      if (!ev_cal[port].exists(c)) return c;
+    end
+    return -1;
+  endfunction
+
+  // an event whose lookup falls in cycle c
+  task automatic plan_event(input int port, input int c, input int tag);
+    event_t e;
+    e               = event_t'($urandom);
+    e.tag           = TAG_W'(tag);
+    e.pixel         = PIXEL_W'(port * 16 + $urandom_range(0, 15));
+    ev_cal[port][c] = e;
+  endtask
+
+  task automatic plan_shot(input int tag, input pass_ctx_t ctx);
+    shot_t s;
+    int    c;
+    int    port;
+    s.fire_cycle = cyc;
+    s.tag        = tag;
+    s.ctx        = ctx;
+    s.missing    = $urandom_range(0, 99) < P_MISS;
+    s.early      = !s.missing && $urandom_range(0, 99) < P_EARLY;
+    s.over       = !s.missing && !s.early && $urandom_range(0, 99) < P_OVER;
+    // a strobe in the last cycle of the timeout is still taken
+    s.ref_at     = (P_STRAY != 0 && $urandom_range(0, 3) == 0) ? TIMEOUT - 1 : REF_DELAY;
+    shots.push_back(s);
+    if (s.missing || s.early || s.over) exp_invalid++;
+
+    if (!s.missing) begin
+      ref_cal[cyc+s.ref_at] = 1'b1;
+      ref_cal_time[cyc+s.ref_at] = s.over ? LIMIT + 1 + $urandom_range(0, 50) :
+          $urandom_range(0, LIMIT);
+    end else if (P_STRAY != 0 && $urandom_range(0, 1) == 0) begin
+      // one cycle after the timeout the strobe is stray
+      ref_cal[cyc+TIMEOUT]      = 1'b1;
+      ref_cal_time[cyc+TIMEOUT] = 0;
+      exp_stray++;
+    end
+
+    // the early event is looked up before the strobe
+    port = $urandom_range(0, NUM_PORTS - 1);
+    if (s.early) begin
+      c = free_slot(port, cyc + 2, cyc + s.ref_at);
+      if (c < 0) $fatal(1, "no slot for the early event");
+      plan_event(port, c, tag);
+      exp_refused++;
+    end
+
+    for (int i = 0; i < EVENTS; i++) begin
+      port = $urandom_range(0, NUM_PORTS - 1);
+      c    = free_slot(port, cyc + $urandom_range(s.ref_at + 1, RETIRE - 1), cyc + RETIRE - 1);
+      if (c >= 0) begin
+        plan_event(port, c, tag);
+        if (s.missing && c >= cyc + TIMEOUT) exp_refused++;
+        else if (s.missing || s.early || s.over) exp_refused++;
+        else exp_forward++;
+      end
+    end
+
+    // last live cycle and retire cycle, on both ports
+    if (EDGE != 0 && !s.missing && !s.early && !s.over) begin
+      if (!ev_cal[0].exists(cyc + RETIRE - 1)) begin
+        plan_event(0, cyc + RETIRE - 1, tag);
+        exp_forward++;
+      end
+      if (!ev_cal[1].exists(cyc + RETIRE)) begin
+        plan_event(1, cyc + RETIRE, tag);
+        exp_late++;
+      end
+    end
+
+    // a stray strobe once this shot has stopped waiting and before the next one
+    if (P_STRAY != 0 && $urandom_range(0, 99) < P_STRAY && !ref_cal.exists(cyc + TIMEOUT + 2)) begin
+      ref_cal[cyc+TIMEOUT+2]      = 1'b1;
+      ref_cal_time[cyc+TIMEOUT+2] = 0;
+      exp_stray++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Readout, zoom and formatter models
+  // ---------------------------------------------------------------------------
+  int         clear_at          [2];
+  int         zoom_at;
+  int         close_at          [$];
+  logic       close_parity      [$];
+  logic [1:0] clean;
+  logic       zoom_seen;
+  int         rows_started = 0;
+  int         rows_closed = 0;
+  logic       row_open_model    [2];
+  int         closed_at_row     [int];
+  int         overlaps = 0;
+  int         close_waits = 0;
+  int         pass_ends = 0;
+  int         run_done_seen = 0;
+  logic       coarse_ended;
+  int         ready_since       [2];
+  int         busy_until        [2];
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle model and checks
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_model = 16'hACE1;
+      cyc        = 0;
+    end else begin
+      cyc++;
+      if (cyc > WATCHDOG) begin
+        $error("watchdog at cycle %0d", cyc);
+        $finish;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+
+      // fire, dither and tag reuse
+      if (fire) begin
+        int tag;
+        tag = (stat_shots_model() % NUM_TAGS);
+        if (fire_dither !== (lfsr_model[7:0] & 8'(MASK))) begin
+          $error("dither %h, expected %h", fire_dither, lfsr_model[7:0] & 8'(MASK));
+          errors++;
+        end
+        if ((fire_dither & ~8'(MASK)) != 0) begin
+          $error("dither %h outside mask", fire_dither);
+          errors++;
+        end
+        if (tag_live_until[tag] >= cyc) begin
+          $error("tag %0d fired while live", tag);
+          errors++;
+        end
+        if (!acc_active) begin
+          $error("fire outside a pass");
+          errors++;
+        end
+        if (fires_in_pass > 0) begin
+          if (cyc - last_fire < PERIOD) begin
+            $error("fire %0d cycles after the last, period %0d", cyc - last_fire, PERIOD);
+            errors++;
+          end else if (cyc - last_fire > PERIOD) begin
+            // only a live tag may delay a shot, and then by no more than needed
+            if (tag_live_until[tag] != cyc - 2) begin
+              $error("fire late by %0d cycles with tag %0d free", cyc - last_fire - PERIOD, tag);
+              errors++;
+            end
+            waited_fires++;
+          end
+        end
+        tag_live_until[tag] = cyc + RETIRE - 1;
+        last_fire           = cyc;
+        fires_in_pass++;
+        plan_shot(tag, acc_ctx);
+      end
+      lfsr_model = {
+        lfsr_model[14:0], lfsr_model[15] ^ lfsr_model[13] ^ lfsr_model[12] ^ lfsr_model[10]
+      };
+
+      // retire exactly retire_time cycles after fire
+      if (retire) begin
+        shot_t s;
+        s = shots[retires];
+        retires++;
+        if (retire_tag != 3'(s.tag) || cyc != s.fire_cycle + RETIRE) begin
+          $error("retire tag %0d at %0d, expected tag %0d at %0d", retire_tag, cyc, s.tag,
+                 s.fire_cycle + RETIRE);
+          errors++;
+        end
+        if (retire_valid !== !(s.missing || s.early || s.over) || retire_ctx !== s.ctx) begin
+          $error("retire of tag %0d valid %b, expected %b", retire_tag, retire_valid,
+                 !(s.missing || s.early || s.over));
+          errors++;
+        end
+      end
+
+      // outcomes at the ports
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (cev_valid[p]) begin
+          int c;
+          seen_forward++;
+          outstanding[inc_half[p]]++;
+          c = cyc + $urandom_range(2, DEC_MAX + 1);
+          while (dec_cal[p].exists(c)) c++;
+          dec_cal[p][c] = {1'b1, inc_half[p]};
+        end
+        seen_late += late[p];
+        seen_refused += invalid[p];
+      end
+      for (int d = 0; d < NUM_DEC; d++) begin
+        if (dec[d]) begin
+          outstanding[dec_half[d]]--;
+          // the bank stays busy for a while after it takes the event
+          if (BUSY != 0) begin
+            busy_until[dec_half[d]] = max(busy_until[dec_half[d]], cyc + $urandom_range(0, 40));
+          end
+        end
+      end
+
+      if (err_valid) begin
+        if (err.source != ERR_SRC_SEQ) begin
+          $error("error event source %0d", err.source);
+          errors++;
+        end
+        if (err.code == 8'd1) seen_err_invalid++;
+        else if (err.code == 8'd2) seen_err_stray++;
+      end
+
+      // pass end only when the half is drained and idle
+      for (int h = 0; h < 2; h++) begin
+        if (outstanding[h] != 0 || busy_until[h] >= cyc || last_live() >= cyc) begin
+          ready_since[h] = -1;
+        end else if (ready_since[h] < 0) begin
+          ready_since[h] = cyc;
+        end
+      end
+      if (pass_end) begin
+        int h;
+        h = pass_end_info.ctx.half;
+        pass_ends++;
+        if (ready_since[h] < 0 || ready_since[h] > cyc - 1) begin
+          $error("pass end of half %0d before it drained", h);
+          errors++;
+        end
+        if (pass_end_info.valid_shots != valid_in_pass(pass_end_info.ctx)) begin
+          $error("valid shots %0d, expected %0d", pass_end_info.valid_shots, valid_in_pass(
+                 pass_end_info.ctx));
+          errors++;
+        end
+        if (fires_in_pass != SHOTS) begin
+          $error("pass ended after %0d shots", fires_in_pass);
+          errors++;
+        end
+      end else begin
+        int h;
+        h = acc_ctx.half;
+        if (acc_active && !pass_start && fires_in_pass == SHOTS && ready_since[h] >= 0 && cyc - ready_since[h] > 12) begin
+          $error("pass of half %0d not ended %0d cycles after it drained", h, cyc - ready_since[h]);
+          errors++;
+          ready_since[h] = cyc;
+        end
+      end
+    end
+  end
+
+  function automatic int max(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int last_live();
+    int m;
+    m = -100;
+    for (int t = 0; t < NUM_TAGS; t++) m = max(m, tag_live_until[t]);
+    return m;
+  endfunction
+
+  // shots fired so far, from the model
+  function automatic int stat_shots_model();
+    return shots.size();
+  endfunction
+
+  function automatic int valid_in_pass(input pass_ctx_t ctx);
+    int n;
+    n = 0;
+    for (int i = shots.size() - fires_in_pass; i < shots.size(); i++) begin
+      if (shots[i].ctx == ctx && !(shots[i].missing || shots[i].early || shots[i].over)) n++;
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus from the calendars and the readout models
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_valid  <= 1'b0;
+      ev_valid   <= '0;
+      dec        <= '0;
+      half_clear <= '0;
+      zoom_done  <= 1'b0;
+      row_closed <= 1'b0;
+      bank_busy  <= '0;
+    end else begin
+      // values for the next cycle, cyc + 1
+      ref_valid <= ref_cal.exists(cyc + 1);
+      ref_time  <= ref_cal.exists(cyc + 1) ? STAMP_W'(ref_cal_time[cyc+1]) : '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        ev_valid[p] <= ev_cal[p].exists(cyc + 1);
+        ev[p]       <= ev_cal[p].exists(cyc + 1) ? ev_cal[p][cyc+1] : '0;
+      end
+      for (int d = 0; d < NUM_DEC; d++) begin
+        dec[d]      <= dec_cal[d].exists(cyc + 1);
+        dec_half[d] <= dec_cal[d].exists(cyc + 1) ? dec_cal[d][cyc+1][0] : 1'b0;
+      end
+
+      // readout clears the half and writes the zoom table
+      half_clear <= '0;
+      zoom_done  <= 1'b0;
+      row_closed <= 1'b0;
+      for (int h = 0; h < 2; h++) begin
+        if (clear_at[h] == cyc + 1) half_clear[h] <= 1'b1;
+      end
+      if (zoom_at == cyc + 1) zoom_done <= 1'b1;
+      if (close_at.size() > 0 && close_at[0] == cyc + 1) begin
+        row_closed        <= 1'b1;
+        row_closed_parity <= close_parity[0];
+        void'(close_at.pop_front());
+        void'(close_parity.pop_front());
+      end
+
+      // banks stay busy for a while after a pass has drained
+      for (int h = 0; h < 2; h++) begin
+        bank_busy[h%NUM_BANKS][h] <= busy_until[h] >= cyc + 1;
+      end
+    end
+  end
+
+  // schedule, model of the row gates and its checks
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+      if (half_clear[0]) clean[0] = 1'b1;
+      if (half_clear[1]) clean[1] = 1'b1;
+      if (zoom_done) zoom_seen = 1'b1;
+      if (row_closed) begin
+        if (!row_open_model[row_closed_parity]) begin
+          $error("row close of parity %0d with no open row", row_closed_parity);
+          errors++;
+        end
+        row_open_model[row_closed_parity] = 1'b0;
+        closed_at_row[rows_closed]        = cyc;
+        rows_closed++;
+      end
+
+      if (row_start) begin
+        if (row_number != 16'(rows_started) || row_parity != rows_started[0]) begin
+          $error("row start %0d parity %0d, expected %0d", row_number, row_parity, rows_started);
+          errors++;
+        end
+        if (row_open_model[row_parity]) begin
+          $error("row %0d started before row %0d closed", row_number, row_number - 2);
+          errors++;
+        end
+        if (rows_started >= 2 && closed_at_row.exists(
+                rows_started - 2
+            ) && cyc - closed_at_row[rows_started-2] <= 4)
+          close_waits++;
+        if (rows_started >= 1 && rows_closed < rows_started) overlaps++;
+        row_open_model[row_parity] = 1'b1;
+        rows_started++;
+      end
+
+      if (pass_start) begin
+        int h;
+        h = pass_start_info.ctx.half;
+        if (!clean[h]) begin
+          $error("pass start on half %0d before it was clear", h);
+          errors++;
+        end
+        if (h == 1 && !zoom_seen) begin
+          $error("fine pass start before the zoom table was written");
+          errors++;
+        end
+        if (pass_start_info.ctx.pass != (h ? PASS_FINE : PASS_COARSE)
+            || pass_start_info.ctx.parity != row_parity || pass_start_info.row != row_number
+            || !acc_active || acc_ctx != pass_start_info.ctx) begin
+          $error("pass start record %p", pass_start_info);
+          errors++;
+        end
+        if (h == 1) zoom_seen = 1'b0;
+        clean[h]      = 1'b0;
+        fires_in_pass = 0;
+      end
+
+      if (pass_end) begin
+        int h;
+        h           = pass_end_info.ctx.half;
+        clear_at[h] = cyc + READOUT;
+        if (h == 0) begin
+          zoom_at = cyc + READOUT + ZOOM;
+        end else begin
+          close_at.push_back(((close_at.size() > 0) ? close_at[$] : cyc) + CLOSE);
+          close_parity.push_back(pass_end_info.ctx.parity);
+        end
+      end
+
+      if (irq_run_done) run_done_seen++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset in the coarse pass of row 1, then a start in the first cycle after
+  // ---------------------------------------------------------------------------
+  task automatic run_reset_case();
+    int start_cycle;
+    wait (rows_started == 2 && fires_in_pass > 4);
+    @(posedge clk);
+    model_on = 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      if (fire) begin
+        $error("fire during reset");
+        errors++;
+      end
+    end
+    ref_cal.delete();
+    for (int p = 0; p < NUM_PORTS; p++) ev_cal[p].delete();
+    for (int d = 0; d < NUM_DEC; d++) dec_cal[d].delete();
+    clear_at = '{-1, -1};
+    zoom_at  = -1;
+    close_at.delete();
+    close_parity.delete();
+    rst_n     <= 1'b1;
+    run_start <= 1'b1;
+    @(posedge clk);
+    run_start <= 1'b0;
+    if (run_busy || acc_active || fire || stat_shots != 0 || stat_invalid != 0
+        || valid_shots != '0) begin
+      $error("state after reset: busy %b active %b shots %0d", run_busy, acc_active, stat_shots);
+      errors++;
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (shot_table[t].live) begin
+        $error("tag %0d live after reset", t);
+        errors++;
+      end
+    end
+    @(posedge clk);
+    if (!run_busy) begin
+      $error("start in the first cycle after reset not taken");
+      errors++;
+    end
+
+    // no row before the halves are cleared again
+    repeat (50) begin
+      @(posedge clk);
+      if (row_start || fire) begin
+        $error("row start or fire before the halves were cleared");
+        errors++;
+      end
+    end
+    force half_clear = 2'b11;
+    @(posedge clk);
+    release half_clear;
+    start_cycle = cyc;
+    while (!fire && cyc - start_cycle < 20) begin
+      @(posedge clk);
+      if (row_start && row_number != 0) begin
+        $error("row %0d after reset, expected 0", row_number);
+        errors++;
+      end
+    end
+    if (!fire) begin
+      $error("no fire after the restart");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED, %0d errors", errors);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n          = 1'b0;
+    run_start      = 1'b0;
+    run_stop       = 1'b0;
+    glb_cfg        = '0;
+    row_cfg        = '0;
+    clean          = '0;
+    zoom_seen      = 1'b0;
+    zoom_at        = -1;
+    clear_at       = '{-1, -1};
+    busy_until     = '{-100, -100};
+    ready_since    = '{-1, -1};
+    outstanding    = '{0, 0};
+    row_open_model = '{1'b0, 1'b0};
+    for (int t = 0; t < NUM_TAGS; t++) tag_live_until[t] = -10;
+    for (int p = 0; p < 2; p++) begin
+      row_cfg[p].coarse_shots = SHOTS_W'(SHOTS);
+      row_cfg[p].fine_shots   = SHOTS_W'(SHOTS);
+      row_cfg[p].shot_period  = CYCLES_W'(PERIOD);
+      row_cfg[p].retire_time  = CYCLES_W'(RETIRE);
+      row_cfg[p].ref_timeout  = CYCLES_W'(TIMEOUT);
+      row_cfg[p].dither_mask  = 8'(MASK);
+      row_cfg[p].ref_limit    = STAMP_W'(LIMIT);
+    end
+    glb_cfg.row_count = 16'(ROWS);
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (SHOTS == 0) begin
+      $error("no case selected");
+      errors++;
+    end
+    clear_at = '{cyc + 10, cyc + 12};
+    run_start <= 1'b1;
+    @(posedge clk);
+    run_start <= 1'b0;
+
+    // a stop in the coarse pass of a row lets that row finish
+    if (STOP_ROW >= 0) begin
+      wait (rows_started == STOP_ROW + 1);
+      repeat (20) @(posedge clk);
+      run_stop <= 1'b1;
+      @(posedge clk);
+      run_stop <= 1'b0;
+    end
+
+`ifdef CASE_RESET
+    run_reset_case();
+`endif
+
+    wait (run_done_seen > 0);
+    repeat (20) @(posedge clk);
+
+    if (rows_started != RUN_ROWS || rows_closed != RUN_ROWS || pass_ends != 2 * RUN_ROWS
+        || run_busy || run_done_seen != 1) begin
+      $error("rows %0d closed %0d pass ends %0d busy %b", rows_started, rows_closed, pass_ends,
+             run_busy);
+      errors++;
+    end
+    if (stat_shots != 32'(2 * RUN_ROWS * SHOTS) || stat_invalid != 32'(exp_invalid)
+        || stat_stray != 32'(exp_stray)) begin
+      $error("statistics shots %0d invalid %0d/%0d stray %0d/%0d", stat_shots, stat_invalid,
+             exp_invalid, stat_stray, exp_stray);
+      errors++;
+    end
+    if (seen_err_invalid != exp_invalid || seen_err_stray != exp_stray) begin
+      $error("error events invalid %0d stray %0d", seen_err_invalid, seen_err_stray);
+      errors++;
+    end
+    if (seen_forward != exp_forward || seen_late != exp_late || seen_refused != exp_refused) begin
+      $error("forwarded %0d/%0d late %0d/%0d refused %0d/%0d", seen_forward, exp_forward,
+             seen_late, exp_late, seen_refused, exp_refused);
+      errors++;
+    end
+    if (outstanding[0] != 0 || outstanding[1] != 0) begin
+      $error("events still in flight");
+      errors++;
+    end
+`ifdef CASE_RETIRE
+    if (waited_fires == 0) begin
+      $error("no shot waited for its tag");
+      errors++;
+    end
+`endif
+`ifdef CASE_SCHEDULE
+    if (overlaps == 0 || close_waits == 0) begin
+      $error("coarse passes during readout %0d, starts right after a close %0d", overlaps,
+             close_waits);
+      errors++;
+    end
+`endif
+    $display("shots %0d invalid %0d stray %0d forwarded %0d late %0d refused %0d waits %0d",
+             stat_shots, stat_invalid, stat_stray, seen_forward, seen_late, seen_refused,
+             waited_fires);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED, %0d errors", errors);
+    $finish;
+  end
+
+endmodule

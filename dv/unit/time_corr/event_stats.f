@@ -1,0 +1,2 @@
+-f rtl/mlh_sim.f
+rtl/event/mlh_event_stats.sv

@@ -1,0 +1,335 @@
+// =============================================================================
+// mlh_shot_table.sv : shot tags, reference matching and retire
+// =============================================================================
+
+module mlh_shot_table
+  import mlh_pkg::*;
+  import mlh_event_pkg::*;
+#(
+  parameter int NUM_PORTS = 8
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // fire
+  input  logic                     i_fire,
+  input  pass_ctx_t                i_fire_ctx,
+  input  logic      [DITHER_W-1:0] i_fire_dither,
+  output logic                     o_next_free,
+
+  // pass settings
+  input logic [CYCLES_W-1:0] i_retire_time,
+  input logic [CYCLES_W-1:0] i_ref_timeout,
+  input logic [ STAMP_W-1:0] i_ref_limit,
+  input logic                i_row_parity,
+
+  // reference strobe and early events
+  input logic                            i_ref_valid,
+  input logic [  STAMP_W-1:0]            i_ref_time,
+  input logic [NUM_PORTS-1:0]            i_early,
+  input logic [NUM_PORTS-1:0][TAG_W-1:0] i_early_tag,
+
+  // table and retire
+  output shot_entry_t [NUM_TAGS-1:0] o_shot_table,
+  output logic                       o_any_live,
+  output logic                       o_retire,
+  output logic        [   TAG_W-1:0] o_retire_tag,
+  output logic                       o_retire_valid_shot,
+  output pass_ctx_t                  o_retire_ctx,
+
+  // statistics and error events
+  output logic       [TAG_W:0] o_invalid_inc,
+  output logic                 o_stray,
+  output logic                 o_err_valid,
+  output err_event_t           o_err
+);
+
+  localparam int STRAY_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  logic      [NUM_TAGS-1:0]               live_r;
+  logic      [NUM_TAGS-1:0]               ref_seen_r;
+  logic      [NUM_TAGS-1:0]               invalid_r;
+  pass_ctx_t [NUM_TAGS-1:0]               ctx_r;
+  logic      [NUM_TAGS-1:0][DITHER_W-1:0] dither_r;
+  logic      [NUM_TAGS-1:0][ STAMP_W-1:0] ref_time_r;
+  logic      [NUM_TAGS-1:0]               waiting_r;
+  logic      [NUM_TAGS-1:0][CYCLES_W-1:0] age_r;
+  logic      [   TAG_W-1:0]               fire_ptr_r;
+  logic      [   TAG_W-1:0]               retire_ptr_r;
+
+  logic      [CYCLES_W-1:0]               retire_last;
+  logic      [CYCLES_W-1:0]               timeout_last;
+
+  assign retire_last  = (i_retire_time == '0) ? '0 : i_retire_time - 1'b1;
+  assign timeout_last = (i_ref_timeout == '0) ? '0 : i_ref_timeout - 1'b1;
+  assign o_next_free  = !live_r[fire_ptr_r];
+  assign o_any_live   = |live_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      o_shot_table[t].live     = live_r[t];
+      o_shot_table[t].ref_seen = ref_seen_r[t];
+      o_shot_table[t].invalid  = invalid_r[t];
+      o_shot_table[t].ctx      = ctx_r[t];
+      o_shot_table[t].dither   = dither_r[t];
+      o_shot_table[t].ref_time = ref_time_r[t];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Oldest waiting shot
+  // ---------------------------------------------------------------------------
+  // Live tags run in fire order from the retire pointer, so the first waiting
+  // tag found from there is the oldest.
+  logic [NUM_TAGS-1:0] take;
+  logic                any_waiting;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic             found;
+    take  = '0;
+    found = 1'b0;
+    for (int k = 0; k < NUM_TAGS; k++) begin
+      tag = retire_ptr_r + TAG_W'(k);
+      if (waiting_r[tag] && !found) begin
+        take[tag] = i_ref_valid;
+        found     = 1'b1;
+      end
+    end
+    any_waiting = found;
+  end
+
+  assign o_stray = i_ref_valid && !any_waiting;
+
+  // ---------------------------------------------------------------------------
+  // Per-tag events this cycle
+  // ---------------------------------------------------------------------------
+  logic [NUM_TAGS-1:0] last_live;
+  logic [NUM_TAGS-1:0] timeout;
+  logic [NUM_TAGS-1:0] early;
+  logic [NUM_TAGS-1:0] over_limit;
+  logic [NUM_TAGS-1:0] turn_invalid;
+  logic [NUM_TAGS-1:0] fire_here;
+  logic                ref_over;
+
+  assign ref_over = i_ref_time > i_ref_limit;
+
+  always_comb begin
+    early = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_early[p]) early[i_early_tag[p]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      fire_here[t]    = i_fire && (fire_ptr_r == TAG_W'(t));
+      last_live[t]    = live_r[t] && (age_r[t] == retire_last);
+      timeout[t]      = waiting_r[t] && !take[t] && ((age_r[t] == timeout_last) || last_live[t]);
+      over_limit[t]   = take[t] && ref_over;
+      turn_invalid[t] = live_r[t] && !invalid_r[t] && (timeout[t] || early[t] || over_limit[t]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r       <= '0;
+      waiting_r    <= '0;
+      fire_ptr_r   <= '0;
+      retire_ptr_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (fire_here[t]) begin
+          live_r[t]    <= 1'b1;
+          waiting_r[t] <= 1'b1;
+        end else begin
+          if (last_live[t]) live_r[t] <= 1'b0;
+          if (take[t] || timeout[t]) waiting_r[t] <= 1'b0;
+        end
+      end
+      if (i_fire) fire_ptr_r <= fire_ptr_r + 1'b1;
+      if (|last_live) retire_ptr_r <= retire_ptr_r + 1'b1;
+    end
+  end
+
+  // Flags are control state and are reset. Dither, reference time and age
+  // are only read while the tag is live.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_seen_r <= '0;
+      invalid_r  <= '0;
+      ctx_r      <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (fire_here[t]) begin
+          ref_seen_r[t] <= 1'b0;
+          invalid_r[t]  <= 1'b0;
+          ctx_r[t]      <= i_fire_ctx;
+        end else begin
+          if (take[t]) ref_seen_r[t] <= 1'b1;
+          if (turn_invalid[t]) invalid_r[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (fire_here[t]) begin
+        dither_r[t] <= i_fire_dither;
+        age_r[t]    <= '0;
+      end else if (age_r[t] != '1) begin
+        age_r[t] <= age_r[t] + 1'b1;
+      end
+      if (take[t]) ref_time_r[t] <= i_ref_time;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retire
+  // ---------------------------------------------------------------------------
+  logic                  retire_r;
+  logic      [TAG_W-1:0] retire_tag_r;
+  logic                  retire_valid_r;
+  pass_ctx_t             retire_ctx_r;
+  logic      [TAG_W-1:0] retire_tag;
+
+  always_comb begin
+    retire_tag = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (last_live[t]) retire_tag = TAG_W'(t);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) retire_r <= 1'b0;
+    else retire_r <= |last_live;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|last_live) begin
+      retire_tag_r <= retire_tag;
+      retire_ctx_r <= ctx_r[retire_tag];
+      retire_valid_r <= (ref_seen_r[retire_tag] || take[retire_tag])
+                     && !invalid_r[retire_tag] && !turn_invalid[retire_tag];
+    end
+  end
+
+  assign o_retire            = retire_r;
+  assign o_retire_tag        = retire_tag_r;
+  assign o_retire_valid_shot = retire_valid_r;
+  assign o_retire_ctx        = retire_ctx_r;
+
+  // ---------------------------------------------------------------------------
+  // Statistics pulses
+  // ---------------------------------------------------------------------------
+  logic [TAG_W:0] invalid_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) invalid_inc_r <= '0;
+    else invalid_inc_r <= (TAG_W + 1)'($countones(turn_invalid));
+  end
+
+  assign o_invalid_inc = invalid_inc_r;
+
+  // ---------------------------------------------------------------------------
+  // Error events, one a cycle
+  // ---------------------------------------------------------------------------
+  logic       [NUM_TAGS-1:0]      pend_r;
+  logic       [NUM_TAGS-1:0][1:0] pend_reason_r;
+  logic       [NUM_TAGS-1:0]      pend_parity_r;
+  logic       [ STRAY_W-1:0]      stray_pend_r;
+  logic                           stray_parity_r;
+  logic       [NUM_TAGS-1:0]      pick;
+  logic       [   TAG_W-1:0]      pick_tag;
+  logic                           pick_stray;
+  logic                           err_valid_r;
+  err_event_t                     err_r;
+
+  always_comb begin
+    pick     = '0;
+    pick_tag = '0;
+    for (int t = NUM_TAGS - 1; t >= 0; t--) begin
+      if (pend_r[t]) begin
+        pick     = '0;
+        pick[t]  = 1'b1;
+        pick_tag = TAG_W'(t);
+      end
+    end
+  end
+
+  assign pick_stray = !(|pend_r) && (stray_pend_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r       <= '0;
+      stray_pend_r <= '0;
+    end else begin
+      pend_r <= (pend_r & ~pick) | turn_invalid;
+      if (o_stray && !pick_stray) begin
+        if (stray_pend_r != '1) stray_pend_r <= stray_pend_r + 1'b1;
+      end else if (!o_stray && pick_stray) begin
+        stray_pend_r <= stray_pend_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (turn_invalid[t]) begin
+        pend_parity_r[t] <= ctx_r[t].parity;
+        if (timeout[t]) pend_reason_r[t] <= INVALID_TIMEOUT;
+        else if (early[t]) pend_reason_r[t] <= INVALID_EARLY;
+        else pend_reason_r[t] <= INVALID_REF_LIMIT;
+      end
+    end
+    if (o_stray) stray_parity_r <= i_row_parity;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_valid_r <= 1'b0;
+    else err_valid_r <= (|pend_r) || pick_stray;
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r        <= '0;
+    err_r.source <= ERR_SRC_SEQ;
+    if (|pend_r) begin
+      err_r.code      <= SEQ_ERR_INVALID;
+      err_r.parity    <= pend_parity_r[pick_tag];
+      err_r.info[2:0] <= pick_tag;
+      err_r.info[5:4] <= pend_reason_r[pick_tag];
+    end else begin
+      err_r.code   <= SEQ_ERR_STRAY;
+      err_r.parity <= stray_parity_r;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_one_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(last_live));
+
+  a_retire_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|last_live) |-> last_live[retire_ptr_r]);
+
+  a_fire_free_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire |-> !live_r[fire_ptr_r]);
+
+  a_take_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
+`endif
+
+endmodule
