@@ -252,6 +252,7 @@ package mlh_pkg;
     logic [BINS_PER_WORD-1:0][CBIN_W-1:0] cbins;
     logic [BINS_PER_WORD-1:0]             bin_ok;
     logic [BINS_PER_WORD-1:0][BIN_W-1:0]  raw;      // for the dead-span seeds
+    logic [BINS_PER_WORD-1:0][SEED_W-1:0] dead;     // unscaled dead-span sums
     logic [LPIX_W-1:0]                    lpix;
     logic [WIN_W-1:0]                     window;
     logic [BIN_IDX_W-2:0]                 word;

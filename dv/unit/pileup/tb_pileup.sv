@@ -1,0 +1,442 @@
+// =============================================================================
+// tb_pileup.sv : pile-up correction against an arithmetic model
+// =============================================================================
+// Modes (one define or none): DR12 sparse bins at 16 SPADs must come out as
+// h exactly, DR4 fine pass with heavy discards, SEED_LEAVE the fine seed that
+// should leave the dead span inside the window, RESET a reset in mid-traffic
+// followed by new pixels from the first cycle after it.
+
+module tb_pileup;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import mlh_pkg::*;
+
+  localparam int PPB = 16;
+
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  row_cfg_t    [1:0]          row_cfg;
+  zoom_pixel_t [1:0][PPB-1:0] zoom;
+  logic                       in_valid;
+  lane_item_t                 in_item;
+  pix_ctx_t                   in_ctx;
+  logic                       in_ready;
+  logic                       out_valid;
+  cbin_item_t                 out_item;
+  pix_ctx_t                   out_ctx;
+  logic                       out_ready;
+
+  always #1 clk = ~clk;
+
+  mlh_pileup #(
+      .PIX_PER_BANK(PPB)
+  ) dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_row_cfg(row_cfg),
+      .i_zoom   (zoom),
+      .i_valid  (in_valid),
+      .i_item   (in_item),
+      .i_ctx    (in_ctx),
+      .o_ready  (in_ready),
+      .o_valid  (out_valid),
+      .o_item   (out_item),
+      .o_ctx    (out_ctx),
+      .i_ready  (out_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model, written from the pile-up section of the specification
+  // ---------------------------------------------------------------------------
+  function automatic void recip(input longint x, output longint q, output int l);
+    longint xn;
+    if (x == 0) x = 1;
+    l  = 0;
+    xn = x;
+    while (xn < 32768) begin
+      xn = xn << 1;
+      l++;
+    end
+    q = ((64'd1 << 37) + xn - 1) / xn;
+  endfunction
+
+  typedef struct {
+    lane_item_t item;
+    pix_ctx_t   ctx;
+  } stim_t;
+
+  stim_t      stim_q          [$];
+  cbin_item_t exp_q           [$];
+  pix_ctx_t   exp_ctx_q       [$];
+  longint     exp_live_q      [$];  // live count of the even and odd bin, for checks
+
+  int         errors = 0;
+  int         checked = 0;
+  int         clamps = 0;
+  int         mode_checks = 0;
+
+  // one block (pixel or window) of bins h, with its configuration
+  task automatic add_block(input bit fine, input bit parity, input int lpix, input int window,
+                           input int nbins, input int h[], input pix_ctx_t ctx,
+                           input bit pixel_first, input bit pixel_last);
+    row_cfg_t cfg = row_cfg[parity];
+    int       span;
+    int       g;
+    longint   d;
+    longint   s;
+    longint   sigma = 0;
+    longint   dead                    [];
+    int       words = (nbins + 1) / 2;
+    dead = new[2 * words];
+    span = fine ? int'(cfg.fine_dead_span) : int'(cfg.coarse_dead_span);
+    if (span > 128) span = 128;
+    g = fine ? int'(cfg.fine_spads_log2) : int'(cfg.coarse_spads_log2);
+    if (g > 4) g = 4;
+    d = ctx.denom;
+    s = d << g;
+    if (fine) begin
+      longint qc;
+      int     lc;
+      longint rho;
+      longint c = zoom[parity][lpix].coarse_denom;
+      recip(c == 0 ? 1 : c, qc, lc);
+      rho   = (d * qc) >> (21 - lc);
+      sigma = (longint'(zoom[parity][lpix].windows[window].seed) * rho + 32768) >> 16;
+      if (sigma > (1 << 24) - 1) sigma = (1 << 24) - 1;
+    end
+    for (int i = 0; i < 2 * words; i++) begin
+      dead[i] = 0;
+      for (int j = 0; j < i; j++) begin
+        if (span == 0 || j >= i - span) dead[i] += (j < nbins) ? h[j] : 0;
+      end
+    end
+    for (int word = 0; word < words; word++) begin
+      stim_t      st;
+      cbin_item_t ex;
+      ex                 = '0;
+      st.item            = '0;
+      st.item.lpix       = LPIX_W'(lpix);
+      st.item.window     = WIN_W'(window);
+      st.item.word       = (BIN_IDX_W - 1)'(word);
+      st.item.first      = (word == 0);
+      st.item.last       = (word == words - 1);
+      st.item.pix_last   = (word == words - 1) && pixel_last;
+      st.item.ctx.half   = fine;
+      st.item.ctx.pass   = fine ? PASS_FINE : PASS_COARSE;
+      st.item.ctx.parity = parity;
+      // only the pixel's first item carries a meaningful context
+      st.ctx             = (word == 0 && pixel_first) ? ctx : pix_ctx_t'($urandom);
+      ex.lpix            = st.item.lpix;
+      ex.window          = st.item.window;
+      ex.word            = st.item.word;
+      ex.first           = st.item.first;
+      ex.last            = st.item.last;
+      ex.pix_last        = st.item.pix_last;
+      ex.ctx             = st.item.ctx;
+      ex.no_denom        = (d == 0);
+      for (int b = 0; b < 2; b++) begin
+        int     i = 2 * word + b;
+        bit     ok = (i < nbins);
+        longint hv = ok ? h[i] : 0;
+        longint live;
+        longint q;
+        int     l;
+        longint c;
+        // the count of an unused bin is junk on the bus and must be ignored
+        st.item.counts[b] = ok ? BIN_W'(h[i]) : BIN_W'($urandom);
+        st.item.bin_ok[b] = ok;
+        ex.bin_ok[b]      = ok;
+        ex.raw[b]         = BIN_W'(hv);
+        ex.dead[b]        = SEED_W'(dead[i]);
+        live              = s - dead[i] - sigma;
+        if (live < 1) begin
+          live = 1;
+          if (ok && d != 0) begin
+            ex.live_clamp = 1'b1;
+            clamps++;
+          end
+        end
+        recip(live, q, l);
+        c = (hv * s * q) >> (29 - l);
+        if (c > (1 << 28) - 1) c = (1 << 28) - 1;
+        if (!ok || d == 0) c = 0;
+        ex.cbins[b] = CBIN_W'(c);
+        exp_live_q.push_back(live);
+      end
+      stim_q.push_back(st);
+      exp_q.push_back(ex);
+      exp_ctx_q.push_back(ctx);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random configuration and histograms
+  // ---------------------------------------------------------------------------
+  function automatic void random_cfg(input bit parity);
+    row_cfg[parity] = row_cfg_t'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
+    row_cfg[parity].coarse_spads_log2 = $urandom_range(0, 1) ? 3'd0 : 3'd4;
+    row_cfg[parity].fine_spads_log2 = $urandom_range(0, 1) ? 3'd0 : 3'd4;
+    if ($urandom_range(0, 9) == 0) row_cfg[parity].coarse_spads_log2 = 3'($urandom_range(0, 7));
+    case ($urandom_range(
+        0, 4
+    ))
+      0:       row_cfg[parity].coarse_dead_span = 0;
+      1:       row_cfg[parity].coarse_dead_span = 1;
+      2:       row_cfg[parity].coarse_dead_span = COARSE_BINS_W'($urandom_range(100, 1023));
+      3:       row_cfg[parity].coarse_dead_span = 128;
+      default: row_cfg[parity].coarse_dead_span = COARSE_BINS_W'($urandom_range(2, 40));
+    endcase
+    case ($urandom_range(
+        0, 3
+    ))
+      0:       row_cfg[parity].fine_dead_span = 0;
+      1:       row_cfg[parity].fine_dead_span = 1;
+      2:       row_cfg[parity].fine_dead_span = FINE_BINS_W'($urandom_range(64, 127));
+      default: row_cfg[parity].fine_dead_span = FINE_BINS_W'($urandom_range(2, 63));
+    endcase
+  endfunction
+
+  function automatic int random_count(input int level);
+    case ($urandom_range(
+        0, 39
+    ))
+      0:       return $urandom_range(0, 4095);
+      1:       return 4095;
+      default: return ($urandom_range(0, 3) == 0) ? $urandom_range(0, level) : 0;
+    endcase
+  endfunction
+
+  function automatic pix_ctx_t random_ctx();
+    pix_ctx_t ctx = pix_ctx_t'($urandom);
+    case ($urandom_range(
+        0, 5
+    ))
+      0:       ctx.denom = 0;
+      1:       ctx.denom = SHOTS_W'($urandom_range(1, 20));
+      2:       ctx.denom = 1024;
+      default: ctx.denom = SHOTS_W'($urandom_range(16, 1024));
+    endcase
+    return ctx;
+  endfunction
+
+  task automatic random_pixel(input bit fine, input bit parity, input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       level = $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(0, 300);
+    if (!fine) begin
+      int nbins = $urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 140);
+      int h[] = new[nbins];
+      foreach (h[i]) h[i] = random_count(level);
+      add_block(1'b0, parity, lpix, 0, nbins, h, ctx, 1'b1, 1'b1);
+    end else begin
+      int nwin = $urandom_range(1, 4);
+      int nbins = $urandom_range(16, 64);
+      for (int w = 0; w < nwin; w++) begin
+        int h[] = new[nbins];
+        foreach (h[i]) h[i] = random_count(level);
+        add_block(1'b1, parity, lpix, w, nbins, h, ctx, w == 0, w == nwin - 1);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+  // Sparse bins, no event in the dead span of any nonzero bin: c = h x 256.
+  task automatic dr12_pixel(input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[256];
+    row_cfg[0].coarse_spads_log2 = 3'd4;
+    row_cfg[0].coarse_dead_span = 3;
+    ctx.denom = SHOTS_W'($urandom_range(16, 1024));
+    foreach (h[i]) h[i] = (i % 4 == 0) ? $urandom_range(0, 4095) : 0;
+    add_block(1'b0, 1'b0, lpix, 0, 256, h, ctx, 1'b1, 1'b1);
+    for (int k = exp_q.size() - 128; k < exp_q.size(); k++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (exp_q[k].cbins[b] != CBIN_W'(exp_q[k].raw[b]) << 8)
+          $error(
+              "model: sparse bin %0d gives %0d for h %0d",
+              2 * k + b,
+              exp_q[k].cbins[b],
+              exp_q[k].raw[b]
+          );
+        mode_checks++;
+      end
+    end
+  endtask
+
+  // Fine pass of a pixel with 256 of 1,024 shots discarded, seed scaled by D/Dc.
+  task automatic dr4_pixel(input int lpix, input int seed);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[32];
+    ctx.denom = 768;
+    row_cfg[1].fine_spads_log2 = 3'd0;
+    row_cfg[1].fine_dead_span = 0;
+    zoom[1][lpix].coarse_denom = 1024;
+    zoom[1][lpix].windows[0].seed = SEED_W'(seed);
+    foreach (h[i]) h[i] = $urandom_range(0, 30);
+    add_block(1'b1, 1'b1, lpix, 0, 32, h, ctx, 1'b1, 1'b1);
+    // live count of bin 0 is 768 - seed x 0.75, never 768 - seed
+    if (exp_live_q[exp_live_q.size()-32] != 768 - (seed * 3 + 2) / 4)
+      $error("model: live %0d at bin 0 with seed %0d", exp_live_q[exp_live_q.size()-32], seed);
+    mode_checks++;
+  endtask
+
+  // Review case: 600 coarse events 7.5 ns before the window, dead time 8 ns,
+  // 64 fine bins of 125 ps. From bin 4 on they have left the dead span and the
+  // live count is D = 1,000.
+  int seed_leave_start;
+  task automatic seed_leave_pixel(input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[64];
+    ctx.denom                     = 1000;
+    row_cfg[1].fine_spads_log2    = 3'd0;
+    row_cfg[1].fine_dead_span     = 64;
+    row_cfg[1].fine_width         = 2'd1;
+    zoom[1][lpix].coarse_denom    = 1000;
+    zoom[1][lpix].windows[0].seed = 600;
+    foreach (h[i]) h[i] = 0;
+    h[20] = 10;
+    seed_leave_start = exp_q.size();
+    add_block(1'b1, 1'b1, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drivers and checker
+  // ---------------------------------------------------------------------------
+  int cycles = 0;
+  int stalls = 0;
+  int resets = 0;
+
+  initial begin
+    rst_n     = 1'b0;
+    in_valid  = 1'b0;
+    in_item   = '0;
+    in_ctx    = '0;
+    out_ready = 1'b0;
+    zoom      = '0;
+    random_cfg(0);
+    random_cfg(1);
+`ifdef DR12
+    for (int p = 0; p < 8; p++) dr12_pixel(p);
+`elsif DR4
+    for (int p = 0; p < 8; p++) dr4_pixel(p, $urandom_range(0, 900));
+`elsif SEED_LEAVE
+    seed_leave_pixel(0);
+`else
+    // the table is static while the readout runs
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int lpix = 0; lpix < PPB; lpix++) begin
+        zoom[parity][lpix] = zoom_pixel_t'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+        if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
+        for (int w = 0; w < 4; w++) begin
+          if ($urandom_range(0, 1))
+            zoom[parity][lpix].windows[w].seed = ($urandom_range(
+                0, 7
+            ) == 0) ? SEED_W'($urandom_range(
+                0, 4000000
+            )) : SEED_W'($urandom_range(
+                0, 3000
+            ));
+        end
+      end
+    end
+    for (int p = 0; p < 40; p++) random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
+`endif
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (stim_q.size() > 0) begin
+      automatic stim_t st = stim_q[0];
+      automatic bit want = ($urandom_range(0, 4) != 0);
+      #0.1;
+`ifdef RESET
+      if (cycles == 700 || cycles == 1400) begin
+        in_valid = 1'b0;
+        rst_n    = 1'b0;
+        stim_q.delete();
+        exp_q.delete();
+        exp_ctx_q.delete();
+        exp_live_q.delete();
+        repeat (3) begin
+          @(posedge clk);
+          #0.1;
+          if (in_ready || out_valid) $error("ready or valid during reset");
+        end
+        for (int p = 0; p < 10; p++) random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p);
+        rst_n = 1'b1;
+        resets++;
+        st = stim_q[0];
+      end
+`endif
+      in_item  = st.item;
+      in_ctx   = st.ctx;
+      in_valid = want && in_ready;
+      @(posedge clk);
+      if (in_valid) void'(stim_q.pop_front());
+    end
+    #0.1;
+    in_valid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (rst_n) begin
+      if (out_valid && out_ready) begin
+        automatic cbin_item_t ex = exp_q.pop_front();
+        automatic pix_ctx_t   ec = exp_ctx_q.pop_front();
+        checked++;
+        if (out_item !== ex) begin
+          errors++;
+          if (errors < 10) $error("item %0d: got %p, expected %p", checked, out_item, ex);
+        end else if (out_ctx !== ec) begin
+          errors++;
+          if (errors < 10) $error("item %0d: context %p, expected %p", checked, out_ctx, ec);
+        end
+`ifdef SEED_LEAVE
+        begin
+          automatic int word = checked - 1 - seed_leave_start;
+          for (int b = 0; b < 2; b++) begin
+            automatic int i = 2 * word + b;
+            // with no fine events the live count is the corrected value of a
+            // single event: c x live = h x D x 256
+            if (i == 20 && out_item.cbins[0] != CBIN_W'(10 * 256)) begin
+              errors++;
+              $error("bin 20 corrected to %0d, expected %0d with the seed gone", out_item.cbins[0],
+                     10 * 256);
+            end
+          end
+          mode_checks++;
+        end
+`endif
+      end
+      out_ready <= ($urandom_range(0, 3) != 0);
+      if (out_valid && !out_ready) stalls++;
+      if (stim_q.size() == 0 && exp_q.size() == 0) begin
+        if (errors == 0 && checked > 0 && stalls > 0) $display("TEST PASSED");
+        else $error("TEST FAILED, %0d errors, %0d items, %0d stalls", errors, checked, stalls);
+        $display("items %0d, clamped bins %0d, mode checks %0d, resets %0d", checked, clamps,
+                 mode_checks, resets);
+        $finish;
+      end
+      if (cycles > 400000) begin
+        $error("watchdog, %0d items left", exp_q.size());
+        $finish;
+      end
+    end
+  end
+
+endmodule

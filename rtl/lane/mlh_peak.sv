@@ -1,0 +1,816 @@
+// =============================================================================
+// mlh_peak.sv : matched filter, candidates, threshold and echo measurement
+// =============================================================================
+
+module mlh_peak
+  import mlh_pkg::*;
+  import mlh_lane_pkg::*;
+#(
+    parameter int PIX_PER_BANK = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input row_cfg_t    [             1:0]                                 i_row_cfg,
+    input zoom_pixel_t [             1:0][PIX_PER_BANK-1:0]               i_zoom,
+    input logic        [PIX_PER_BANK-1:0][ MAX_WINDOWS-1:0][TOTSUM_W-1:0] i_tot_sum,
+
+    input  logic       i_valid,
+    input  cbin_item_t i_item,
+    input  pix_ctx_t   i_ctx,
+    output logic       o_ready,
+
+    output logic           o_cand_valid,
+    output coarse_result_t o_cand,
+    input  logic           i_cand_ready,
+
+    output logic       o_meas_valid,
+    output echo_meas_t o_meas,
+    input  logic       i_meas_ready
+);
+
+  localparam int NB = BINS_PER_WORD;
+  localparam int PIX_W = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;  // local pixel bits in use
+  localparam int STORE_W = WINDOW_WORDS;
+  localparam int MEAS_DEPTH = 4;
+  localparam int HALF_TAPS = NUM_SLOTS / 2;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [BIN_IDX_W-1:0] bin;
+    logic [FILT_W-1:0]    y;
+    logic [SEED_W-1:0]    seed;
+    logic [BOX_W-1:0]     box;
+    logic [CNT_W-1:0]     count;
+  } slot_t;
+
+  // ---------------------------------------------------------------------------
+  // Filter
+  // ---------------------------------------------------------------------------
+  logic                enable;
+  logic                filt_valid;
+  word_meta_t          filt_meta;
+  bin_t       [NB-1:0] filt_bin;
+
+  mlh_peak_filter u_filter (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (enable),
+      .i_row_cfg(i_row_cfg),
+      .i_valid  (i_valid),
+      .i_item   (i_item),
+      .i_ctx    (i_ctx),
+      .o_ready  (o_ready),
+      .o_valid  (filt_valid),
+      .o_meta   (filt_meta),
+      .o_bins   (filt_bin)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision, local maxima and window maximum
+  // ---------------------------------------------------------------------------
+  // Output word m holds bins 2m and 2m+1. Its arrival decides the bins of
+  // word m-1, whose right neighbours it holds.
+  row_cfg_t                                     filt_cfg;
+  index_t                                       filt_bins;
+  index_t                                       bin_even;
+  index_t                                       bin_odd;
+  logic                                         even_ok;
+  logic                                         odd_ok;
+  logic                                         even_max;
+  logic                                         odd_max;
+
+  bin_t       [     NB-1:0]                     prev_r;
+  logic       [ FILT_W-1:0]                     before_r;  // y of bin 2m-3
+  logic                                         d_valid_r;
+  word_meta_t                                   d_meta_r;
+  slot_t                                        d_new_r;
+
+  // window maximum
+  index_t                                       best_bin_r;
+  logic       [ FILT_W-1:0]                     best_prev_r;
+  logic       [ FILT_W-1:0]                     best_peak_r;
+  logic       [ FILT_W-1:0]                     best_next_r;
+  logic       [ CBIN_W-1:0]                     best_c_r;
+
+  logic       [STORE_W-1:0][NB-1:0][CBIN_W-1:0] store_r;
+
+  index_t                                       store_word;
+
+  assign store_word = filt_meta.index - index_t'(2);
+  assign filt_cfg = i_row_cfg[filt_meta.pass.parity];
+  assign filt_bins = block_bins(filt_cfg.coarse_bins, filt_cfg.fine_bins, filt_meta.pass.pass);
+  assign bin_even = index_t'((filt_meta.index - index_t'(3)) <<< 1);
+  assign bin_odd = bin_even + index_t'(1);
+  assign even_ok = (bin_even >= 0) && (bin_even < filt_bins);
+  assign odd_ok = (bin_odd >= 0) && (bin_odd < filt_bins);
+  assign even_max = even_ok && (bin_even == 0 || prev_r[0].y > before_r)
+                            && (bin_even == filt_bins - 1 || prev_r[0].y >= prev_r[1].y);
+  assign odd_max  = odd_ok && (bin_odd == 0 || prev_r[1].y > prev_r[0].y)
+                           && (bin_odd == filt_bins - 1 || prev_r[1].y >= filt_bin[0].y);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+    end else if (enable) begin
+      d_valid_r <= filt_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable && filt_valid) begin
+      d_meta_r <= filt_meta;
+      before_r <= prev_r[1].y;
+      prev_r   <= filt_bin;
+
+      d_new_r  <= '0;
+      if (even_max) begin
+        d_new_r <= '{
+            valid: 1'b1,
+            bin: BIN_IDX_W'(bin_even),
+            y: prev_r[0].y,
+            seed: prev_r[0].dead,
+            box: prev_r[0].box,
+            count: prev_r[0].count
+        };
+      end else if (odd_max) begin
+        d_new_r <= '{
+            valid: 1'b1,
+            bin: BIN_IDX_W'(bin_odd),
+            y: prev_r[1].y,
+            seed: prev_r[1].dead,
+            box: prev_r[1].box,
+            count: prev_r[1].count
+        };
+      end
+
+      // the odd bin competes with the even bin's result in the same cycle
+      if (even_ok && (bin_even == 0 || prev_r[0].y > best_peak_r)) begin
+        best_bin_r  <= bin_even;
+        best_prev_r <= before_r;
+        best_peak_r <= prev_r[0].y;
+        best_next_r <= prev_r[1].y;
+        best_c_r    <= prev_r[0].c;
+        if (odd_ok && prev_r[1].y > prev_r[0].y) begin
+          best_bin_r  <= bin_odd;
+          best_prev_r <= prev_r[0].y;
+          best_peak_r <= prev_r[1].y;
+          best_next_r <= filt_bin[0].y;
+          best_c_r    <= prev_r[1].c;
+        end
+      end else if (odd_ok && (bin_odd == 0 || prev_r[1].y > best_peak_r)) begin
+        best_bin_r  <= bin_odd;
+        best_prev_r <= prev_r[0].y;
+        best_peak_r <= prev_r[1].y;
+        best_next_r <= filt_bin[0].y;
+        best_c_r    <= prev_r[1].c;
+      end
+
+      if (filt_meta.pass.pass == PASS_FINE && filt_meta.index >= index_t'(2)
+          && filt_meta.index < index_t'(STORE_W + 2)) begin
+        store_r[store_word[4:0]] <= {filt_bin[1].c, filt_bin[0].c};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Collector, eight candidates sorted by strength
+  // ---------------------------------------------------------------------------
+  slot_t    [NUM_CANDS-1:0] list_r;
+  logic                     last_valid_r;
+  logic     [BIN_IDX_W-1:0] last_bin_r;
+  logic     [   FILT_W-1:0] last_y_r;
+
+  row_cfg_t                 d_cfg;
+  logic     [          3:0] d_taps;
+  logic                     within_span;
+  logic                     insert;
+  slot_t    [NUM_CANDS-1:0] compact;
+  slot_t    [NUM_CANDS-1:0] merged;
+  int                       remove_at;
+  int                       position;
+
+  assign d_cfg       = i_row_cfg[d_meta_r.pass.parity];
+  assign d_taps      = taps_used(d_cfg.num_taps);
+  assign within_span = last_valid_r && ((d_new_r.bin - last_bin_r) < BIN_IDX_W'(d_taps));
+
+  always_comb begin
+    remove_at = NUM_CANDS;
+    for (int slot = 0; slot < NUM_CANDS; slot++) begin
+      if (within_span && list_r[slot].valid && list_r[slot].bin == last_bin_r) begin
+        remove_at = slot;
+      end
+    end
+    for (int slot = 0; slot < NUM_CANDS; slot++) begin
+      if (slot < remove_at) begin
+        compact[slot] = list_r[slot];
+      end else if (slot + 1 < NUM_CANDS) begin
+        compact[slot] = list_r[slot+1];
+      end else begin
+        compact[slot] = '0;
+      end
+    end
+    // compare against the stored list to keep the compaction off this path
+    position = 0;
+    for (int slot = 0; slot < NUM_CANDS; slot++) begin
+      if (list_r[slot].valid && slot != remove_at && list_r[slot].y >= d_new_r.y) begin
+        position++;
+      end
+    end
+    for (int slot = 0; slot < NUM_CANDS; slot++) begin
+      if (slot < position) begin
+        merged[slot] = compact[slot];
+      end else if (slot == position) begin
+        merged[slot] = d_new_r;
+      end else begin
+        merged[slot] = compact[slot-1];
+      end
+    end
+    insert = d_new_r.valid && (!within_span || d_new_r.y > last_y_r) && position < NUM_CANDS;
+  end
+
+  logic                    c_valid_r;
+  word_meta_t              c_meta_r;
+  index_t                  win_bin_r;
+  logic       [FILT_W-1:0] win_prev_r;
+  logic       [FILT_W-1:0] win_peak_r;
+  logic       [FILT_W-1:0] win_next_r;
+  logic       [  CBIN_W:0] half_r;
+  logic                    peak_above_r;
+
+  logic                    fine_ok_r;
+  logic       [CBIN_W-1:0] fine_ambient_r;
+  logic       [FILT_W-1:0] fine_response_r;
+  logic       [ THR_W-1:0] fine_thr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_valid_r    <= 1'b0;
+      last_valid_r <= 1'b0;
+      for (int slot = 0; slot < NUM_CANDS; slot++) begin
+        list_r[slot].valid <= 1'b0;
+      end
+    end else if (enable) begin
+      c_valid_r <= d_valid_r;
+      if (d_valid_r && d_meta_r.start) begin
+        last_valid_r <= 1'b0;
+        for (int slot = 0; slot < NUM_CANDS; slot++) begin
+          list_r[slot].valid <= 1'b0;
+        end
+      end else if (d_valid_r && insert) begin
+        list_r       <= merged;
+        last_valid_r <= 1'b1;
+        last_bin_r   <= d_new_r.bin;
+        last_y_r     <= d_new_r.y;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable && d_valid_r) begin
+      c_meta_r     <= d_meta_r;
+      win_bin_r    <= best_bin_r;
+      win_prev_r   <= best_prev_r;
+      win_peak_r   <= best_peak_r;
+      win_next_r   <= best_next_r;
+      half_r       <= (CBIN_W + 1)'(best_c_r) + (CBIN_W + 1)'(fine_ambient_r);
+      peak_above_r <= best_c_r > fine_ambient_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stall
+  // ---------------------------------------------------------------------------
+  logic       d_stop;
+  logic       snap_busy_r;
+  logic [2:0] meas_level;
+  logic [2:0] meas_inflight_r;
+  logic       meas_room;
+
+  assign d_stop    = d_valid_r && d_meta_r.stop;
+  assign meas_room = (3'(meas_level) + meas_inflight_r) <= 3'(MEAS_DEPTH - 2);
+
+  always_comb begin
+    enable = 1'b1;
+    if (d_stop && d_meta_r.pass.pass == PASS_COARSE && snap_busy_r) begin
+      enable = 1'b0;
+    end
+    if (d_stop && d_meta_r.pass.pass == PASS_FINE && (!fine_ok_r || !meas_room)) begin
+      enable = 1'b0;
+    end
+  end
+
+  logic c_fire;
+  logic c_fire_coarse;
+  logic c_fire_fine;
+
+  assign c_fire        = enable && c_valid_r && c_meta_r.stop;
+  assign c_fire_coarse = c_fire && c_meta_r.pass.pass == PASS_COARSE;
+  assign c_fire_fine   = c_fire && c_meta_r.pass.pass == PASS_FINE;
+
+  // ---------------------------------------------------------------------------
+  // Threshold requests
+  // ---------------------------------------------------------------------------
+  logic                     coarse_pend_r;
+  logic     [  TOTAL_W-1:0] coarse_num_r;
+  logic     [RECIP_X_W-1:0] coarse_div_r;
+  logic                     fine_pend_r;
+  logic     [  TOTAL_W-1:0] fine_num_r;
+  logic     [  SHOTS_W-1:0] fine_denom_r;
+  logic     [RECIP_X_W-1:0] fine_div_r;
+  logic     [          2:0] fine_shift_r;
+  logic                     req_parity_r;
+  logic                     fine_parity_r;
+
+  logic                     eng_req;
+  logic                     eng_kind;
+  logic                     eng_parity;
+  row_cfg_t                 eng_cfg;
+  logic     [     W1_W-1:0] eng_w1;
+  logic     [     W2_W-1:0] eng_w2;
+  logic                     eng_done;
+  logic                     eng_done_kind;
+  logic     [   CBIN_W-1:0] eng_ambient;
+  logic     [   FILT_W-1:0] eng_response;
+  logic     [    THR_W-1:0] eng_thr;
+
+  assign eng_req    = coarse_pend_r || fine_pend_r;
+  assign eng_kind   = !coarse_pend_r;
+  assign eng_parity = coarse_pend_r ? req_parity_r : fine_parity_r;
+  assign eng_cfg    = i_row_cfg[eng_parity];
+
+  // template sums of both row sets, static while a row is read out
+  logic [1:0][W1_W-1:0] sum_w1_r;
+  logic [1:0][W2_W-1:0] sum_w2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int parity = 0; parity < 2; parity++) begin
+      logic [     3:0] used;
+      logic [W1_W-1:0] w1;
+      logic [W2_W-1:0] w2;
+      used = taps_used(i_row_cfg[parity].num_taps);
+      w1   = '0;
+      w2   = '0;
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        if (tap < int'(used)) begin
+          w1 = w1 + W1_W'(i_row_cfg[parity].taps[tap]);
+          w2 = w2 + W2_W'(i_row_cfg[parity].taps[tap] * i_row_cfg[parity].taps[tap]);
+        end
+      end
+      sum_w1_r[parity] <= w1;
+      sum_w2_r[parity] <= w2;
+    end
+  end
+
+  assign eng_w1 = sum_w1_r[eng_parity];
+  assign eng_w2 = sum_w2_r[eng_parity];
+
+  mlh_peak_thr u_thr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_req     (eng_req),
+      .i_kind    (eng_kind),
+      .i_num_a   (coarse_pend_r ? coarse_num_r : fine_num_r),
+      .i_num_b   (coarse_pend_r ? SHOTS_W'(1) : fine_denom_r),
+      .i_x       (coarse_pend_r ? coarse_div_r : fine_div_r),
+      .i_shift   (coarse_pend_r ? 3'd0 : fine_shift_r),
+      .i_w1      (eng_w1),
+      .i_w2      (eng_w2),
+      .i_k       (eng_cfg.k_thresh),
+      .o_done    (eng_done),
+      .o_kind    (eng_done_kind),
+      .o_ambient (eng_ambient),
+      .o_response(eng_response),
+      .o_thr     (eng_thr)
+  );
+
+  // fine request at the first word of a pixel
+  zoom_pixel_t filt_zoom;
+  row_cfg_t    filt_row;
+  logic        fine_start;
+
+  assign filt_zoom = i_zoom[filt_meta.pass.parity][filt_meta.lpix[PIX_W-1:0]];
+  assign filt_row = i_row_cfg[filt_meta.pass.parity];
+  assign fine_start = enable && filt_valid && filt_meta.start && filt_meta.pixel_first
+                      && filt_meta.pass.pass == PASS_FINE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_pend_r <= 1'b0;
+      fine_ok_r   <= 1'b0;
+    end else begin
+      if (fine_start) begin
+        fine_pend_r <= 1'b1;
+      end else if (!coarse_pend_r) begin
+        fine_pend_r <= 1'b0;
+      end
+      if (fine_start) begin
+        fine_ok_r <= 1'b0;
+      end else if (eng_done && eng_done_kind) begin
+        fine_ok_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fine_start) begin
+      fine_parity_r <= filt_meta.pass.parity;
+      fine_num_r <= (filt_zoom.coarse_denom == '0) ? '0 : TOTAL_W'(filt_zoom.ambient);
+      fine_denom_r <= filt_meta.ctx.denom;
+      fine_div_r <= (filt_zoom.coarse_denom == '0) ? RECIP_X_W'(1) : RECIP_X_W'(filt_zoom.coarse_denom);
+      fine_shift_r <= 3'(3'd4 + 3'(filt_row.coarse_width) - 3'(filt_row.fine_width));
+    end
+    if (eng_done && eng_done_kind) begin
+      fine_ambient_r  <= eng_ambient;
+      fine_response_r <= eng_response;
+      fine_thr_r      <= eng_thr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coarse finish, ambient outside the exclusion spans
+  // ---------------------------------------------------------------------------
+  slot_t      [    NUM_CANDS-1:0]              snap_list_r;
+  word_meta_t                                  snap_meta_r;
+  logic       [              2:0]              coarse_step_r;  // one-hot, sums then request
+  logic       [              3:0][BOX_W+1-1:0] union_pair_r;
+  logic       [              3:0][CNT_W+1-1:0] count_pair_r;
+  logic       [      TOTAL_W-1:0]              union_sum_r;
+  logic       [COARSE_BINS_W-1:0]              union_count_r;
+  logic                                        fallback_r;
+
+  row_cfg_t                                    snap_cfg;
+  index_t                                      snap_bins;
+  logic       [COARSE_BINS_W-1:0]              outside;
+  logic       [COARSE_BINS_W-1:0]              min_outside;
+  logic                                        fallback;
+
+  assign snap_cfg = i_row_cfg[snap_meta_r.pass.parity];
+  assign snap_bins = block_bins(snap_cfg.coarse_bins, snap_cfg.fine_bins, snap_meta_r.pass.pass);
+  assign outside = COARSE_BINS_W'(snap_bins) - union_count_r;
+  assign min_outside = (snap_cfg.ambient_min_bins == '0) ? COARSE_BINS_W'(1)
+                                                         : snap_cfg.ambient_min_bins;
+  assign fallback = outside < min_outside;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coarse_step_r <= '0;
+      coarse_pend_r <= 1'b0;
+    end else begin
+      coarse_step_r <= {coarse_step_r[1:0], c_fire_coarse};
+      if (coarse_step_r[2]) begin
+        coarse_pend_r <= 1'b1;
+      end else begin
+        coarse_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_fire_coarse) begin
+      snap_list_r <= list_r;
+      snap_meta_r <= c_meta_r;
+    end
+    for (int pair = 0; pair < 4; pair++) begin
+      union_pair_r[pair] <= (snap_list_r[2*pair].valid ? (BOX_W + 1)'(snap_list_r[2*pair].box) : '0)
+                          + (snap_list_r[2*pair+1].valid ? (BOX_W + 1)'(snap_list_r[2*pair+1].box)
+                                                         : '0);
+      count_pair_r[pair] <= (snap_list_r[2*pair].valid ? (CNT_W + 1)'(snap_list_r[2*pair].count)
+                                                       : '0)
+                          + (snap_list_r[2*pair+1].valid
+                             ? (CNT_W + 1)'(snap_list_r[2*pair+1].count) : '0);
+    end
+    union_sum_r   <= TOTAL_W'(union_pair_r[0]) + TOTAL_W'(union_pair_r[1])
+                   + TOTAL_W'(union_pair_r[2]) + TOTAL_W'(union_pair_r[3]);
+    union_count_r <= COARSE_BINS_W'(count_pair_r[0]) + COARSE_BINS_W'(count_pair_r[1])
+                   + COARSE_BINS_W'(count_pair_r[2]) + COARSE_BINS_W'(count_pair_r[3]);
+    if (coarse_step_r[2]) begin
+      req_parity_r <= snap_meta_r.pass.parity;
+      fallback_r   <= fallback;
+      if (fallback) begin
+        coarse_num_r <= snap_meta_r.total;
+        coarse_div_r <= RECIP_X_W'(snap_bins);
+      end else begin
+        coarse_num_r <= (snap_meta_r.total > union_sum_r) ? snap_meta_r.total - union_sum_r : '0;
+        coarse_div_r <= RECIP_X_W'(outside);
+      end
+    end
+  end
+
+  // coarse result, kept candidates are a prefix of the sorted list
+  logic                 result_valid_r;
+  coarse_result_t       result_r;
+  logic                 cand_full;
+  logic                 cand_empty;
+  logic                 cand_push;
+  logic           [1:0] cand_level;
+
+  assign cand_push = result_valid_r && !cand_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+      snap_busy_r    <= 1'b0;
+    end else begin
+      if (c_fire_coarse) begin
+        snap_busy_r <= 1'b1;
+      end else if (cand_push) begin
+        snap_busy_r <= 1'b0;
+      end
+      if (eng_done && !eng_done_kind) begin
+        result_valid_r <= 1'b1;
+      end else if (cand_push) begin
+        result_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eng_done && !eng_done_kind) begin
+      result_r        <= '0;
+      result_r.lpix   <= snap_meta_r.lpix;
+      result_r.parity <= snap_meta_r.pass.parity;
+      result_r.denom  <= snap_meta_r.ctx.denom;
+      for (int slot = 0; slot < NUM_CANDS; slot++) begin
+        if (snap_list_r[slot].valid && !snap_meta_r.no_denom
+            && THR_W'(snap_list_r[slot].y) >= eng_thr) begin
+          result_r.cands[slot] <= '{
+              valid: 1'b1,
+              bin: snap_list_r[slot].bin,
+              strength: snap_list_r[slot].y,
+              seed: snap_list_r[slot].seed
+          };
+        end
+      end
+      result_r.ambient                <= snap_meta_r.no_denom ? '0 : eng_ambient;
+      result_r.flags.no_denom         <= snap_meta_r.no_denom;
+      result_r.flags.live_clamp       <= snap_meta_r.clamp;
+      result_r.flags.ambient_fallback <= fallback_r && !snap_meta_r.no_denom;
+      result_r.flags.saturated        <= snap_meta_r.ctx.saturated;
+      result_r.flags.discarded        <= snap_meta_r.ctx.discarded;
+      result_r.flags.overrun          <= snap_meta_r.ctx.overrun;
+      result_r.flags.link_err         <= snap_meta_r.ctx.link_err;
+    end
+  end
+
+  mlh_fifo #(
+      .WIDTH($bits(coarse_result_t)),
+      .DEPTH(2)
+  ) u_cand_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cand_push),
+      .i_data (result_r),
+      .o_full (cand_full),
+      .i_pop  (i_cand_ready && !cand_empty),
+      .o_data (o_cand),
+      .o_empty(cand_empty),
+      .o_level(cand_level)
+  );
+
+  assign o_cand_valid = !cand_empty;
+
+  // ---------------------------------------------------------------------------
+  // Fine finish, echo measurement
+  // ---------------------------------------------------------------------------
+  localparam int SPAN_BINS = 2 * HALF_TAPS + 1;
+
+  logic       [          3:0]             fine_step_r;
+  word_meta_t                             w_meta_r;
+  index_t                                 w_bin_r;
+  logic       [   FILT_W-1:0]             w_prev_r;
+  logic       [   FILT_W-1:0]             w_peak_r;
+  logic       [   FILT_W-1:0]             w_next_r;
+  logic                                   w_above_en_r;
+  logic       [SPAN_BINS-1:0][CBIN_W-1:0] w_span_r;
+  logic       [SPAN_BINS-1:0]             w_inside_r;
+  logic       [2*STORE_W-1:0]             w_above_r;
+  logic       [   CBIN_W-1:0]             w_ambient_r;
+  logic       [   FILT_W-1:0]             w_response_r;
+  logic       [    THR_W-1:0]             w_thr_r;
+
+  row_cfg_t                               c_cfg;
+  index_t                                 c_bins;
+  logic       [          2:0]             c_half_taps;
+
+  assign c_cfg       = i_row_cfg[c_meta_r.pass.parity];
+  assign c_bins      = block_bins(c_cfg.coarse_bins, c_cfg.fine_bins, c_meta_r.pass.pass);
+  assign c_half_taps = 3'(taps_used(c_cfg.num_taps) >> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_step_r <= '0;
+    end else begin
+      fine_step_r <= {fine_step_r[2:0], c_fire_fine};
+    end
+  end
+
+  // step 0, span bins and half-maximum compare, while the store still holds
+  // the window
+  always_ff @(posedge i_clk) begin
+    if (c_fire_fine) begin
+      w_meta_r     <= c_meta_r;
+      w_bin_r      <= win_bin_r;
+      w_prev_r     <= win_prev_r;
+      w_peak_r     <= win_peak_r;
+      w_next_r     <= win_next_r;
+      w_above_en_r <= peak_above_r;
+      w_ambient_r  <= fine_ambient_r;
+      w_response_r <= fine_response_r;
+      w_thr_r      <= fine_thr_r;
+      for (int offset = 0; offset < SPAN_BINS; offset++) begin
+        index_t bin;
+        bin = win_bin_r + index_t'(offset - HALF_TAPS);
+        if (bin >= 0 && bin < c_bins && (offset - HALF_TAPS <= int'(c_half_taps))
+            && (HALF_TAPS - offset <= int'(c_half_taps))) begin
+          w_span_r[offset]   <= store_r[bin[5:1]][bin[0]];
+          w_inside_r[offset] <= 1'b1;
+        end else begin
+          w_span_r[offset]   <= '0;
+          w_inside_r[offset] <= 1'b0;
+        end
+      end
+      for (int bin = 0; bin < 2 * STORE_W; bin++) begin
+        w_above_r[bin] <= (index_t'(bin) < c_bins)
+                          && ({1'b0, store_r[bin/2][bin%2], 1'b0} >= {1'b0, half_r});
+      end
+    end
+  end
+
+  // step 1, signal above ambient and width
+  logic        [SPAN_BINS-1:0][CBIN_W-1:0] x_signal_r;
+  logic        [          6:0]             x_width_r;
+  logic signed [     FILT_W:0]             x_prev_r;
+  logic signed [     FILT_W:0]             x_peak_r;
+  logic signed [     FILT_W:0]             x_next_r;
+  logic                                    x_found_r;
+  logic        [          6:0]             above_count;
+
+  always_comb begin
+    above_count = '0;
+    for (int bin = 0; bin < 2 * STORE_W; bin++) begin
+      above_count = above_count + 7'(w_above_r[bin]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int offset = 0; offset < SPAN_BINS; offset++) begin
+      x_signal_r[offset] <= (w_inside_r[offset] && w_span_r[offset] > w_ambient_r)
+                            ? w_span_r[offset] - w_ambient_r : '0;
+    end
+    x_width_r <= w_above_en_r ? above_count : '0;
+    x_prev_r  <= $signed({1'b0, w_prev_r}) - $signed({1'b0, w_response_r});
+    x_peak_r  <= $signed({1'b0, w_peak_r}) - $signed({1'b0, w_response_r});
+    x_next_r  <= $signed({1'b0, w_next_r}) - $signed({1'b0, w_response_r});
+    x_found_r <= THR_W'(w_peak_r) >= w_thr_r;
+  end
+
+  // step 2, centroid sums
+  logic        [CSUM_W-1:0] y_den_r;
+  logic        [CNUM_W-2:0] y_right_r;
+  logic        [CNUM_W-2:0] y_left_r;
+  logic        [       6:0] y_width_r;
+  logic signed [  FILT_W:0] y_prev_r;
+  logic signed [  FILT_W:0] y_peak_r;
+  logic signed [  FILT_W:0] y_next_r;
+  logic                     y_found_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [CSUM_W-1:0] den;
+    logic [CNUM_W-2:0] right;
+    logic [CNUM_W-2:0] left;
+    den   = '0;
+    right = '0;
+    left  = '0;
+    for (int offset = 0; offset < SPAN_BINS; offset++) begin
+      den = den + CSUM_W'(x_signal_r[offset]);
+      if (offset > HALF_TAPS) begin
+        right = right + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(offset - HALF_TAPS);
+      end else if (offset < HALF_TAPS) begin
+        left = left + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(HALF_TAPS - offset);
+      end
+    end
+    y_den_r   <= den;
+    y_right_r <= right;
+    y_left_r  <= left;
+    y_width_r <= x_width_r;
+    y_prev_r  <= x_prev_r;
+    y_peak_r  <= x_peak_r;
+    y_next_r  <= x_next_r;
+    y_found_r <= x_found_r;
+  end
+
+  // step 3, record
+  zoom_pixel_t                w_zoom;
+  row_cfg_t                   w_cfg;
+  echo_meas_t                 meas;
+  logic                       meas_push;
+  logic                       meas_full;
+  logic                       meas_empty;
+  logic        [         2:0] tap_count;
+  logic        [CBIN_W+3-1:0] noise;
+
+  assign w_zoom    = i_zoom[w_meta_r.pass.parity][w_meta_r.lpix[PIX_W-1:0]];
+  assign w_cfg     = i_row_cfg[w_meta_r.pass.parity];
+  assign meas_push = fine_step_r[3];
+  assign tap_count = 3'(taps_used(w_cfg.num_taps) - 4'd1);
+  assign noise     = (CBIN_W + 3)'(w_ambient_r) * (CBIN_W + 3)'({1'b0, tap_count} + 4'd1);
+
+  always_comb begin
+    meas = '0;
+    meas.lpix = w_meta_r.lpix;
+    meas.window = w_meta_r.window;
+    meas.parity = w_meta_r.pass.parity;
+    meas.pix_last = w_meta_r.pix_last;
+    meas.found = w_zoom.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r;
+    meas.peak_bin = 6'(w_bin_r);
+    meas.y_prev = y_prev_r;
+    meas.y_peak = y_peak_r;
+    meas.y_next = y_next_r;
+    meas.cen_num = $signed({1'b0, y_right_r}) - $signed({1'b0, y_left_r});
+    meas.cen_den = y_den_r;
+    meas.width = y_width_r;
+    meas.at_edge = (w_bin_r == 0) ||
+        (w_bin_r == block_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_meta_r.pass.pass) - 1);
+    meas.tot_sum = i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
+    meas.tot_count = w_meta_r.tot_count;
+    meas.win_start = w_zoom.windows[w_meta_r.window].start;
+    meas.fine_width = w_cfg.fine_width;
+    meas.denom = w_meta_r.ctx.denom;
+    meas.noise = (noise[CBIN_W+3-1:CBIN_W] != '0) ? '1 : noise[CBIN_W-1:0];
+    meas.ambient    = (w_zoom.ambient[CBIN_W-1:AMBIENT_W+4] != '0) ? '1
+                                                                    : w_zoom.ambient[AMBIENT_W+4-1:4];
+    meas.flags = w_zoom.coarse_flags;
+    meas.flags.no_denom = w_zoom.coarse_flags.no_denom | w_meta_r.no_denom;
+    meas.flags.live_clamp = w_zoom.coarse_flags.live_clamp | w_meta_r.clamp;
+    meas.flags.saturated = w_zoom.coarse_flags.saturated | w_meta_r.ctx.saturated;
+    meas.flags.discarded = w_zoom.coarse_flags.discarded | w_meta_r.ctx.discarded;
+    meas.flags.overrun = w_zoom.coarse_flags.overrun | w_meta_r.ctx.overrun;
+    meas.flags.link_err = w_zoom.coarse_flags.link_err | w_meta_r.ctx.link_err;
+  end
+
+  mlh_fifo #(
+      .WIDTH($bits(echo_meas_t)),
+      .DEPTH(MEAS_DEPTH)
+  ) u_meas_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (meas_push),
+      .i_data (meas),
+      .o_full (meas_full),
+      .i_pop  (i_meas_ready && !meas_empty),
+      .o_data (o_meas),
+      .o_empty(meas_empty),
+      .o_level(meas_level)
+  );
+
+  assign o_meas_valid = !meas_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meas_inflight_r <= '0;
+    end else begin
+      case ({
+        c_fire_fine, meas_push
+      })
+        2'b10:   meas_inflight_r <= meas_inflight_r + 1'b1;
+        2'b01:   meas_inflight_r <= meas_inflight_r - 1'b1;
+        default: meas_inflight_r <= meas_inflight_r;
+      endcase
+    end
+  end
+
+  // fields used only in part
+  logic unused_bits;
+
+  assign unused_bits = ^{cand_level, d_cfg, snap_cfg, c_cfg, w_cfg,
+                         filt_cfg, filt_row, filt_zoom, store_word, w_zoom, eng_cfg, d_taps, noise,
+                         snap_meta_r, w_meta_r};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_meas_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    meas_push |-> !meas_full)
+    else $error("measurement pushed into a full queue");
+  a_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_fire_coarse |-> !snap_busy_r)
+    else $error("coarse pixel ended while the previous one is pending");
+  a_fine_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_fire_fine |-> $past(fine_ok_r))
+    else $error("window finished before the threshold of its pixel");
+  a_cand_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cand_valid && !i_cand_ready |=> o_cand_valid && $stable(o_cand))
+    else $error("coarse result changed under backpressure");
+  a_meas_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_meas_valid && !i_meas_ready |=> o_meas_valid && $stable(o_meas))
+    else $error("measurement changed under backpressure");
+  a_sorted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_r[1].valid |-> list_r[0].valid && list_r[0].y >= list_r[1].y)
+    else $error("collector out of order");
+  // verilog_format: on
+`endif
+
+endmodule
