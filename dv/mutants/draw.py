@@ -2,12 +2,13 @@
 # =============================================================================
 # draw.py : draws one unit's share of one-line RTL faults
 # =============================================================================
-"""Usage: draw.py UNIT COUNT TEST [SEED]
+"""Usage: draw.py UNIT COUNT [SEED]
 
 Lines of rtl/UNIT/*.sv are split into control and datapath lines, shuffled
 with shuf from a fixed random source, and the first lines that an operator
 of the fixed list changes are taken, half from each class. Rows are appended
 to mutants.tsv: id, class, file, line, old text, new text, catching test.
+The catching test of each file is given in catchers.tsv.
 """
 import glob
 import os
@@ -15,7 +16,9 @@ import re
 import subprocess
 import sys
 
-TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'mutants.tsv')
+HERE = os.path.dirname(os.path.abspath(__file__))
+TABLE = os.path.join(HERE, 'mutants.tsv')
+CATCHERS = os.path.join(HERE, 'catchers.tsv')
 
 # operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -24,7 +27,7 @@ OPERATORS = [
     (r'&&', '||'),
     (r'\|\|', '&&'),
     (r'>=', '>'),
-    (r'<=(?=\s*[^=])', '<'),
+    (r'(?<![<=!>])<(?![<=])', '<='),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
     (r'\+ 1', '- 1'),
@@ -38,7 +41,7 @@ OPERATORS = [
     (r'>>', '<<'),
 ]
 
-CONTROL = re.compile(r'\b(if|case|state|valid|ready|busy|done|start|end|full|empty|pending|enable|clear|last|first)\b')
+CONTROL = re.compile(r'(\bif\b|\bcase\b|state|valid|ready|busy|done|start|\bend|full|empty|pending|enable|clear|last|first|grant|req|stall)')
 SKIP = re.compile(r'^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|assert|assume|cover|a_|else \$|\$)')
 
 
@@ -77,8 +80,10 @@ def shuffled(items, seed):
 
 
 def main():
-    unit, count, test = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-    seed = sys.argv[4] if len(sys.argv) > 4 else unit
+    unit, count = sys.argv[1], int(sys.argv[2])
+    seed = sys.argv[3] if len(sys.argv) > 3 else unit
+    with open(CATCHERS) as handle:
+        catchers = dict(l.rstrip('\n').split('\t', 1) for l in handle if l.strip())
     rows = candidates(unit)
     if not rows:
         sys.exit(f'no candidate line in rtl/{unit}')
@@ -90,6 +95,7 @@ def main():
     next_id = len(existing) if existing else 1
     picked = []
     want = {'control': (count + 1) // 2, 'data': count // 2}
+    rows = [r for r in rows if r[1] in catchers]
     for row in shuffled(rows, seed):
         kind = row[0]
         if (row[1], str(row[2])) in taken or want[kind] == 0:
@@ -106,7 +112,7 @@ def main():
         if not existing:
             handle.write('id\tclass\tfile\tline\told\tnew\ttest\n')
         for kind, path, number, old, new in picked:
-            handle.write(f'M{next_id:02d}\t{kind}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t{test}\n')
+            handle.write(f'M{next_id:02d}\t{kind}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t{catchers[path]}\n')
             next_id += 1
 
 
