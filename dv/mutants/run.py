@@ -21,8 +21,10 @@ def test_sources(test):
         with open(path) as handle:
             for raw in handle:
                 words = raw.split('#', 1)[0].split()
-                if words and words[0].startswith(test):
-                    return words[3], words[4], words[1]
+                if words and any(words[0].startswith(t) for t in test.split()):
+                    defines = ['-D' + w[len('+define+'):] for w in words[5:]
+                               if w.startswith('+define+')]
+                    return words[3], words[4], words[1], defines
     return None
 
 
@@ -31,8 +33,9 @@ def builds(work, test):
     sources = test_sources(test)
     if sources is None:
         return False
-    filelist, bench, top = sources
-    proc = subprocess.run(['slang', '-q', '--top', top, '-f', filelist, bench],
+    filelist, bench, top, defines = sources
+    proc = subprocess.run(['slang', '-q', '--timescale', '1ns/1ps', '--top', top,
+                           '-f', filelist, bench] + defines,
                           cwd=work, capture_output=True, text=True)
     return proc.returncode == 0
 
