@@ -9,9 +9,12 @@ header beat, two beats for each pixel in pixel order, the row's error records
 and a trailer beat with ``o_tlast`` high. Framing is fixed by position: beat 0
 is the header, beats 1 to ``2 x NUM_PIXELS`` are the pixel records, and every
 further beat before the trailer is an error record. A pixel whose data were
-discarded, saturated or never arrived still gets its two beats. The stream
-follows the AXI4-Stream handshake, so ``o_tdata`` and ``o_tlast`` hold while
-``o_tvalid`` is high and ``i_tready`` is low.
+discarded, saturated or never arrived still gets its two beats. This holds for
+a row in which every pixel overflowed, because a record is made from the range
+estimator's items whether or not they hold an echo. The stream follows the
+AXI4-Stream handshake, so ``o_tdata`` and ``o_tlast`` hold while ``o_tvalid``
+is high and ``i_tready`` is low. A beat is accepted at a rising edge at which
+``o_tvalid`` and ``i_tready`` are both high.
 
 Header
 ------
@@ -89,18 +92,18 @@ The pixel flags are listed below.
 
 .. table:: Pixel flags
 
-   ===  ==================  =====================================================
-   Bit  Name                Set when
-   ===  ==================  =====================================================
-   7    ``no_denom``        the shot denominator of a pass is zero
-   6    ``live_clamp``      a live count was clamped at one
-   5    ``ambient_fallback`` too few coarse bins lay outside the candidates
-   4    ``saturated``       a bin of the pixel saturated in either pass
-   3    ``discarded``       a pixel-shot of the pixel was discarded in either pass
-   2    ``overrun``         an event of the pixel was lost to a port overrun
-   1    ``link_err``        an event of the pixel was lost to a link error, or its port was down
-   0    ``truncated``       more echoes were found than the record holds
-   ===  ==================  =====================================================
+   ===  ====================  ==========================================================================
+   Bit  Name                  Set when
+   ===  ====================  ==========================================================================
+   7    ``no_denom``          the shot denominator of a pass is zero
+   6    ``live_clamp``        a live count was clamped at one
+   5    ``ambient_fallback``  too few coarse bins lay outside the candidates
+   4    ``saturated``         a bin of the pixel saturated in either pass
+   3    ``discarded``         a pixel-shot of the pixel was discarded in either pass
+   2    ``overrun``           an event of the pixel was lost to a port overrun
+   1    ``link_err``          an event of the pixel was lost to a link error, or its port was down
+   0    ``truncated``         more echoes were found than the record holds
+   ===  ====================  ==========================================================================
 
 Error record and trailer
 ------------------------
@@ -133,3 +136,134 @@ The error record and trailer beats are laid out as shown below.
    91:76       16     Error records lost to a full queue
    75:0        76     Reserved
    ==========  =====  ============================================
+
+Row sequence
+------------
+
+Packets leave in row order, one for every fine pass end. The formatter keeps
+the valid shot count of the latest coarse pass end of each row parity. At a
+fine pass end (``i_pass_end`` with ``ctx.pass`` = 1) it queues the row number
+(``pass_end_info.row``), the parity, that coarse count and the fine count. At
+most two rows are queued, which the row schedule guarantees because the coarse
+pass of row r+2 waits for row r to close.
+
+The header of a row is loaded once its fine pass end is queued and the
+previous trailer has been accepted. It can be accepted in the cycle after the
+previous trailer, so back-to-back rows leave no gap. The configuration fields
+come from ``row_cfg[parity]`` of the row, read when the header is loaded. The
+pixel records follow as soon as each pixel is complete. After the last pixel
+record come the error records and then the trailer, with no idle cycle
+between beats while ``i_tready`` is high.
+
+``o_row_closed`` is high for one cycle, with ``o_row_closed_parity``, in the
+cycle after the edge at which the trailer is accepted. The rows statistic
+counts accepted trailers.
+
+Pixel records
+-------------
+
+The range estimator delivers one ``range_out_t`` item for every window of
+every pixel (found or not) of the row, with ``pix_last`` on the pixel's last
+item. Items of one pixel come in window order. The eight pixels ``8k`` to
+``8k+7`` may be interleaved with each other, and the formatter puts them back
+in pixel order with a buffer of one group (one slot per bank). An item of
+pixel ``p`` waits until the slot of bank ``p mod 8`` is free, that is until
+pixel ``p - 8`` has been sent. The source must therefore deliver the last item
+of pixel ``p`` before any item of pixel ``p + 8`` or later, and every item of
+a row before any item of the next row. Items of the next row may be taken while
+the current row's error records and trailer are still being sent.
+
+A record is built from the items of its pixel as follows.
+
+.. table:: Record fields from the items
+
+   ========================  ====================================================
+   Field                     Value
+   ========================  ====================================================
+   Echo slot ``n``           ``echo`` of the ``n``-th item with ``found`` set, in
+                             arrival (window) order, zero when there is none
+   Echoes in this record     number of items with ``found`` set, at most
+                             ``NUM_ECHOES``
+   Row number                bits 7:0 of the row number of the header
+   Ambient                   ``ambient`` of the item with ``pix_last``
+   Pixel flags               OR of ``flags`` over the pixel's items, with
+                             ``truncated`` also set when more than
+                             ``NUM_ECHOES`` items had ``found`` set
+   ========================  ====================================================
+
+Echoes past ``NUM_ECHOES`` are dropped, and the small build sends slots 2
+and 3 as zero. The ``window`` and ``parity`` fields of the items are not
+used.
+
+Error queues
+------------
+
+Error events are kept in two queues, one for each row parity. Each queue holds
+16 events. Every source presents at most one ``err_event_t`` a cycle on
+``i_err_valid`` and ``i_err``, and all sources may do so in the same cycle. An
+event is never refused: in the cycle it is presented it is either written to
+the queue of its ``parity`` field or counted as lost. The events of one cycle
+are taken in ascending source index. At the top level the sources are, in
+this order, the event receivers of ports 0 to ``NUM_PORTS`` - 1, the shot
+sequencer, the router and the DMA. An entry stays in its queue until the
+edge after which its beat is first presented on the stream. An event is lost
+when the entries present at the start of its cycle, together with the events
+of the same parity written ahead of it in that cycle, fill all 16 places. An
+entry that leaves at the end of the same cycle does not make room for it.
+
+A packet drains only the queue of its own parity. It sends exactly the entries
+that are present at the edge at which its last pixel beat is accepted, which
+are the events presented in any earlier cycle. An event presented in the
+cycle of that edge or later stays for the next packet of the same parity. The
+events sent are those of the queue head, in the order they were written. The
+lost count of a parity counts the events lost since the previous snapshot of
+that parity, and it is taken and restarted at the same edge. An event lost in
+the cycle of that edge counts for the next packet.
+
+The trailer carries the number of error records sent and the lost count,
+which saturates at 65,535. Every lost event also adds one to the lost
+statistic, and ``o_irq_err_overflow`` is high in the cycle after any cycle in
+which an event was lost.
+
+Backpressure
+------------
+
+The formatter never drops a record. It stalls the range estimator, and through
+it the lanes, when ``i_tready`` is low. ``o_ready`` is the inverse of a
+registered full flag of a two-entry input buffer, so it never depends on
+``i_valid``. With ``i_tready`` high every cycle, one beat leaves each cycle as
+long as records are complete. A row of 128 pixels with no error is 258 beats,
+or 344 cycles (0.77 us at 450 MHz) with the stream stalled a quarter of the
+cycles, and these beats leave while the fine readout is still running. After
+the last item only the records of the last group, the error records and the
+trailer remain. With a quarter of the cycles stalled, the unit testbench saw
+the trailer accepted at most 42 cycles (93 ns) after the last item.
+
+After reset ``o_tvalid`` is low, both queues and their lost counts are empty,
+no row is queued and the next beat is a header.
+
+Unit interface
+--------------
+
+The formatter (``mlh_out_fmt``) has the ports below besides the stream, the
+clock and the reset.
+
+.. table:: Formatter ports
+
+   ========================  ===  ====================================================
+   Port                      Dir  Description
+   ========================  ===  ====================================================
+   ``i_row_cfg``             in   Active sets of both parities
+   ``i_pass_end``            in   Pass end pulse from the sequencer
+   ``i_pass_end_info``       in   Row, valid shots and context of that pass
+   ``i_valid``, ``i_echo``   in   Range estimator item
+   ``o_ready``               out  Item taken when high with ``i_valid``
+   ``i_err_valid``           in   One bit a source
+   ``i_err``                 in   One ``err_event_t`` a source
+   ``o_row_closed``          out  One cycle after a trailer is accepted
+   ``o_row_closed_parity``   out  Parity of that row
+   ``o_stat_rows``           out  Trailers accepted, saturating
+   ``o_stat_err_dropped``    out  Error events lost, saturating
+   ``o_irq_err_overflow``    out  High after a cycle with a lost event
+   ``i_stats_clear``         in   Clears both statistics
+   ========================  ===  ====================================================
