@@ -52,6 +52,9 @@ def main():
                 if line.strip() and not line.startswith('id'):
                     key, reason = line.rstrip('\n').split('\t', 1)
                     waived[key] = reason
+    only = set(sys.argv[1:])
+    if only:
+        rows = [r for r in rows if r[0] in only]
     killed = survived = broken = 0
     for ident, kind, path, number, old, new, test in rows:
         work = os.path.join(build, ident)
