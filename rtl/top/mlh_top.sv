@@ -356,6 +356,7 @@ module mlh_top
     .i_rst_n             (i_rst_n),
     .i_row_cfg           (row_cfg),
     .i_stats_clear       (stats_clear),
+    .i_shot_table        (shot_table),
     .i_valid             (cev_valid),
     .i_event             (cev),
     .i_port_down         (port_down),
@@ -408,7 +409,8 @@ module mlh_top
   // ---------------------------------------------------------------------------
   logic [NUM_BANKS-1:0] oow_pulse;
   logic [NUM_BANKS-1:0] binned_pulse;
-  logic [NUM_BANKS-1:0] sat_pulse;
+  logic [NUM_BANKS-1:0][mlh_accum_pkg::SAT_CNT_W-1:0] sat_pulse;
+  logic [NUM_BANKS-1:0][1:0][PIX_PER_BANK-1:0][mlh_accum_pkg::OOW_W-1:0] oow_total;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     mlh_bin_map #(
@@ -430,6 +432,7 @@ module mlh_top
       .o_update        (upd[bank]),
       .i_ready         (upd_ready[bank]),
       .o_oow           (oow_pulse[bank]),
+      .o_oow_total     (oow_total[bank]),
       .o_inflight_dec  (inflight_dec[2*NUM_PORTS+bank]),
       .o_inflight_half (inflight_dec_half[2*NUM_PORTS+bank])
     );
@@ -599,9 +602,6 @@ module mlh_top
     .i_rst_n             (i_rst_n),
     .i_row_cfg           (row_cfg),
     .i_stats_clear       (stats_clear),
-    .i_row_start         (row_start),
-    .i_row_number        (row_number),
-    .i_row_parity        (row_parity),
     .i_pass_end          (pass_end),
     .i_pass_end_info     (pass_end_info),
     .i_valid             (echo_valid),

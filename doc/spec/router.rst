@@ -1,0 +1,339 @@
+Event Router
+============
+
+The router takes the corrected events of every port, decides once per
+pixel-shot whether the pixel-shot is admitted, and carries admitted events to
+the eight banks. Each port has its own admission stage (``mlh_admit``) holding
+the state of its 16 pixels. Admitted events enter a port FIFO, and a crossbar
+moves the head of each port FIFO into the elastic queue of its bank
+(``mlh_bank_queue``). The port FIFOs, the crossbar and the bank queues form
+``mlh_crossbar``. Each bank queue feeds bin mapping through a valid/ready
+interface. Pixel ``p``
+goes to bank ``p mod 8`` and is served by port ``p div 16``.
+
+Admitted events are never dropped after the port FIFO. A full bank queue
+stalls the ports whose FIFO head targets it. Only the port FIFO can lose an
+admitted event, when it is full as an event arrives (a port overrun), because
+the sensor die cannot be stopped.
+
+Interface
+---------
+
+The ports of ``mlh_router`` are listed below. P stands for ``NUM_PORTS`` and
+N for ``NUM_PIXELS``. Every output is registered except ``o_bq_valid`` and
+``o_bq``, which come from the bank queue registers, and ``o_irq_overrun``,
+which is the OR of registered per-port pulses.
+
+.. table:: Router ports
+
+   ============================  ===  ================  ================================================
+   Port                          Dir  Width             Description
+   ============================  ===  ================  ================================================
+   ``i_row_cfg``                 in   2 sets            ``queue_threshold`` of each row parity is used
+   ``i_shot_table``              in   8 entries         ``live`` and ``ctx.half`` of each tag are used
+   ``i_acc_ctx``                 in   3                 half currently accumulating, for link errors
+   ``i_valid``, ``i_event``      in   P, P x cevent     corrected events, at most one a port a cycle
+   ``i_port_down``               in   P                 port down, level
+   ``i_link_err``                in   P                 link error pulse with ``i_link_err_pixel``
+   ``i_retire``                  in   1                 retire pulse with tag, valid-shot bit and context
+   ``i_pass_start``              in   1                 pass start pulse with ``i_pass_start_info``
+   ``o_bq_valid``, ``o_bq``      out  8, 8 x bevent     bank queue heads
+   ``i_bq_ready``                in   8                 bank queue head taken
+   ``o_discards``                out  2 x N x 11        discarded pixel-shots per half and pixel
+   ``o_pix_overrun``             out  2 x N             overrun flag per half and pixel
+   ``o_pix_link``                out  2 x N             link flag per half and pixel
+   ``o_inflight_dec``            out  2 x P             in-flight decrement pulses
+   ``o_inflight_dec_half``       out  2 x P             half of each decrement
+   ``o_cnt_overrun``             out  P x 32            overrun statistic per port
+   ``o_cnt_down_shots``          out  P x 32            down-shot statistic per port
+   ``o_stat_orphans``            out  32                orphan statistic
+   ``o_stat_discards``           out  32                discarded pixel-shot statistic
+   ``o_irq_overrun``             out  1                 pulse for every cycle with a port overrun
+   ``o_err_valid``, ``o_err``    out  1, err_event      error event
+   ============================  ===  ================  ================================================
+
+The statistics are updated two cycles after the event that they count. The
+discard counts and the flags are updated at the clock edge that ends the cycle
+of the retire, event or link error that sets them.
+
+Admission
+---------
+
+Each port keeps a 2-bit state for every one of its pixels and every shot tag.
+The state records whether the pixel-shot is open and whether it is lost. Bit 1
+of the state is the pixel-shot's discarded bit. The states are listed below.
+
+.. table:: Pixel-shot states
+
+   ========  =====  =========  =====================================================
+   State     Code   Discarded  Meaning
+   ========  =====  =========  =====================================================
+   IDLE      00     no         no event of the pixel-shot seen yet
+   OPEN      01     no         admitted, every event is delivered
+   REJECT    10     yes        refused at admission, events are dropped
+   LOST      11     yes        orphan seen or port down, events are orphans
+   ========  =====  =========  =====================================================
+
+An event with a valid input (``i_valid``) is classified in the cycle it is
+presented, in the order given below. A tag is usable when its shot table entry
+is live and the tag is not retiring in that cycle.
+
+.. table:: Event classification
+
+   ====  ===========================================  ==========================  ===========
+   Step  Condition                                    Outcome                     Next state
+   ====  ===========================================  ==========================  ===========
+   1     pixel not served by the port, or tag not     orphan                      unchanged
+         usable
+   2     state OPEN                                   delivered to the port FIFO  OPEN
+   3     state IDLE, ``first`` set, bank queue level  delivered to the port FIFO  OPEN
+         below the threshold
+   4     state IDLE, ``first`` set, level at or       discarded (admission)       REJECT
+         above the threshold
+   5     state IDLE, ``first`` clear                  orphan                      LOST
+   6     state REJECT                                 discarded (admission)       REJECT
+   7     state LOST                                   orphan                      LOST
+   ====  ===========================================  ==========================  ===========
+
+The level is the registered occupancy of the target bank queue at the start
+of the cycle. The threshold is ``queue_threshold`` of the active set of the
+event's own row parity (``row_cfg[ctx.parity]``). A threshold of 0 refuses
+every pixel-shot. The queue holds 96 entries, so a level of 96 is always at or
+above any threshold.
+
+A ``first`` event on an open pixel-shot is delivered as an ordinary event. A
+``first`` event on a LOST pixel-shot is an orphan, because the pixel-shot has
+already been counted as discarded and must not add counts to the histogram.
+
+Every event that is not delivered raises one in-flight decrement with its own
+half. Discards run at the full input rate of one event per cycle per port,
+so discarded traffic never backs up a port.
+
+Port down
+---------
+
+While ``i_port_down`` of a port is high, every usable tag is marked for every
+pixel of the port: IDLE and OPEN become LOST, and REJECT and LOST are kept.
+Open pixel-shots are therefore closed and their later events are orphans. A
+tag that is fired while the port is down is marked in the same way. If an
+event and the port-down condition meet in one cycle, the port-down marking is
+applied first, so the event is an orphan.
+
+While the port is down, the link flag of every pixel of the port is set in the
+half of each usable tag. After relock, pixel-shots of tags that were usable
+during the down interval stay LOST until their tag retires. Tags fired after
+relock start IDLE.
+
+Retire and denominators
+-----------------------
+
+At a retire (``i_retire`` with ``i_retire_tag``), the state of that tag is
+returned to IDLE for every pixel. If the shot is valid
+(``i_retire_valid_shot``), each pixel whose state had the discarded bit set adds
+one to its discard count in the retiring shot's half (``i_retire_ctx.half``).
+The count of a pixel therefore grows by at most one per valid shot, whatever
+mix of admission discards, orphans and port-down intervals hit that
+pixel-shot. The shot denominator of pixel ``p`` for a pass is
+
+   D[p] = valid shots of the pass - ``o_discards[half][p]``
+
+and D[p] is never negative. A retire of an invalid shot clears the state and
+counts nothing.
+
+The discard counts are 11 bits and saturate at 2,047. They are updated at the
+clock edge that ends the retire cycle.
+
+Per-half state
+--------------
+
+The router keeps the state listed below separately for each half. All of it is
+cleared at ``i_pass_start`` for the half in ``i_pass_start_info.ctx.half``.
+The other half is not touched, so discards raised in C(r+1) never change the
+counts of R(r). A set or increment in the same cycle as the clear of its half
+takes effect after the clear.
+
+.. table:: Per-half state
+
+   ===================  =============  ==============================================
+   Output               Width          Set by
+   ===================  =============  ==============================================
+   ``o_discards``       2 x P x 11     retire of a valid shot with the discarded bit
+   ``o_pix_overrun``    2 x P          port overrun of an event of the pixel
+   ``o_pix_link``       2 x P          link error naming the pixel, or port down
+   first-overrun mark   2 per port     first port overrun of the half (error event)
+   ===================  =============  ==============================================
+
+Here P is ``NUM_PIXELS``. The overrun flag is set in the half of the lost
+event. A link error (``i_link_err`` with ``i_link_err_pixel``) sets the flag in
+the half currently accumulating (``i_acc_ctx.half``). A link error whose pixel
+is not served by its port is ignored.
+
+Port FIFO and overrun
+---------------------
+
+Each port FIFO holds 16 events. A delivered event that finds its port FIFO
+full is lost. It raises one in-flight decrement with its half, adds one to the
+port's overrun count, sets the pixel's overrun flag for its half and pulses
+``o_irq_overrun``. The first overrun of a port in each half since that half's
+pass start also raises an error event. The pixel-shot stays OPEN and no
+discard is counted for it.
+
+Crossbar and bank queues
+------------------------
+
+Each bank queue accepts at most one event per cycle, chosen round-robin among
+the ports whose FIFO head targets that bank. A bank queue takes an event only
+when it is not full at the start of the cycle, so the grant does not depend on
+``i_bq_ready``. The round-robin pointer moves past the granted port after each
+accepted event. A port FIFO pops at most one event per cycle.
+
+Events of one port that target one bank leave the bank queue in the order they
+arrived at the port. Events of different ports, or of one port to different
+banks, have no defined order. A full bank queue stalls a port whose FIFO head
+targets it, and events of that port to other banks wait behind the head.
+
+Each bank queue is a 96-entry FIFO. ``o_bq_valid`` is high while the queue is
+not empty, ``o_bq`` is its head, and the head is removed in a cycle with
+``o_bq_valid`` and ``i_bq_ready`` both high. ``o_bq_valid`` does not depend on
+``i_bq_ready``, and ``o_bq`` holds while it is not taken. An event needs two
+cycles from ``i_valid`` to ``o_bq_valid`` when no other event waits.
+
+In-flight decrements
+--------------------
+
+The router drives the lower ``2 x NUM_PORTS`` bits of the in-flight decrement
+vector, as shown below. Each bit is a one-cycle pulse, registered, in the cycle
+after the event was presented, with the event's half on the matching bit of
+``o_inflight_dec_half``.
+
+.. table:: Decrement bits
+
+   ======================  ======================================================
+   Bit                     Pulsed for
+   ======================  ======================================================
+   ``port``                an orphan or an admission discard on port ``port``
+   ``NUM_PORTS + port``    a port overrun on port ``port``
+   ======================  ======================================================
+
+Statistics and error events
+---------------------------
+
+The statistics below are 32-bit saturating counters cleared by
+``i_stats_clear``.
+
+.. table:: Router statistics
+
+   =====================  ======================================================
+   Statistic              Counts
+   =====================  ======================================================
+   ``STAT_P_OVERRUN``     events of the port lost to a port overrun
+   ``STAT_P_DOWN_SHOTS``  valid shots whose span overlapped a down interval of
+                          the port, both halves
+   ``STAT_ORPHANS``       orphan events of every port
+   ``STAT_DISCARDS``      discarded pixel-shots, the sum of every increment of
+                          ``o_discards``
+   =====================  ======================================================
+
+The span of a shot runs from its fire to the cycle before its retire, which is
+the time its tag is usable. The down-shot count is a statistic. Its effect on
+the denominator is carried by the discarded bits.
+
+The router raises one error event (source ``ERR_SRC_ROUTER``) for the first
+overrun of a port in each half since that half's pass start, with the fields
+below. Events of several ports in one cycle are queued, one per port and
+half, and sent lowest port and half 0 first, one per cycle.
+
+.. table:: Overrun error event
+
+   ============  ===========================================================
+   Field         Value
+   ============  ===========================================================
+   ``code``      0x01, port overrun
+   ``parity``    row parity of the lost event
+   ``pixel_ok``  1
+   ``pixel``     pixel of the lost event
+   ``unit``      port index
+   ``info``      bit 0 is the half, bit 1 the pass, other bits zero
+   ============  ===========================================================
+
+Same-cycle outcomes
+-------------------
+
+Where two requests meet on one piece of state in one cycle, the outcome is as
+listed below.
+
+.. table:: Same-cycle outcomes
+
+   ===========================================  ==========================================
+   Requests                                     Outcome
+   ===========================================  ==========================================
+   event and retire of its tag                  event is an orphan, no state change
+   event and port down                          port-down marking first, event is an orphan
+   retire and port down                         the retiring tag is not marked
+   pass start and a flag or count set, one      the clear comes first, the set is kept
+   half
+   several ports targeting one bank             one is taken, round-robin
+   ===========================================  ==========================================
+
+Queue sizing
+------------
+
+The load of the throughput target at 450 MHz is 400 kHz shots, 128 pixels and
+8 events a pixel-shot on average. That is 0.91 events a cycle in total, 0.114
+a port and 0.114 a bank. A port carries at most one event every two cycles,
+because each event is sent as two halves. The accumulator serves at least one
+update every two cycles in a bank, and one a cycle on mixed traffic.
+
+A burst of 64 events on one pixel reaches the router at the port rate, 0.5 a
+cycle for 128 cycles, into one bank. The other seven ports add about 0.1 a
+cycle to that bank. Against the minimum service of 0.5 a cycle the queue grows
+by about 13 events over the burst, plus the Poisson spread of the background.
+With the threshold at 48 or more, the level stays under the threshold inside
+the contract, so no pixel-shot is refused. Even when the burst is admitted at
+the largest threshold (63) with a queue level of 62, the 34 entries above it
+(96 minus 62) hold the whole growth, and the queue never fills.
+
+While no bank queue is full, a port FIFO only holds events that lost the
+round-robin. A bank takes one event a cycle and each port offers at most one
+every two cycles, so a FIFO holds a few events at most. Its 16 entries cover
+a full bank queue for 32 cycles of port traffic. Overrun therefore cannot
+happen inside the sensor contract and the load above. The lane stall of 25%
+does not reach the router, because readout works on the other half.
+
+The storage is 96 x 33 bits a bank queue (3,168 bits) and 16 x 33 bits a port
+FIFO, all in flops.
+
+Assertions and formal proof
+---------------------------
+
+The router carries concurrent assertions on the bank queue handshake, on FIFO
+overflow and underflow, on the one-hot crossbar grant and on the pixel-shot
+state (a retired tag is IDLE, a port-down marking leaves the discarded bit
+set).
+
+The formal job (``dv/formal/router/router.sby``, started from the repository
+root) checks ``mlh_crossbar`` with 2 ports, 2-entry port FIFOs and 2-entry bank
+queues, by bounded model checking to a depth of 12 cycles from reset. Every
+push carries a sequence number of its port in its corrected time, and the
+checker proves the properties below. Each task of the job proves one group.
+
+.. table:: Formal properties
+
+   ================  ==================================================================
+   Property          Statement
+   ================  ==================================================================
+   ``p_order``       per port and bank, events leave in push order, each one pushed
+                     before and none twice
+   ``p_watch``       a watched event leaves unchanged
+   ``p_watch_lost``  no later event of the watched event's port and bank leaves before it
+   ``p_drain``       with no push and every bank ready for 8 cycles, every pushed event
+                     has left
+   ================  ==================================================================
+
+The watched event is any pushed event, picked by a free input. Reset is held
+in the first cycle only. The events use two pixels in each of banks 0 and 1
+per port, which shortens the proof, and the other banks have the same
+logic. The same checker runs in the simulator with concurrent assertions
+(``rt_fv_sim``). The step from admission to the port FIFO (every event is
+delivered, discarded or lost to an overrun, exactly once) is checked in
+simulation only, by the reference model of the router testbench.

@@ -1,0 +1,384 @@
+// =============================================================================
+// mlh_admit.sv : per-port pixel-shot admission and discard state
+// =============================================================================
+
+module mlh_admit
+  import mlh_pkg::*;
+#(
+    parameter  int PORT         = 0,
+    parameter  int PIX_PER_PORT = 16,
+    parameter  int LEVEL_W      = 7,
+    localparam int LOCAL_W      = $clog2(PIX_PER_PORT),
+    localparam int COUNT_W      = $clog2(PIX_PER_PORT + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // configuration and shot state
+    input logic [         1:0][5:0] i_threshold,
+    input logic [NUM_TAGS-1:0]      i_tag_live,
+    input logic [NUM_TAGS-1:0]      i_tag_half,
+    input logic                     i_acc_half,
+
+    // corrected events
+    input logic                                 i_valid,
+    input cevent_t                              i_event,
+    input logic    [NUM_BANKS-1:0][LEVEL_W-1:0] i_queue_level,
+
+    // link state
+    input logic               i_port_down,
+    input logic               i_link_err,
+    input logic [PIXEL_W-1:0] i_link_err_pixel,
+
+    // shot retire and pass start
+    input logic             i_retire,
+    input logic [TAG_W-1:0] i_retire_tag,
+    input logic             i_retire_valid_shot,
+    input logic             i_retire_half,
+    input logic             i_pass_start,
+    input logic             i_pass_half,
+
+    // admitted events, to the port FIFO
+    output logic    o_push,
+    output bevent_t o_push_event,
+    input  logic    i_fifo_full,
+
+    // per-half pixel state
+    output logic [1:0][PIX_PER_PORT-1:0][DISCARD_W-1:0] o_discards,
+    output logic [1:0][PIX_PER_PORT-1:0]                o_pix_overrun,
+    output logic [1:0][PIX_PER_PORT-1:0]                o_pix_link,
+
+    // in-flight decrements, statistics and errors
+    output logic                     o_dec_discard,
+    output logic                     o_dec_discard_half,
+    output logic                     o_dec_overrun,
+    output logic                     o_dec_overrun_half,
+    output logic                     o_orphan,
+    output logic                     o_overrun,
+    output logic                     o_down_shot,
+    output logic       [COUNT_W-1:0] o_discard_count,
+    output logic       [        1:0] o_err_pending,
+    output err_event_t [        1:0] o_err,
+    input  logic       [        1:0] i_err_taken
+);
+
+  // ---------------------------------------------------------------------------
+  // Pixel-shot states
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PS_IDLE   = 2'b00,
+    PS_OPEN   = 2'b01,
+    PS_REJECT = 2'b10,
+    PS_LOST   = 2'b11
+  } ps_state_e;
+
+  localparam logic [7:0] ERR_CODE_OVERRUN = 8'h01;
+  localparam logic [DISCARD_W-1:0] DISCARD_MAX = '1;
+
+  ps_state_e [PIX_PER_PORT-1:0][NUM_TAGS-1:0] state_r;
+  ps_state_e [PIX_PER_PORT-1:0][NUM_TAGS-1:0] state_nxt;
+  logic      [    NUM_TAGS-1:0]               down_seen_r;
+
+  // ---------------------------------------------------------------------------
+  // Tag usability and port-down marking
+  // ---------------------------------------------------------------------------
+  // A retiring tag is not usable in its retire cycle, so its state is final
+  // when the retire reads it.
+  logic      [    NUM_TAGS-1:0]               tag_usable;
+  logic      [    NUM_TAGS-1:0]               tag_down;
+  logic      [             1:0]               down_half;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      tag_usable[tag] = i_tag_live[tag] && !(i_retire && (i_retire_tag == TAG_W'(tag)));
+      tag_down[tag]   = i_port_down && tag_usable[tag];
+    end
+    for (int half = 0; half < 2; half++) begin
+      down_half[half] = |(tag_down & ~(i_tag_half ^{NUM_TAGS{half[0]}}));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event classification
+  // ---------------------------------------------------------------------------
+  logic      [LOCAL_W-1:0] ev_local;
+  logic      [ BANK_W-1:0] ev_bank;
+  logic                    ev_in_port;
+  logic                    ev_usable;
+  ps_state_e               ev_state;
+  logic                    ev_below;
+  logic                    ev_deliver;
+  logic                    ev_orphan;
+  ps_state_e               ev_state_nxt;
+  logic                    overrun;
+
+  assign ev_local   = i_event.pixel[LOCAL_W-1:0];
+  assign ev_bank    = i_event.pixel[BANK_W-1:0];
+  assign ev_in_port = (32'(i_event.pixel) >> LOCAL_W) == 32'(PORT);
+  assign ev_usable  = ev_in_port && tag_usable[i_event.tag];
+  assign ev_below   = 32'(i_queue_level[ev_bank]) < 32'(i_threshold[i_event.ctx.parity]);
+
+  always_comb begin
+    ev_state = state_r[ev_local][i_event.tag];
+    if (tag_down[i_event.tag] && !ev_state[1]) begin
+      ev_state = PS_LOST;
+    end
+
+    ev_deliver   = 1'b0;
+    ev_orphan    = 1'b0;
+    ev_state_nxt = ev_state;
+    if (!ev_usable) begin
+      ev_orphan = 1'b1;
+    end else begin
+      case (ev_state)
+        PS_OPEN:   ev_deliver = 1'b1;
+        PS_IDLE: begin
+          if (!i_event.first) begin
+            ev_orphan    = 1'b1;
+            ev_state_nxt = PS_LOST;
+          end else if (ev_below) begin
+            ev_deliver   = 1'b1;
+            ev_state_nxt = PS_OPEN;
+          end else begin
+            ev_state_nxt = PS_REJECT;
+          end
+        end
+        PS_REJECT: ev_deliver = 1'b0;
+        default:   ev_orphan = 1'b1;
+      endcase
+    end
+  end
+
+  assign overrun = i_valid && ev_deliver && i_fifo_full;
+
+  // ---------------------------------------------------------------------------
+  // State update
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        state_nxt[pix][tag] = state_r[pix][tag];
+        if (tag_down[tag] && !state_r[pix][tag][1]) begin
+          state_nxt[pix][tag] = PS_LOST;
+        end
+        if (i_valid && ev_usable && (ev_local == LOCAL_W'(pix))
+            && (i_event.tag == TAG_W'(tag))) begin
+          state_nxt[pix][tag] = ev_state_nxt;
+        end
+        if (i_retire && (i_retire_tag == TAG_W'(tag))) begin
+          state_nxt[pix][tag] = PS_IDLE;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+        for (int tag = 0; tag < NUM_TAGS; tag++) begin
+          state_r[pix][tag] <= PS_IDLE;
+        end
+      end
+      down_seen_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (i_retire && (i_retire_tag == TAG_W'(tag))) begin
+          down_seen_r[tag] <= 1'b0;
+        end else if (tag_down[tag]) begin
+          down_seen_r[tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Discard counts at retire
+  // ---------------------------------------------------------------------------
+  logic [PIX_PER_PORT-1:0]                                  retire_inc;
+  logic [             1:0]                                  half_clear;
+  logic [             1:0][PIX_PER_PORT-1:0][DISCARD_W-1:0] discards_r;
+  logic [     COUNT_W-1:0]                                  discard_sum;
+
+  always_comb begin
+    discard_sum = '0;
+    for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+      retire_inc[pix] = i_retire && i_retire_valid_shot && state_r[pix][i_retire_tag][1];
+      discard_sum     = discard_sum + COUNT_W'(retire_inc[pix]);
+    end
+    for (int half = 0; half < 2; half++) begin
+      half_clear[half] = i_pass_start && (i_pass_half == half[0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discards_r <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+          if (retire_inc[pix] && (i_retire_half == half[0])) begin
+            if (half_clear[half]) begin
+              discards_r[half][pix] <= DISCARD_W'(1);
+            end else if (discards_r[half][pix] != DISCARD_MAX) begin
+              discards_r[half][pix] <= discards_r[half][pix] + 1'b1;
+            end
+          end else if (half_clear[half]) begin
+            discards_r[half][pix] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overrun and link flags
+  // ---------------------------------------------------------------------------
+  logic [1:0][PIX_PER_PORT-1:0] overrun_r;
+  logic [1:0][PIX_PER_PORT-1:0] link_r;
+  logic                         link_in_port;
+
+  assign link_in_port = (32'(i_link_err_pixel) >> LOCAL_W) == 32'(PORT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_r <= '0;
+      link_r    <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+          overrun_r[half][pix] <= (overrun_r[half][pix] && !half_clear[half])
+                                  || (overrun && (ev_local == LOCAL_W'(pix))
+                                      && (i_event.ctx.half == half[0]));
+          link_r[half][pix] <= (link_r[half][pix] && !half_clear[half])
+                               || down_half[half]
+                               || (i_link_err && link_in_port && (i_acc_half == half[0])
+                                   && (i_link_err_pixel[LOCAL_W-1:0] == LOCAL_W'(pix)));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Admitted event to the port FIFO
+  // ---------------------------------------------------------------------------
+  assign o_push             = i_valid && ev_deliver && !i_fifo_full;
+  assign o_push_event.pixel = i_event.pixel;
+  assign o_push_event.ctime = i_event.ctime;
+  assign o_push_event.tot   = i_event.tot;
+  assign o_push_event.ctx   = i_event.ctx;
+
+  // ---------------------------------------------------------------------------
+  // Decrements and statistics pulses
+  // ---------------------------------------------------------------------------
+  logic dec_discard_r;
+  logic dec_overrun_r;
+  logic dec_half_r;
+  logic orphan_r;
+  logic down_shot_r;
+  logic [COUNT_W-1:0] discard_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_discard_r   <= 1'b0;
+      dec_overrun_r   <= 1'b0;
+      dec_half_r      <= 1'b0;
+      orphan_r        <= 1'b0;
+      down_shot_r     <= 1'b0;
+      discard_count_r <= '0;
+    end else begin
+      dec_discard_r   <= i_valid && !ev_deliver;
+      dec_overrun_r   <= overrun;
+      dec_half_r      <= i_event.ctx.half;
+      orphan_r        <= i_valid && ev_orphan;
+      down_shot_r     <= i_retire && i_retire_valid_shot && down_seen_r[i_retire_tag];
+      discard_count_r <= discard_sum;
+    end
+  end
+
+  assign o_dec_discard      = dec_discard_r;
+  assign o_dec_discard_half = dec_half_r;
+  assign o_dec_overrun      = dec_overrun_r;
+  assign o_dec_overrun_half = dec_half_r;
+  assign o_orphan           = orphan_r;
+  assign o_overrun          = dec_overrun_r;
+  assign o_down_shot        = down_shot_r;
+  assign o_discard_count    = discard_count_r;
+  assign o_discards         = discards_r;
+  assign o_pix_overrun      = overrun_r;
+  assign o_pix_link         = link_r;
+
+  // ---------------------------------------------------------------------------
+  // First overrun of each half, error events
+  // ---------------------------------------------------------------------------
+  logic       [1:0] overrun_seen_r;
+  logic       [1:0] err_pending_r;
+  err_event_t [1:0] err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_seen_r <= '0;
+      err_pending_r  <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        if (overrun && (i_event.ctx.half == half[0])) begin
+          overrun_seen_r[half] <= 1'b1;
+          if (!overrun_seen_r[half] || half_clear[half]) begin
+            err_pending_r[half] <= 1'b1;
+          end else if (i_err_taken[half]) begin
+            err_pending_r[half] <= 1'b0;
+          end
+        end else begin
+          if (half_clear[half]) begin
+            overrun_seen_r[half] <= 1'b0;
+          end
+          if (i_err_taken[half]) begin
+            err_pending_r[half] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // error event payload, not reset
+  always_ff @(posedge i_clk) begin
+    for (int half = 0; half < 2; half++) begin
+      if (overrun && (i_event.ctx.half == half[0])
+          && (!overrun_seen_r[half] || half_clear[half])) begin
+        err_r[half].source   <= ERR_SRC_ROUTER;
+        err_r[half].code     <= ERR_CODE_OVERRUN;
+        err_r[half].parity   <= i_event.ctx.parity;
+        err_r[half].pixel_ok <= 1'b1;
+        err_r[half].pixel    <= i_event.pixel;
+        err_r[half].unit     <= 8'(PORT);
+        err_r[half].info     <= {30'd0, i_event.ctx.pass, i_event.ctx.half};
+      end
+    end
+  end
+
+  assign o_err_pending = err_pending_r;
+  assign o_err         = err_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_push_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_push && i_fifo_full))
+  else $error("push into a full port FIFO");
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(ev_deliver && ev_orphan))
+  else $error("event both delivered and orphaned");
+  a_retire_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |=> state_r[0][$past(
+      i_retire_tag
+  )] == PS_IDLE)
+  else $error("retired tag left a pixel-shot state");
+  a_open_not_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_port_down && i_tag_live[0] && !(i_retire && i_retire_tag == '0))
+    |=> state_r[0][0][1])
+  else $error("port down left a pixel-shot undiscarded");
+`endif
+
+endmodule
