@@ -108,6 +108,7 @@ module tb_bin_map;
       if (t < 0 || t >= limit) return 1'b0;
       bin       = t >> (4 + cfg.coarse_width);
       u.addr    = WORD_ADDR_W'(lpix * 256 + bin / 2);
+      u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
       u.bin_odd = bin[0];
       return 1'b1;
     end
@@ -119,6 +120,7 @@ module tb_bin_map;
         bin       = (t - start) >> cfg.fine_width;
         u.window  = WIN_W'(win);
         u.addr    = WORD_ADDR_W'(lpix * 128 + win * 32 + bin / 2);
+        u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
         u.bin_odd = bin[0];
         return 1'b1;
       end

@@ -375,6 +375,7 @@ module tb_accum;
           exp_t entry;
           int   addr = (pass == PASS_FINE) ? lpix * FINE_WORDS + win * WINDOW_WORDS + word :
                                              lpix * COARSE_WORDS + word;
+          addr = addr ^ ((lpix >> 1) & 1);
           for (int bank = 0; bank < NUM_BANKS; bank++) begin
             lane_item_t it = '0;
             it.counts[0]      = BIN_W'(model[half][bank][addr][0]);
@@ -437,6 +438,7 @@ module tb_accum;
     u.ctx.parity = parity;
     if (pass == PASS_FINE) u.addr = WORD_ADDR_W'(lpix * FINE_WORDS + win * WINDOW_WORDS + bin / 2);
     else u.addr = WORD_ADDR_W'(lpix * COARSE_WORDS + bin / 2);
+    u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
     return u;
   endfunction
 
