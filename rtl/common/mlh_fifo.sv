@@ -77,8 +77,10 @@ module mlh_fifo #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // a push into a full FIFO is dropped even when a pop frees an entry in the
+  // same cycle, so callers gate the push with the full flag
   a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> !o_full || i_pop)
+    i_push |-> !o_full)
     else $error("push into a full FIFO");
   a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pop |-> !o_empty)
