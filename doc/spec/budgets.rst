@@ -26,39 +26,43 @@ cases of the requirements are listed below.
 Retire time
 -----------
 
-The retire time must cover the latest event of a shot. Its minimum is the sum
-of the coarse range, the dither range, the reference delay limit, the largest
-positive calibration offset, the link latency and the port backlog. The
-backlog term is the largest load of one port in one shot with the burst
+The retire time must cover the latest event of a shot. Its minimum is given
+in the sequencer section as the coarse range, the dither range, the reference
+delay limit and the largest positive calibration offset, converted to cycles,
+plus the link latency, two cycles of receiver pipeline and the port backlog.
+The backlog term is the largest load of one port in one shot with the burst
 included: 16 pixels at 8 events and a 64-event burst on one of them make 184
-events, which take 368 cycles at one event per two cycles. A margin of 64
-cycles for the Poisson spread of the load brings the term to 432 cycles
-(0.96 us). For 512 coarse bins of 2 ns, a dither range of 255 steps, a
-reference limit of 128 steps and a calibration offset of at most 512 steps,
-the minimum is 1.024 us + 0.016 us + 0.008 us + 0.032 us + 0.96 us and a few
-cycles of link latency, about 2.05 us or 4,600 cycles. The register block
-does not check this minimum, so software must program it.
+events, and a margin of 48 events for the Poisson spread brings it to 232
+events, or 464 cycles at one event per two cycles. For 512 coarse bins of
+2 ns, a dither range of 255 steps, a reference limit of 512 steps, a
+calibration offset of at most 2,047 steps and a link latency of 32 cycles,
+the minimum is 540 + 32 + 2 + 464 = 1,038 cycles (2.31 us). The register
+block does not check this minimum, so software must program it.
 
 Zoom latency
 ------------
 
 The zoom decision for row r is ready when the coarse pass has drained, its
 half has been read out through the lanes and the zoom controller has written
-the last pixel. Readout takes one word a cycle over 16 pixels of 256 words, so
-4,096 cycles. The budget for the cases of the requirements is given below.
+the last pixel. Readout takes one word a cycle over 16 pixels, so 4,096
+cycles for 512 bins. The budget for the cases of the requirements is given
+below, with the retire-time terms of the example above. At 8 ns those terms
+allow at most 234 bins, because the range and the margins must fit 32,768
+steps.
 
 .. table:: Zoom latency at 450 MHz
 
    ===========================  =========  ===========  ==========  =========
    Coarse pass                  Drain      Readout      Pipeline    Total
    ===========================  =========  ===========  ==========  =========
-   512 bins of 1 ns             1.55 us    9.10 us      0.10 us     10.8 us
-   512 bins of 2 ns             2.05 us    9.10 us      0.10 us     11.3 us
-   255 bins of 8 ns             3.06 us    4.55 us      0.10 us     7.7 us
+   512 bins of 1 ns             1.80 us    9.10 us      0.10 us     11.0 us
+   512 bins of 2 ns             2.31 us    9.10 us      0.10 us     11.5 us
+   234 bins of 8 ns             3.16 us    4.16 us      0.10 us     7.4 us
    ===========================  =========  ===========  ==========  =========
 
-Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.7 us, so
-the zoom target holds above about 420 MHz.
+Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.5 us.
+Of its drain, 1.2 us is the window in steps and the rest is counted in
+cycles, so the target holds down to about 430 MHz.
 
 A row with a coarse dump misses the zoom target. A coarse dump of 512 bins is
 8,192 beats, and readout slows to the pace of the DMA, so the readout alone
@@ -72,6 +76,6 @@ been read out through the lanes and the range estimator, and the formatter has
 sent 2 x 128 + 2 beats plus the error records. Readout of four windows of 64
 bins takes 16 x 4 x 32 = 2,048 cycles (4.6 us). The stream needs 258 beats,
 which take 344 cycles with 25% of the cycles stalled and overlap the readout.
-With the largest drain of 3.06 us the total is about 7.8 us against the 15 us
+With the largest drain of 3.16 us the total is about 7.9 us against the 15 us
 target. A fine dump of four 64-bin windows is 4,096 beats and keeps the row
 target.
