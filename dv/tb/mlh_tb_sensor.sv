@@ -1,0 +1,258 @@
+// =============================================================================
+// mlh_tb_sensor.sv : SPAD and TDC die model with event link
+// =============================================================================
+
+module mlh_tb_sensor
+  import mlh_tb_pkg::*;
+#(
+  parameter int NUM_PIXELS = 128,
+  parameter int NUM_PORTS  = 8
+) (
+  input  logic                                i_clk,
+  input  logic                                i_rst_n,
+  input  logic                                i_shot_valid,
+  input  var shot_t                           i_shot,
+  output logic [NUM_PORTS-1:0]                o_ev_valid,
+  output logic [NUM_PORTS-1:0]                o_ev_seg,
+  output logic [NUM_PORTS-1:0][TB_HALF_W-1:0] o_ev_data,
+  output logic [NUM_PORTS-1:0]                o_ev_parity
+);
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  // ---------------------------------------------------------------------------
+  // Settings and record
+  // ---------------------------------------------------------------------------
+  longint      seed         = 64'h5eed_5a11_0000_0001;
+  mlh_tb_scene scene        = new(NUM_PIXELS);
+  mlh_tb_rng   rng          = new(seed);
+  bit          enable       = 1'b1;
+  bit          prbs_mode    = 1'b0;
+  int          retire_cycles = 4600;
+
+  event_t      sent[$];
+  longint      cycle        = 0;
+
+  // per port state
+  int          queue_of[NUM_PORTS][$];
+  event_t      events[$];
+  bit          second_pending[NUM_PORTS];
+  int          current[NUM_PORTS];
+  logic [14:0] prbs_state[NUM_PORTS];
+  inject_e     inject_q[NUM_PORTS][$];
+  int          down_left[NUM_PORTS];
+  int          down_len[NUM_PORTS][$];
+  inject_e     half_fault[NUM_PORTS];
+  int          halves_sent[NUM_PORTS];
+
+  initial begin
+    foreach (prbs_state[p]) prbs_state[p] = 15'h7fff;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fault and mode control
+  // ---------------------------------------------------------------------------
+  // a fault applies to the next event the port sends; a down fault holds the
+  // port in bad parity for the given number of cycles
+  function automatic void inject(int port, inject_e kind, int cycles = 0);
+    inject_q[port].push_back(kind);
+    if (kind == INJ_DOWN) down_len[port].push_back(cycles);
+  endfunction
+
+  function automatic void reseed(longint value);
+    rng = new(value);
+  endfunction
+
+  function automatic int events_of_pixel(int pixel, int shot);
+    int n;
+    n = 0;
+    foreach (sent[i]) if (sent[i].pixel == pixel && sent[i].shot == shot) n++;
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shot generation
+  // ---------------------------------------------------------------------------
+  function automatic void add_event(event_t e);
+    int port;
+    int idx;
+    int pos;
+    port = e.port;
+    idx  = events.size();
+    events.push_back(e);
+    pos = queue_of[port].size();
+    while (pos > 0 && events[queue_of[port][pos-1]].ready_cycle > e.ready_cycle) pos--;
+    queue_of[port].insert(pos, idx);
+  endfunction
+
+  function automatic void generate_shot(shot_t s);
+    int stamps[$];
+    int kinds[$];
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      scene.shoot_pixel(rng, p, s.index, s.dither + s.ref_delay, stamps, kinds);
+      foreach (stamps[i]) begin
+        event_t e;
+        e.shot        = s.index;
+        e.tag         = s.tag;
+        e.pixel       = p;
+        e.port        = p / TB_PIX_PER_PORT;
+        e.stamp       = stamps[i];
+        e.tot         = scene.tot_of(rng, kinds[i]);
+        e.first       = (i == 0);
+        e.kind        = kinds[i];
+        e.ready_cycle = s.fire_cycle + longint'($ceil(real'(stamps[i]) / STEPS_PER_CYCLE))
+                        + scene.link_latency;
+        if (e.ready_cycle <= s.strobe_cycle) e.ready_cycle = s.strobe_cycle + 1;
+        e.sent_cycle  = -1;
+        e.fault       = INJ_NONE;
+        e.lost        = 1'b0;
+        add_event(e);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Link
+  // ---------------------------------------------------------------------------
+  function automatic logic [TB_HALF_W-1:0] flip(logic [TB_HALF_W-1:0] data, int bits);
+    logic [TB_HALF_W-1:0] d;
+    int                   first_bit;
+    d         = data;
+    first_bit = rng.range(0, TB_HALF_W - 1);
+    for (int i = 0; i < bits; i++) d[(first_bit + 5 * i) % TB_HALF_W] ^= 1'b1;
+    return d;
+  endfunction
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+
+    if (!i_rst_n) begin
+      events.delete();
+      foreach (queue_of[p]) queue_of[p].delete();
+      second_pending = '{default: 1'b0};
+      down_left      = '{default: 0};
+      half_fault     = '{default: INJ_NONE};
+      o_ev_valid  <= '0;
+      o_ev_seg    <= '0;
+      o_ev_data   <= '0;
+      o_ev_parity <= '0;
+    end else begin
+      if (i_shot_valid && enable) generate_shot(i_shot);
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        logic [TB_HALF_W-1:0] data;
+        logic                 seg;
+        logic                 valid;
+        logic [TB_HALF_W-1:0] clean;
+        logic                 bad;
+        valid = 1'b0;
+        seg   = 1'b0;
+        data  = '0;
+        clean = '0;
+        bad   = 1'b0;
+
+        // start of a down interval
+        if (down_left[port] == 0 && !second_pending[port] && inject_q[port].size() > 0
+            && inject_q[port][0] == INJ_DOWN) begin
+          void'(inject_q[port].pop_front());
+          down_left[port] = down_len[port].pop_front();
+        end
+
+        if (down_left[port] > 0) begin
+          // lost lock, garbage with bad parity; events due meanwhile are lost
+          down_left[port]--;
+          valid = 1'b1;
+          seg   = rng.range(0, 1);
+          data  = TB_HALF_W'(rng.next());
+          clean = data;
+          bad   = 1'b1;
+          while (queue_of[port].size() > 0 && events[queue_of[port][0]].ready_cycle <= cycle) begin
+            int idx;
+            idx = queue_of[port].pop_front();
+            events[idx].fault      = INJ_DOWN;
+            events[idx].lost       = 1'b1;
+            events[idx].sent_cycle = cycle;
+            sent.push_back(events[idx]);
+          end
+        end else if (prbs_mode) begin
+          logic [15:0] bits;
+          prbs_state[port] = prbs15_next(prbs_state[port], bits);
+          valid = 1'b1;
+          seg   = halves_sent[port][0];
+          data  = bits;
+          clean = bits;
+          if (inject_q[port].size() > 0) begin
+            inject_e k;
+            k = inject_q[port].pop_front();
+            if (k == INJ_SINGLE_HI || k == INJ_SINGLE_LO) data = flip(data, 1);
+            else if (k == INJ_MULTI) data = flip(data, 2);
+            else if (k == INJ_SLIP) seg = ~seg;
+          end
+        end else if (second_pending[port]) begin
+          event_t      e;
+          logic [31:0] w;
+          e     = events[current[port]];
+          w     = event_word(e.pixel, e.stamp, e.tot, e.tag, e.first);
+          valid = 1'b1;
+          seg   = 1'b1;
+          data  = w[15:0];
+          clean = data;
+          if (half_fault[port] == INJ_SINGLE_LO) data = flip(data, 1);
+          second_pending[port] = 1'b0;
+          half_fault[port]     = INJ_NONE;
+        end else if (queue_of[port].size() > 0 && events[queue_of[port][0]].ready_cycle <= cycle) begin
+          int          idx;
+          event_t      e;
+          logic [31:0] w;
+          inject_e     k;
+          idx = queue_of[port].pop_front();
+          e   = events[idx];
+          w   = event_word(e.pixel, e.stamp, e.tot, e.tag, e.first);
+          k   = INJ_NONE;
+          if (inject_q[port].size() > 0 && inject_q[port][0] != INJ_DOWN)
+            k = inject_q[port].pop_front();
+          e.fault      = k;
+          e.lost       = (k != INJ_NONE);
+          e.sent_cycle = cycle;
+          valid = 1'b1;
+          clean = (k == INJ_SLIP) ? w[15:0] : w[31:16];
+          case (k)
+            INJ_SINGLE_HI: begin
+              seg  = 1'b0;
+              data = flip(w[31:16], 1);
+              second_pending[port] = 1'b1;
+            end
+            INJ_MULTI: begin
+              // three flips, so parity still catches it outside PRBS mode
+              seg  = 1'b0;
+              data = flip(w[31:16], 3);
+              second_pending[port] = 1'b1;
+            end
+            INJ_SLIP: begin
+              // the upper half is never sent
+              seg  = 1'b1;
+              data = w[15:0];
+            end
+            default: begin
+              seg  = 1'b0;
+              data = w[31:16];
+              second_pending[port] = 1'b1;
+            end
+          endcase
+          half_fault[port] = k;
+          current[port]    = idx;
+          events[idx]      = e;
+          sent.push_back(e);
+        end
+
+        halves_sent[port] += valid;
+        o_ev_valid[port]  <= valid;
+        o_ev_seg[port]    <= seg;
+        o_ev_data[port]   <= data;
+        o_ev_parity[port] <= valid ? (even_parity(clean) ^ bad) : 1'b0;
+      end
+    end
+  end
+
+endmodule
