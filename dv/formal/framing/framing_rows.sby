@@ -1,0 +1,28 @@
+# =============================================================================
+# framing_rows.sby : framing over whole packets at two pixels
+# =============================================================================
+# Two pixels, two echoes and two error sources, bounded to depth 13. A row
+# without error records is six beats, so the depth covers a whole packet and
+# the header and first record of the next. The whole-packet bound of
+# p_progress (26 cycles) is out of reach. File paths are relative to the
+# repository root, where the job is started.
+
+[options]
+mode bmc
+depth 13
+
+[engines]
+abc bmc3
+
+[script]
+plugin -i slang
+read_slang -G NUM_PIXELS=2 -G NUM_ECHOES=2 -G NUM_ERR_SRC=2 -G CHECKS=13 -DSYNTHESIS -DFORMAL --top mlh_out_fmt_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_err_queue.sv mlh_out_fmt.sv mlh_out_fmt_fv.sv
+prep -top mlh_out_fmt_fv
+
+[files]
+rtl/pkg/mlh_pkg.sv
+rtl/common/mlh_fifo.sv
+rtl/common/mlh_sat_counter.sv
+rtl/out/mlh_err_queue.sv
+rtl/out/mlh_out_fmt.sv
+dv/formal/framing/mlh_out_fmt_fv.sv

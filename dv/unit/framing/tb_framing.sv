@@ -1,0 +1,260 @@
+// =============================================================================
+// tb_framing.sv : random traffic through the framing checker
+// =============================================================================
+
+module tb_framing;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import mlh_pkg::*;
+
+`ifdef FR_LARGE
+  localparam int NPIX = 128;
+  localparam int NECHO = 4;
+  localparam int NSRC = 13;
+`elsif FR_TINY
+  localparam int NPIX = 8;
+  localparam int NECHO = 2;
+  localparam int NSRC = 2;
+`else
+  localparam int NPIX = 16;
+  localparam int NECHO = 2;
+  localparam int NSRC = 2;
+`endif
+
+  localparam int ROWS = 12;
+  localparam int CHECKERS = 4;
+  localparam int WATCHDOG = ROWS * (NPIX * 40 + 400) + 2000;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  row_cfg_t   [      1:0] row_cfg;
+  logic                   stats_clear;
+  logic                   pass_end;
+  pass_info_t             pass_end_info;
+  logic                   item_valid;
+  range_out_t             item;
+  logic       [ NSRC-1:0] err_valid;
+  err_event_t [ NSRC-1:0] err;
+  logic                   tready;
+
+  logic [CHECKERS-1:0]                   watch;
+  logic [CHECKERS-1:0]                   err_watch;
+  logic [CHECKERS-1:0][$clog2(NSRC)-1:0] err_watch_src;
+  logic [CHECKERS-1:0]                   ready;
+  logic [CHECKERS-1:0]                   row_closed;
+  logic [CHECKERS-1:0][15:0]             packets;
+  logic [CHECKERS-1:0][15:0]             records_checked;
+  logic [CHECKERS-1:0][15:0]             errors_checked;
+  logic [CHECKERS-1:0]                   tvalid_unused;
+  logic [CHECKERS-1:0][AXIS_W-1:0]       tdata_unused;
+  logic [CHECKERS-1:0]                   tlast_unused;
+  logic [CHECKERS-1:0]                   closed_parity_unused;
+
+  int cycle = 0;
+  int fine_ends = 0;
+  int closed = 0;
+  int rows_sent = 0;
+  int ready_pct = 100;
+  int err_pct = 2;
+
+  always #1 clk = ~clk;
+
+  // ===========================================================================
+  // Checkers, each on its own formatter copy with the same inputs
+  // ===========================================================================
+  for (genvar copy = 0; copy < CHECKERS; copy++) begin : g_checker
+    mlh_out_fmt_fv #(
+      .NUM_PIXELS (NPIX),
+      .NUM_ECHOES (NECHO),
+      .NUM_ERR_SRC(NSRC)
+    ) u_checker (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_stats_clear      (stats_clear),
+      .i_row_cfg          (row_cfg),
+      .i_pass_end         (pass_end),
+      .i_pass_end_info    (pass_end_info),
+      .i_valid            (item_valid),
+      .i_echo             (item),
+      .i_err_valid        (err_valid),
+      .i_err              (err),
+      .i_tready           (tready),
+      .i_watch            (watch[copy]),
+      .i_err_watch        (err_watch[copy]),
+      .i_err_watch_src    (err_watch_src[copy]),
+      .o_ready            (ready[copy]),
+      .o_tvalid           (tvalid_unused[copy]),
+      .o_tdata            (tdata_unused[copy]),
+      .o_tlast            (tlast_unused[copy]),
+      .o_row_closed       (row_closed[copy]),
+      .o_row_closed_parity(closed_parity_unused[copy]),
+      .o_packets          (packets[copy]),
+      .o_records_checked  (records_checked[copy]),
+      .o_errors_checked   (errors_checked[copy])
+    );
+  end
+
+  // ===========================================================================
+  // Watchdog, stream sink, error sources and watch choice
+  // ===========================================================================
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d cycles, %0d of %0d packets", cycle, packets[0], ROWS);
+      $finish;
+    end
+    if (rst_n && row_closed[0]) begin
+      closed <= closed + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (($urandom % 200) == 0) begin
+      ready_pct <= (($urandom % 3) == 0) ? 100 : 10 + ($urandom % 90);
+    end
+    if (($urandom % 300) == 0) begin
+      err_pct <= (($urandom % 4) == 0) ? 60 : ($urandom % 6);
+    end
+    tready <= ($urandom % 100) < ready_pct;
+    for (int src = 0; src < NSRC; src++) begin
+      err_valid[src] <= ($urandom % 100) < err_pct;
+      err[src]       <= err_event_t'({$urandom, $urandom, $urandom});
+    end
+    for (int copy = 0; copy < CHECKERS; copy++) begin
+      watch[copy]         <= ($urandom % 8) == 0;
+      err_watch[copy]     <= ($urandom % 4) == 0;
+      err_watch_src[copy] <= $clog2(NSRC)'($urandom % NSRC);
+    end
+  end
+
+  // ===========================================================================
+  // Fine and coarse pass ends, at most two rows open
+  // ===========================================================================
+  initial begin
+    pass_end      = 1'b0;
+    pass_end_info = '0;
+    wait (rst_n);
+    while (fine_ends < ROWS) begin
+      @(posedge clk);
+      pass_end      <= 1'b0;
+      pass_end_info <= pass_info_t'({$urandom, $urandom});
+      if ((fine_ends - closed < 2) && (($urandom % 20) == 0)) begin
+        pass_end                        <= 1'b1;
+        pass_end_info.row               <= 16'(fine_ends);
+        pass_end_info.ctx.pass          <= PASS_FINE;
+        pass_end_info.ctx.half          <= 1'b1;
+        pass_end_info.ctx.parity        <= 1'(fine_ends);
+        fine_ends = fine_ends + 1;
+      end else if (($urandom % 30) == 0) begin
+        pass_end                 <= 1'b1;
+        pass_end_info.ctx.pass   <= PASS_COARSE;
+        pass_end_info.ctx.half   <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    pass_end <= 1'b0;
+  end
+
+  // ===========================================================================
+  // Range items, pixels of a group interleaved, windows in order
+  // ===========================================================================
+  task automatic send_item(input range_out_t next);
+    item_valid <= 1'b1;
+    item       <= next;
+    @(posedge clk);
+    while (!ready[0]) @(posedge clk);
+    item_valid <= 1'b0;
+    while (($urandom % 4) == 0) @(posedge clk);
+  endtask
+
+  initial begin
+    item_valid = 1'b0;
+    item       = '0;
+    wait (rst_n);
+    for (int row = 0; row < ROWS; row++) begin
+      int windows;
+      windows = 1 + ($urandom % NECHO);
+      while (fine_ends <= row) @(posedge clk);
+      for (int group = 0; group < NPIX / NUM_BANKS; group++) begin
+        int left[NUM_BANKS];
+        int sent[NUM_BANKS];
+        int remaining;
+        remaining = 0;
+        for (int lane = 0; lane < NUM_BANKS; lane++) begin
+          left[lane] = windows;
+          sent[lane] = 0;
+          remaining += windows;
+        end
+        while (remaining > 0) begin
+          int lane;
+          range_out_t next;
+          lane = $urandom % NUM_BANKS;
+          if (left[lane] == 0) continue;
+          next          = range_out_t'({$urandom, $urandom, $urandom, $urandom});
+          next.pixel    = PIXEL_W'(group * NUM_BANKS + lane);
+          next.window   = WIN_W'(sent[lane]);
+          next.parity   = 1'(row);
+          next.pix_last = (left[lane] == 1);
+          next.found    = ($urandom % 3) != 0;
+          send_item(next);
+          left[lane]--;
+          sent[lane]++;
+          remaining--;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reset, run and result
+  // ===========================================================================
+  int fails;
+
+  initial begin
+    rst_n       = 1'b0;
+    stats_clear = 1'b0;
+    tready      = 1'b0;
+    err_valid   = '0;
+    err         = '0;
+    watch       = '0;
+    err_watch   = '0;
+    for (int parity = 0; parity < 2; parity++) begin
+      row_cfg[parity] = row_cfg_t'({16{$urandom}});
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (closed == ROWS);
+    repeat (20) @(posedge clk);
+
+    fails = 0;
+    for (int copy = 0; copy < CHECKERS; copy++) begin
+      if (packets[copy] != 16'(ROWS)) begin
+        $error("checker %0d: %0d packets, expected %0d", copy, packets[copy], ROWS);
+        fails++;
+      end
+    end
+    fails += g_checker[0].u_checker.fails
+           + g_checker[1].u_checker.fails
+           + g_checker[2].u_checker.fails
+           + g_checker[3].u_checker.fails;
+    $display("packets %0d, records checked %0d %0d %0d %0d, error events checked %0d %0d %0d %0d",
+             packets[0], records_checked[0], records_checked[1], records_checked[2],
+             records_checked[3], errors_checked[0], errors_checked[1], errors_checked[2],
+             errors_checked[3]);
+    if (records_checked[0] + records_checked[1] + records_checked[2] + records_checked[3] < 8) begin
+      $error("too few records checked");
+      fails++;
+    end
+    if (errors_checked[0] + errors_checked[1] + errors_checked[2] + errors_checked[3] < 4) begin
+      $error("too few error events checked");
+      fails++;
+    end
+    if (fails == 0) $display("TEST PASSED");
+    else $error("TEST FAILED, %0d failures", fails);
+    $finish;
+  end
+
+endmodule
