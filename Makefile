@@ -83,7 +83,7 @@ formal: | $(BUILD)
 	@test -n "$(FORMAL_JOBS)" || { echo "no formal job found"; exit 1; }
 	@for job in $(FORMAL_JOBS); do \
 	  echo "formal: $$job"; \
-	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	  sby -f --prefix $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------

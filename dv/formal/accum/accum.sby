@@ -23,9 +23,9 @@ readback: read_slang -DSYNTHESIS -DFORMAL --top mlh_accum_fv mlh_pkg.sv mlh_accu
 prep -top mlh_accum_fv
 
 [files]
-../../../rtl/pkg/mlh_pkg.sv
-../../../rtl/accum/mlh_accum_pkg.sv
-../../../rtl/common/mlh_fifo.sv
-../../../rtl/common/mlh_sp_ram.sv
-../../../rtl/accum/mlh_hist_bank.sv
-mlh_accum_fv.sv
+rtl/pkg/mlh_pkg.sv
+rtl/accum/mlh_accum_pkg.sv
+rtl/common/mlh_fifo.sv
+rtl/common/mlh_sp_ram.sv
+rtl/accum/mlh_hist_bank.sv
+dv/formal/accum/mlh_accum_fv.sv
