@@ -14,9 +14,9 @@ module mlh_bank_queue
     input logic i_rst_n,
 
     // port FIFO heads
-    input  logic [NUM_PORTS-1:0]    i_head_valid,
+    input  logic    [NUM_PORTS-1:0] i_head_valid,
     input  bevent_t [NUM_PORTS-1:0] i_head,
-    output logic [NUM_PORTS-1:0]    o_take,
+    output logic    [NUM_PORTS-1:0] o_take,
 
     // queue level, for admission
     output logic [LEVEL_W-1:0] o_level,
@@ -27,65 +27,87 @@ module mlh_bank_queue
     input  logic    i_ready
 );
 
+  localparam int PTR_W   = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(NUM_PORTS + 1);
+
   // ---------------------------------------------------------------------------
-  // Requests and round-robin grant
+  // Requests
   // ---------------------------------------------------------------------------
-  // The grant looks only at the level at the start of the cycle, so a full
-  // queue takes nothing even when it is popped. This keeps i_ready out of the
-  // port FIFO pop path.
-  logic    [NUM_PORTS-1:0] request;
-  logic    [NUM_PORTS-1:0] grant;
-  logic                    full;
-  logic                    empty;
-  logic                    push;
-  bevent_t                 push_event;
+  // Every head that targets this bank is taken in the same cycle, so ports
+  // that send the same pixel index at once never block each other. Heads are
+  // taken only while the queue has room for all ports, judged on the level at
+  // the start of the cycle, which keeps i_ready out of the port FIFO pop path.
+  logic [NUM_PORTS-1:0] request;
+  logic                 room;
+  logic [  COUNT_W-1:0] take_count;
+
+  logic [  LEVEL_W-1:0] level_r;
+  logic [    PTR_W-1:0] wr_ptr_r;
+  logic [    PTR_W-1:0] rd_ptr_r;
+  logic                 pop;
+
+  assign room = (level_r <= LEVEL_W'(DEPTH - NUM_PORTS));
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      request[port] = i_head_valid[port] && !full
+      request[port] = room && i_head_valid[port]
                       && (i_head[port].pixel[BANK_W-1:0] == BANK_W'(BANK));
     end
   end
 
-  mlh_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (request),
-      .i_advance(push),
-      .o_grant  (grant)
-  );
+  assign o_take = request;
 
-  assign push   = |grant;
-  assign o_take = grant;
+  // ---------------------------------------------------------------------------
+  // Write slots, heads in port order
+  // ---------------------------------------------------------------------------
+  function automatic logic [PTR_W-1:0] wrap(input logic [PTR_W:0] index);
+    return (index >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(index - (PTR_W + 1)'(DEPTH)) : PTR_W'(index);
+  endfunction
+
+  logic [NUM_PORTS-1:0][PTR_W-1:0] slot;
 
   always_comb begin
-    push_event = '0;
+    logic [COUNT_W-1:0] ahead;
+    ahead = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      push_event = push_event | (grant[port] ? i_head[port] : '0);
+      slot[port] = wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(ahead));
+      ahead      = ahead + COUNT_W'(request[port]);
     end
+    take_count = ahead;
   end
 
   // ---------------------------------------------------------------------------
-  // Queue
+  // Queue storage and pointers
   // ---------------------------------------------------------------------------
-  mlh_fifo #(
-      .WIDTH($bits(bevent_t)),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (push),
-      .i_data (push_event),
-      .o_full (full),
-      .i_pop  (o_valid && i_ready),
-      .o_data (o_event),
-      .o_empty(empty),
-      .o_level(o_level)
-  );
+  bevent_t [DEPTH-1:0] mem_r;
 
-  assign o_valid = !empty;
+  assign pop     = o_valid && i_ready;
+  assign o_valid = (level_r != '0);
+  assign o_event = mem_r[rd_ptr_r];
+  assign o_level = level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      level_r  <= '0;
+    end else begin
+      wr_ptr_r <= wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(take_count));
+      if (pop) begin
+        rd_ptr_r <= wrap((PTR_W + 1)'(rd_ptr_r) + 1'b1);
+      end
+      level_r <= level_r + LEVEL_W'(take_count) - LEVEL_W'(pop);
+    end
+  end
+
+  // data array is not reset
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (request[port]) begin
+        mem_r[slot[port]] <= i_head[port];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -93,20 +115,15 @@ module mlh_bank_queue
 `ifndef SYNTHESIS
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
-      o_event
-  ))
+    o_valid && !i_ready |=> o_valid && $stable(o_event))
   else $error("bank queue head changed before it was taken");
-  a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !full)
-  else $error("push into a full bank queue");
+  a_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
+  else $error("bank queue level past its depth");
   a_take_own_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> push_event.pixel[BANK_W-1:0] == BANK_W'(BANK))
-  else $error("event taken into the wrong bank");
-  a_one_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
-  else $error("two ports taken in one cycle");
+    (o_take & ~i_head_valid) == '0)
+  else $error("empty head taken");
 `endif
 
 endmodule
