@@ -181,11 +181,17 @@ discard is counted for it.
 Crossbar and bank queues
 ------------------------
 
-Each bank queue accepts at most one event per cycle, chosen round-robin among
-the ports whose FIFO head targets that bank. A bank queue takes an event only
-when it is not full at the start of the cycle, so the grant does not depend on
-``i_bq_ready``. The round-robin pointer moves past the granted port after each
-accepted event. A port FIFO pops at most one event per cycle.
+Each bank queue takes, in one cycle, every port FIFO head that targets its
+bank, provided its level at the start of the cycle leaves room for one event
+from every port (level at most 96 minus ``NUM_PORTS``). Otherwise it takes no
+head in that cycle. Heads taken together enter the queue in port order, lowest
+port first. The decision does not depend on ``i_bq_ready``. A port FIFO pops at
+most one event per cycle.
+
+Ports whose heads target the same bank therefore never block each other. A
+flat return on every pixel, with every port sending its pixels in the same
+order, sends all heads to one bank at once, and a single grant a cycle would
+let the port FIFOs overrun on clean traffic.
 
 Events of one port that target one bank leave the bank queue in the order they
 arrived at the port. Events of different ports, or of one port to different
@@ -272,7 +278,7 @@ listed below.
    retire and port down                         the retiring tag is not marked
    pass start and a flag or count set, one      the clear comes first, the set is kept
    half
-   several ports targeting one bank             one is taken, round-robin
+   several ports targeting one bank             all are taken, in port order
    ===========================================  ==========================================
 
 Queue sizing
@@ -293,12 +299,12 @@ the contract, so no pixel-shot is refused. Even when the burst is admitted at
 the largest threshold (63) with a queue level of 62, the 34 entries above it
 (96 minus 62) hold the whole growth, and the queue never fills.
 
-While no bank queue is full, a port FIFO only holds events that lost the
-round-robin. A bank takes one event a cycle and each port offers at most one
-every two cycles, so a FIFO holds a few events at most. Its 16 entries cover
-a full bank queue for 32 cycles of port traffic. Overrun therefore cannot
-happen inside the sensor contract and the load above. The lane stall of 25%
-does not reach the router, because readout works on the other half.
+While no bank queue is near full, a port FIFO pops its head every cycle, so
+it holds at most the event that arrived in the same cycle. Its 16 entries
+cover a bank queue without room for 32 cycles of port traffic. Overrun
+therefore cannot happen inside the sensor contract and the load above. The
+lane stall of 25% does not reach the router, because readout works on the
+other half.
 
 The storage is 96 x 33 bits a bank queue (3,168 bits) and 16 x 33 bits a port
 FIFO, all in flops.
@@ -307,7 +313,7 @@ Assertions and formal proof
 ---------------------------
 
 The router carries concurrent assertions on the bank queue handshake, on FIFO
-overflow and underflow, on the one-hot crossbar grant and on the pixel-shot
+overflow and underflow, on the bank queue level and on the pixel-shot
 state (a retired tag is IDLE, a port-down marking leaves the discarded bit
 set).
 
