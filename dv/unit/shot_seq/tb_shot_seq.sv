@@ -349,6 +349,26 @@ module tb_shot_seq;
     end
   end
 
+  // valid shot count held from a pass end to the next start of its half
+  int hold_valid[2] = '{-1, -1};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid = '{-1, -1};
+    end else if (model_on) begin
+      if (pass_start) hold_valid[pass_start_info.ctx.half] = -1;
+      for (int h = 0; h < 2; h++) begin
+        if (hold_valid[h] >= 0 && int'(valid_shots[h]) != hold_valid[h]) begin
+          $error("valid shot count of half %0d changed to %0d before its next pass start", h,
+                 valid_shots[h]);
+          errors++;
+          hold_valid[h] = -1;
+        end
+      end
+      if (pass_end) hold_valid[pass_end_info.ctx.half] = int'(pass_end_info.valid_shots);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && model_on) begin
 
@@ -462,6 +482,11 @@ module tb_shot_seq;
         if (pass_end_info.valid_shots != valid_in_pass(pass_end_info.ctx)) begin
           $error("valid shots %0d, expected %0d", pass_end_info.valid_shots, valid_in_pass(
                  pass_end_info.ctx));
+          errors++;
+        end
+        if (valid_shots[h] != pass_end_info.valid_shots) begin
+          $error("valid shot count of half %0d is %0d, pass end gives %0d", h, valid_shots[h],
+                 pass_end_info.valid_shots);
           errors++;
         end
         if (fires_in_pass != SHOTS) begin
