@@ -5,3 +5,33 @@
 
 // macro model: port names are the PDK's
 lint_off -rule DECLFILENAME -file "*/rtl/models/fakeram7_2048x39.sv"
+
+// router: only the half of the pass context records is used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_acc_ctx*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_retire_ctx*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_pass_start_info*"
+
+// router: admission needs no port FIFO level, only its full flag
+lint_off -rule PINCONNECTEMPTY -file "*rtl/router/mlh_crossbar.sv" -match "*o_level*"
+
+// range estimator: pass-through tags of the dividers are left open where the
+// caller keeps its own delay line
+lint_off -rule PINCONNECTEMPTY -file "*rtl/range/mlh_range.sv" -match "*o_tag*"
+// range estimator: the low product bits only feed the rounding carry
+lint_off -rule UNUSEDSIGNAL -file "*rtl/range/mlh_range.sv" -match "*prod_sum_r*"
+// zoom controller: the placement record keeps fields that the last stage no
+// longer reads, and synthesis removes their flops
+lint_off -rule UNUSEDSIGNAL -file "*rtl/zoom/mlh_zoom.sv" -match "*done_pixel*"
+
+// package: constants that only the testbenches read
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*BIN_MAX*"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*FINE_WORDS*"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*ECHO_REC_W*"
+
+// RAM wrapper: the macro's spare bits are kept for ECC and not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mlh_sp_ram.sv" -match "*macro_rdata*"
+
+// top: status outputs that no register reads yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*acc_active*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*readout_busy*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"

@@ -46,7 +46,6 @@ module mlh_hist_bank
 
   localparam int ROW_W = (SUB_DEPTH > 1) ? $clog2(SUB_DEPTH) : 1;
   localparam int DATA_W = 2 * COUNT_W;
-  localparam int BUF_IDX_W = $clog2(BUF_DEPTH);
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 3);
   localparam int KEY_W = ROW_W + 2;  // half, row, sub-bank
   localparam int LPIX_USED_W = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;

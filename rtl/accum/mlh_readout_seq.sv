@@ -177,7 +177,6 @@ module mlh_readout_seq
   // Next read
   // ---------------------------------------------------------------------------
   logic       [WORD_ADDR_W-1:0] next_addr;
-  logic       [     LPIX_W-1:0] lpix_full;
   logic                         word_last;
   logic                         win_last;
   logic                         pix_last;
@@ -191,8 +190,8 @@ module mlh_readout_seq
     end else begin
       next_addr = WORD_ADDR_W'({LPIX_W'(lpix_r), word_r});
     end
-    lpix_full           = LPIX_W'(lpix_r);
-    next_addr[0]        = next_addr[0] ^ lpix_full[1];
+    // word pairs swap on bit 1 of the local pixel, as bin mapping writes them
+    next_addr[0]        = next_addr[0] ^ (fine_r ? next_addr[8] : next_addr[9]);
     word_last           = (WORDS_W'(word_r) == words_r - 1'b1);
     win_last            = !fine_r || (3'(win_r) == wins_r - 1'b1);
     pix_last            = word_last && win_last;

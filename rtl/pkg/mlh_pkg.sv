@@ -19,12 +19,10 @@ package mlh_pkg;
   localparam int DITHER_W        = 8;
   localparam int CAL_W           = 12;  // signed calibration offset, steps
   localparam int HALF_W          = 16;  // one event port half
-  localparam int EVENT_W         = 32;
 
   localparam int BIN_W           = 12;
   localparam int BIN_MAX         = 4095;
   localparam int BINS_PER_WORD   = 2;
-  localparam int WORD_W          = BIN_W * BINS_PER_WORD;
   localparam int WORD_ADDR_W     = 12;  // word in one half of a bank
   localparam int COARSE_WORDS    = 256; // per pixel
   localparam int FINE_WORDS      = 128; // per pixel, four windows
