@@ -519,8 +519,16 @@ module mlh_regs
     assign load = i_row_start && (i_row_parity == 1'(parity));
     assign set  = {active_row_r[parity], active_cal_r[parity], active_walk_r[parity]};
 
+    logic             load_q;
+    logic [SET_W-1:0] set_q;
+
+    always_ff @(posedge i_clk) begin
+      load_q <= load;
+      set_q  <= set;
+    end
+
     a_active_only_at_row_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(set))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_q |-> set == set_q)
     else $error("active set changed outside a row start of its parity");
   end
 `endif
