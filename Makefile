@@ -19,15 +19,15 @@ SLANG        ?= slang
 
 export SIM_CMD
 
-.PHONY: all ci lint lint-verilator lint-slang elab test synth formal mutants clean print-tools
+.PHONY: all ci lint lint-verilator lint-slang elab test synth formal mutants coverage clean print-tools
 
 all: lint elab test
 
 # checks run on every landing
-ci: lint elab test
+ci: lint elab test formal mutants
 
 print-tools:
-	@echo $(TOOL_EXES) $(VERILATOR) $(SLANG) python3
+	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby yosys python3
 
 # -----------------------------------------------------------------------------
 # Lint, each shipped build
@@ -81,9 +81,14 @@ FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
 
 formal: | $(BUILD)
 	@test -n "$(FORMAL_JOBS)" || { echo "no formal job found"; exit 1; }
+	@mkdir -p $(BUILD)/formal
 	@for job in $(FORMAL_JOBS); do \
-	  echo "formal: $$job"; \
-	  sby -f --prefix $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	  name=$$(basename $$job .sby); \
+	  if sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "formal: $$job passed"; \
+	  else \
+	    tail -20 $(BUILD)/formal/$$name.log; echo "formal: $$job FAILED"; exit 1; \
+	  fi; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -91,6 +96,12 @@ formal: | $(BUILD)
 # -----------------------------------------------------------------------------
 mutants: | $(BUILD)
 	BUILD_DIR=$(BUILD)/mutants python3 dv/mutants/run.py
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the RTL in Verilator
+# -----------------------------------------------------------------------------
+coverage: | $(BUILD)
+	BUILD_DIR=$(BUILD)/coverage VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

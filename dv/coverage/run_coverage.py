@@ -1,0 +1,373 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_coverage.py : line and branch coverage of the RTL in Verilator
+# =============================================================================
+"""Figures are taken over the files under rtl/, less rtl/models/, from the
+passing tests only.
+
+line    a source line inside a block or arm that Verilator marks, hit
+        when a block or arm spanning it ran
+branch  an arm of an if or else-if chain, the else arm also where none is
+        written, an arm of a ?: operator, or a case item including
+        default, hit when taken
+
+Verilator files the arms of an else-if chain and the case items as line
+points, so arms are told from blocks by the point comment, not its type.
+A case without default has no point for the fall-through.
+
+Every point of a line in a generate loop or in several parameter sets
+counts once, hit when any copy was hit. Zero-count points of mlh_top in
+both builds are merged in, so logic that no test reaches still counts.
+"""
+import glob
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
+from run_tests import parse  # noqa: E402
+
+TARGET = 90.0
+ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
+VERILATOR = os.environ.get('VERILATOR', 'verilator')
+COVERAGE = os.environ.get('VERILATOR_COVERAGE', 'verilator_coverage')
+EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'exclusions.txt')
+
+# C++ at -O0 builds about four times faster than the default, and the
+# tests spend far less time running than building
+BUILD_FLAGS = [
+    '--binary', '--timing', '--coverage-line', '--coverage-user', '--assert',
+    '--x-assign', 'unique', '--x-initial', 'unique', '--timescale', '1ns/1ps',
+    '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-MULTIDRIVEN',
+    '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0',
+]
+
+BUILDS = {
+    'large': ['-GNUM_PIXELS=128', '-GNUM_PORTS=8', '-GNUM_ECHOES=4'],
+    'small': ['-GNUM_PIXELS=32', '-GNUM_PORTS=2', '-GNUM_ECHOES=2'],
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+def first_error(text):
+    for line in text.splitlines():
+        if '%Error' in line or 'TEST FAILED' in line or 'limit of' in line:
+            return line.strip()
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
+    return lines[-1] if lines else 'no output'
+
+
+def call(cmd, log, timeout):
+    try:
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout, text=True, errors='replace')
+        out, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        out = exc.stdout or ''
+        if isinstance(out, bytes):
+            out = out.decode(errors='replace')
+        out += f'\nwall-clock limit of {timeout} s reached\n'
+        code = -1
+    with open(log, 'w') as handle:
+        handle.write(shlex.join(cmd) + '\n' + out)
+    return code, out
+
+
+def build_and_run(job, build, limits):
+    folder = os.path.join(build, job['name'])
+    os.makedirs(folder, exist_ok=True)
+    data = os.path.join(folder, 'coverage.dat')
+    if os.path.exists(data):
+        os.remove(data)
+    start = time.time()
+
+    cmd = [VERILATOR] + BUILD_FLAGS + ['-j', '1', '-Mdir', os.path.join(folder, 'obj'),
+                                       '--top-module', job['top'], '-f', job['filelist']]
+    cmd += job['extra']
+    code, out = call(cmd, os.path.join(folder, 'build.log'), limits['build'])
+    if code != 0:
+        return dict(job, state='build', error=first_error(out), secs=time.time() - start)
+
+    binary = os.path.join(folder, 'obj', 'V' + job['top'])
+    cmd = [binary, f"+verilator+seed+{job['seed']}", '+verilator+rand+reset+2',
+           f'+verilator+coverage+file+{data}']
+    code, out = call(cmd, os.path.join(folder, 'run.log'), limits['run'])
+
+    # a whole-design model takes up to a gigabyte of objects
+    shutil.rmtree(os.path.join(folder, 'obj'), ignore_errors=True)
+    if job['inventory']:
+        ok = code == 0
+    else:
+        ok = code == 0 and 'TEST PASSED' in out and '%Error' not in out
+    if ok and not os.path.exists(data):
+        return dict(job, state='run', error='no coverage data written', secs=time.time() - start)
+    return dict(job, state='pass' if ok else 'run', error='' if ok else first_error(out),
+                data=data, secs=time.time() - start)
+
+
+def collect(only):
+    jobs = []
+    for path in sorted(glob.glob('dv/tests/*.list')):
+        seen = set()
+        for test in parse(path, only):
+            if test['name'] in seen:
+                continue
+            seen.add(test['name'])
+            extra = test['defines'].split() + [test['tb']]
+            jobs.append(dict(name=test['name'], top=test['top'], filelist=test['filelist'],
+                             seed=test['seed'], known=test['known'], extra=extra,
+                             inventory=False))
+    return jobs
+
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+def span(text, line):
+    lines = set()
+    for part in filter(None, text.split(',')):
+        low, _, high = part.partition('-')
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines or {line}
+
+
+def read_points(path, root):
+    points = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, errors='replace') as handle:
+        for number, raw in enumerate(handle, 1):
+            raw = raw.rstrip('\n')
+            if not raw or raw.startswith('#'):
+                continue
+            match = pattern.match(raw)
+            if not match:
+                raise ReportError(f'{path}:{number}: unparsed line')
+            fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if item)
+            source = os.path.normpath(os.path.relpath(fields['f'], root)
+                                      if os.path.isabs(fields['f']) else fields['f'])
+            kind = fields.get('t', '')
+            if kind not in ('line', 'branch'):
+                kind = 'user'
+            elif fields.get('o', '') not in ARMS + ('block',):
+                raise ReportError(f"{path}:{number}: point comment {fields.get('o')!r} not expected")
+            line = int(fields['l'])
+            key = (source, line, int(fields.get('n', 0)), kind, fields.get('o', ''))
+            entry = points.setdefault(key, dict(count=0, lines=span(fields.get('S', ''), line),
+                                                page=fields.get('page', '')))
+            entry['count'] += int(match.group(2))
+    return points
+
+
+def is_rtl(source):
+    return source.startswith('rtl/') and not source.startswith('rtl/models/')
+
+
+def is_branch(key):
+    return key[4] in ARMS
+
+
+def zeroed(source, target):
+    with open(source) as reader, open(target, 'w') as writer:
+        for raw in reader:
+            writer.write(re.sub(r" \d+$", ' 0', raw) if raw.startswith('C ') else raw)
+
+
+# -----------------------------------------------------------------------------
+# Exclusions
+# -----------------------------------------------------------------------------
+def read_exclusions(path, points):
+    excluded = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            if not raw.strip() or raw.lstrip().startswith('#'):
+                continue
+            where = f'{os.path.basename(path)}:{number}'
+            try:
+                words = shlex.split(raw)
+            except ValueError as exc:
+                raise ReportError(f'{where}: {exc}')
+            if len(words) < 5:
+                raise ReportError(f'{where}: needs file, line, point, source text and reason')
+            source, line, kind, text, reason = words[0], int(words[1]), words[2], words[3], ' '.join(words[4:])
+            try:
+                with open(source) as rtl:
+                    content = rtl.read().splitlines()
+            except OSError:
+                raise ReportError(f'{where}: {source} cannot be read')
+            # the line number is a hint, the text places the point
+            found = [index + 1 for index, code in enumerate(content) if text in code]
+            if not found:
+                raise ReportError(f'{where}: {source} no longer holds "{text}"')
+            line = min(found, key=lambda candidate: abs(candidate - line))
+            keys = [key for key in points
+                    if key[0] == source and key[1] == line and kind in ('any', key[4])]
+            if not keys:
+                raise ReportError(f'{where}: no {kind} point at {source}:{line}')
+            for key in keys:
+                excluded[key] = reason
+    return excluded
+
+
+# -----------------------------------------------------------------------------
+# Figures
+# -----------------------------------------------------------------------------
+def figures(points, excluded):
+    files = {}
+    for key, entry in points.items():
+        if key[3] == 'user' or not is_rtl(key[0]) or key in excluded:
+            continue
+        record = files.setdefault(key[0], dict(lines={}, branch=[0, 0], missed=[]))
+        for line in entry['lines']:
+            record['lines'][line] = record['lines'].get(line, False) or entry['count'] > 0
+        if is_branch(key):
+            record['branch'][0] += entry['count'] > 0
+            record['branch'][1] += 1
+        if entry['count'] == 0:
+            record['missed'].append(key)
+    return files
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def write_report(path, files, results, excluded, cover):
+    rows = []
+    total = [0, 0, 0, 0]
+    for source in sorted(files):
+        record = files[source]
+        line_hit = sum(record['lines'].values())
+        line_total = len(record['lines'])
+        branch_hit, branch_total = record['branch']
+        total = [a + b for a, b in zip(total, (line_hit, line_total, branch_hit, branch_total))]
+        rows.append((source, line_hit, line_total, branch_hit, branch_total))
+    rows.append(('total', *total))
+
+    width = max(len(row[0]) for row in rows)
+    with open(path, 'w') as handle:
+        handle.write(f"{'file':{width}s}  {'lines':>11s}  {'line %':>6s}  "
+                     f"{'branches':>11s}  {'branch %':>8s}\n")
+        for source, line_hit, line_total, branch_hit, branch_total in rows:
+            if source == 'total':
+                handle.write('-' * (width + 46) + '\n')
+            handle.write(f'{source:{width}s}  {line_hit:5d}/{line_total:<5d}  '
+                         f'{percent(line_hit, line_total):6.1f}  {branch_hit:5d}/{branch_total:<5d}  '
+                         f'{percent(branch_hit, branch_total):8.1f}\n')
+
+        handle.write(f'\ncover points hit {cover[0]} of {cover[1]}\n')
+
+        handle.write('\nexcluded points\n')
+        for key, reason in sorted(excluded.items()):
+            handle.write(f'  {key[0]}:{key[1]} {key[4]}  {reason}\n')
+
+        handle.write('\ntests\n')
+        for result in results:
+            handle.write(f"  {state_text(result):28s} {result['name']:32s} "
+                         f"{result['secs']:6.1f} s  {result['error']}\n")
+    return total
+
+
+def write_missed(path, files):
+    with open(path, 'w') as handle:
+        for source in sorted(files):
+            for key in sorted(files[source]['missed']):
+                handle.write(f'{key[0]}:{key[1]}:{key[2]} {key[3]} {key[4]}\n')
+
+
+def state_text(result):
+    text = {'pass': 'PASS', 'build': 'DOES NOT BUILD', 'run': 'FAIL'}[result['state']]
+    if result['known']:
+        text += ' (known issue)'
+    return text
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    root = os.getcwd()
+    build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/coverage'))
+    workers = int(os.environ.get('JOBS', os.cpu_count() or 2))
+    limits = dict(build=int(os.environ.get('BUILD_TIMEOUT', '900')),
+                  run=int(os.environ.get('RUN_TIMEOUT', '240')))
+    only = sys.argv[1:]
+    os.makedirs(build, exist_ok=True)
+
+    jobs = collect(only)
+    if not jobs:
+        print('no test selected')
+        return 2
+    for name, params in BUILDS.items():
+        jobs.append(dict(name=f'mlh_top_{name}', top='mlh_top', filelist='rtl/mlh_sim.f',
+                         seed='1', known=False, extra=params, inventory=True))
+
+    # whole-design builds first, they take longest
+    jobs.sort(key=lambda job: not (job['inventory'] or job['top'] == 'tb_top'))
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(lambda job: build_and_run(job, build, limits), jobs))
+
+    inventory = [r for r in results if r['inventory']]
+    results = [r for r in results if not r['inventory']]
+    for result in results:
+        print(f"{state_text(result):28s} {result['name']:32s} {result['secs']:6.1f} s  "
+              f"{result['error']}", flush=True)
+
+    failed = [r for r in results if r['state'] != 'pass' and not r['known']]
+    data = [r['data'] for r in results if r['state'] == 'pass']
+    try:
+        for result in inventory:
+            if result['state'] != 'pass':
+                raise ReportError(f"{result['name']} does not build or run: {result['error']}")
+            zeroed(result['data'], os.path.join(build, result['name'] + '.dat'))
+            data.append(os.path.join(build, result['name'] + '.dat'))
+
+        merged = os.path.join(build, 'merged.dat')
+        code, out = call([COVERAGE, '--write', merged] + data,
+                         os.path.join(build, 'merge.log'), limits['run'])
+        if code != 0:
+            raise ReportError(f'merge failed: {first_error(out)}')
+        code, out = call([COVERAGE, '--annotate', os.path.join(build, 'annotated'),
+                          '--annotate-min', '1', merged],
+                         os.path.join(build, 'annotate.log'), limits['run'])
+        if code != 0:
+            raise ReportError(f'annotation failed: {first_error(out)}')
+
+        points = read_points(merged, root)
+        excluded = read_exclusions(EXCLUSIONS, points)
+        files = figures(points, excluded)
+        if not files:
+            raise ReportError('no RTL point in the merged data')
+        user = [entry['count'] > 0 for key, entry in points.items() if key[3] == 'user']
+        cover = (sum(user), len(user))
+        total = write_report(os.path.join(build, 'coverage.txt'), files, results + inventory,
+                             excluded, cover)
+        write_missed(os.path.join(build, 'missed.txt'), files)
+    except (ReportError, OSError) as exc:
+        print(f'coverage report not produced: {exc}')
+        return 2
+
+    skipped = [r for r in results if r['state'] != 'pass' and r['known']]
+    print(f'{len(data) - len(inventory)} tests merged, {len(failed)} failed, '
+          f'{len(skipped)} known issues not merged, report {build}/coverage.txt')
+    line = percent(total[0], total[1])
+    branch = percent(total[2], total[3])
+    verdict = 'met' if line >= TARGET and branch >= TARGET else 'missed'
+    print(f'COVER POINTS hit {cover[0]} of {cover[1]}'
+          + ('' if cover[1] else ', none written'))
+    print(f'COVERAGE line {line:.1f} branch {branch:.1f} target {TARGET:.0f} {verdict}')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
