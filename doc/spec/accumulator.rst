@@ -33,7 +33,7 @@ and word as follows.
    Quantity        Value
    ==============  ==============================================
    bin             ``t >> (4 + coarse_width)``, 0 to ``B - 1``
-   word address    ``lpix x 256 + (bin >> 1)``
+   word address    ``lpix x 256 + ((bin >> 1) ^ s)``
    ``bin_odd``     ``bin & 1``
    ``window``      0
    ==============  ==============================================
@@ -51,10 +51,16 @@ event is binned in the window that covers it.
    Quantity        Value
    ==============  ==============================================
    bin             ``(t - start) >> fine_width``, 0 to ``F - 1``
-   word address    ``lpix x 128 + w x 32 + (bin >> 1)``
+   word address    ``lpix x 128 + w x 32 + ((bin >> 1) ^ s)``
    ``bin_odd``     ``bin & 1``
    ``window``      ``w``
    ==============  ==============================================
+
+In both tables ``s`` is bit 1 of ``lpix``, so the two words of each pair
+swap places in pixels whose ``lpix`` has that bit set. Pixels of one bank
+whose local index differs in bit 1 are served by neighbouring ports, and
+with the swap a return at the same time on every pixel falls in both
+sub-banks instead of one.
 
 An event that is not binned is out of window. This includes every negative
 ``t``. It never reaches the bank memory. It adds one to the out-of-window total
@@ -193,9 +199,9 @@ item buffer has room.
    ==========  ==========================================  ===========================
    Pass        Loop, outermost first                       Word address
    ==========  ==========================================  ===========================
-   Coarse      ``lpix``, word 0 to ``ceil(B / 2) - 1``     ``lpix x 256 + word``
+   Coarse      ``lpix``, word 0 to ``ceil(B / 2) - 1``     ``lpix x 256 + (word ^ s)``
    Fine        ``lpix``, ``w < num_windows``, word 0 to    ``lpix x 128 + w x 32 +
-               ``ceil(F / 2) - 1``                         word``
+               ``ceil(F / 2) - 1``                         (word ^ s)``
    ==========  ==========================================  ===========================
 
 ``B``, ``F`` and ``num_windows`` come from ``row_cfg[ctx.parity]`` when the

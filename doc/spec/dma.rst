@@ -18,7 +18,7 @@ Each bin is zero-extended from 12 bits, and a bin whose ``bin_ok`` is low is
 written as zero. The 16-bit lane ``k`` of beat ``b`` (data bits
 ``16k+15:16k``) holds bin ``2 x word + (k mod 2)`` of bank ``4b + (k div 2)``.
 
-The beat address follows the word address of the accumulator, so the memory
+The beat address follows the pixel, window and word of the item, so the memory
 image has a fixed place for every bin whatever the bin counts. The base ``B``
 is ``glb_cfg.dma_base`` with bits 7:0 taken as zero.
 
