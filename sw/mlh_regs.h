@@ -110,7 +110,7 @@
 #define MLH_ROW_K_THRESH_MASK                0xFFFF0000u
 #define MLH_ROW_DUMP_COARSE                  (1u << 0)
 #define MLH_ROW_DUMP_FINE                    (1u << 1)
-#define MLH_NUM_RULES                        11u
+#define MLH_NUM_RULES                        12u
 #define MLH_RULE_COARSE_BINS                 (1u << 0)
 #define MLH_RULE_FINE_BINS                   (1u << 1)
 #define MLH_RULE_COARSE_SHOTS                (1u << 2)
@@ -122,6 +122,8 @@
 #define MLH_RULE_REF_TIMEOUT                 (1u << 8)
 #define MLH_RULE_RETIRE                      (1u << 9)
 #define MLH_RULE_FINE_SPAN                   (1u << 10)
+#define MLH_RULE_DEAD_SPAN                   (1u << 11)
+#define MLH_DEAD_SPAN_MAX                    128u
 #define MLH_SPADS_LOG2_MAX                   4u
 #define MLH_RANGE_SUM_W                      19u
 #define MLH_ROW_TAP_SHIFT(t)                 (8u * ((t) % 4u))

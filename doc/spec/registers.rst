@@ -306,6 +306,7 @@ positive and zero otherwise. ``E`` is ``NUM_ECHOES``.
    8    ``REF_TIMEOUT``    ``ref_timeout`` >= ``shot_period``                    at most one shot waits for its reference
    9    ``RETIRE``         ``retire_time`` <= ``ref_timeout``                    a shot's reference is decided before it retires
    10   ``FINE_SPAN``      ``fine_bins << fine_width`` < ``16 << coarse_width``  a fine window covers at least one coarse bin
+   11   ``DEAD_SPAN``      ``coarse_dead_span`` > 128                            the lanes sum a dead span of at most 128 bins
    ===  =================  ====================================================  =================================================
 
 With no dither, reference limit or calibration, 512 coarse bins are legal at
@@ -316,8 +317,8 @@ and up to 246 bins at 8 ns. The ``FINE_SPAN`` rule refuses, for example,
 echo that the coarse pass placed in one bin fall outside its fine window.
 
 The lower limit of the retire time, which depends on the clock frequency, is
-given by the shot sequencer and is not checked at commit. The dead spans,
-the ambient minimum and the queue threshold take any value.
+given by the shot sequencer and is not checked at commit. The fine dead
+span, the ambient minimum and the queue threshold take any value.
 
 Interrupts
 ----------

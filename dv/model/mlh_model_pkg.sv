@@ -194,6 +194,7 @@ package mlh_model_pkg;
       if (ref_timeout >= shot_period) r |= 1 << 8;
       if (retire_time <= ref_timeout) r |= 1 << 9;
       if ((fine_bins << fine_width) < (16 << coarse_width)) r |= 1 << 10;
+      if (coarse_dead_span > 128) r |= 1 << 11;
       return r;
     endfunction
 

@@ -131,7 +131,7 @@ package mlh_regmap_pkg;
   // ---------------------------------------------------------------------------
   // Commit rules, one bit of COMMIT_RULES each
   // ---------------------------------------------------------------------------
-  localparam int NUM_RULES = 11;
+  localparam int NUM_RULES = 12;
   localparam int RULE_COARSE_BINS = 0;
   localparam int RULE_FINE_BINS = 1;
   localparam int RULE_COARSE_SHOTS = 2;
@@ -143,6 +143,10 @@ package mlh_regmap_pkg;
   localparam int RULE_REF_TIMEOUT = 8;
   localparam int RULE_RETIRE = 9;
   localparam int RULE_FINE_SPAN = 10;
+  localparam int RULE_DEAD_SPAN = 11;
+
+  // the lanes keep a running dead-span sum over at most this many coarse bins
+  localparam int DEAD_SPAN_MAX = 128;
 
   localparam int SPADS_LOG2_MAX = 4;
   localparam int RANGE_SUM_W = 19;

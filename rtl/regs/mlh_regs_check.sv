@@ -132,6 +132,7 @@ module mlh_regs_check
     rules[RULE_REF_TIMEOUT] = (i_row_cfg.ref_timeout >= i_row_cfg.shot_period);
     rules[RULE_RETIRE] = (i_row_cfg.retire_time <= i_row_cfg.ref_timeout);
     rules[RULE_FINE_SPAN] = (fine_span < coarse_bin);
+    rules[RULE_DEAD_SPAN] = (i_row_cfg.coarse_dead_span > COARSE_BINS_W'(DEAD_SPAN_MAX));
   end
 
   always_ff @(posedge i_clk) begin

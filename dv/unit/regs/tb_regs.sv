@@ -64,6 +64,7 @@ module tb_regs;
   // rule bits
   localparam int B_CBINS = 0, B_FBINS = 1, B_CSHOTS = 2, B_FSHOTS = 3, B_WIN = 4, B_TAPS = 5;
   localparam int B_SPADS = 6, B_RANGE = 7, B_REFTO = 8, B_RETIRE = 9, B_SPAN = 10;
+  localparam int B_DEAD = 11;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -172,7 +173,7 @@ module tb_regs;
   bit cm_active;  // commit requested and not yet resolved
   bit cm_ok;  // model rules passed
   int cm_done_cyc;  // first cycle with pending or refused visible
-  logic [10:0] cm_rules;
+  logic [11:0] cm_rules;
   bit cm_refused;
   logic [15:0] cm_row;
   int loads;
@@ -240,9 +241,9 @@ module tb_regs;
     return c;
   endfunction
 
-  function automatic logic [10:0] model_rules();
+  function automatic logic [11:0] model_rules();
     row_cfg_t c;
-    logic [10:0] r;
+    logic [11:0] r;
     int cmax, sum, span, cbin;
     c    = unpack(sh_row);
     cmax = 0;
@@ -262,6 +263,7 @@ module tb_regs;
     r[B_REFTO] = c.ref_timeout >= c.shot_period;
     r[B_RETIRE] = c.retire_time <= c.ref_timeout;
     r[B_SPAN] = span < cbin;
+    r[B_DEAD] = c.coarse_dead_span > 128;
     return r;
   endfunction
 

@@ -384,7 +384,7 @@ endtask
 // One commit, refused or taken at a row start, with its interrupt
 task automatic try_commit(input string name, input bit expect_refused, input int expect_bit);
   bit err;
-  logic [10:0] rules;
+  logic [11:0] rules;
   logic [31:0] data;
   rules = model_rules();
   check(rules != 0 == expect_refused, $sformatf(
@@ -464,6 +464,8 @@ task automatic test_rules();
 
   sweep("coarse_bins", R_COARSE, 0, 10, '{127, 128, 129, 511, 512, 513}, '{1, 0, 0, 0, 0, 1},
         B_CBINS);
+  sweep("coarse_dead_span", R_PILEUP, 16, 10, '{0, 127, 128, 129, 1023}, '{0, 0, 0, 1, 1},
+        B_DEAD);
   sweep("fine_bins", R_FINE, 0, 7, '{15, 16, 17, 63, 64, 65}, '{1, 0, 0, 0, 0, 1}, B_FBINS);
   sweep("coarse_shots", R_COARSE, 16, 11, '{15, 16, 17, 1023, 1024, 1025}, '{1, 0, 0, 0, 0, 1},
         B_CSHOTS);
