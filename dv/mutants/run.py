@@ -67,11 +67,14 @@ def main():
         target = os.path.join(work, path)
         with open(target) as handle:
             lines = handle.readlines()
+        # a line that moved is found by its text, nearest to where it was
         index = int(number) - 1
-        if index >= len(lines) or lines[index].strip() != old:
-            print(f'NOT RUN  {ident} {path}:{number} line changed')
+        places = [i for i, line in enumerate(lines) if line.strip() == old]
+        if not places:
+            print(f'NOT RUN  {ident} {path}:{number} line gone')
             broken += 1
             continue
+        index = min(places, key=lambda i: abs(i - index))
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + new + '\n'
         with open(target, 'w') as handle:
