@@ -5,38 +5,37 @@
 module mlh_tb_apb_master
   import mlh_tb_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  output logic                       o_psel,
-  output logic                       o_penable,
-  output logic                       o_pwrite,
-  output logic [TB_APB_ADDR_W-1:0]   o_paddr,
-  output logic [TB_APB_DATA_W-1:0]   o_pwdata,
-  output logic [TB_APB_DATA_W/8-1:0] o_pstrb,
-  output logic [2:0]                 o_pprot,
-  input  logic [TB_APB_DATA_W-1:0]   i_prdata,
-  input  logic                       i_pready,
-  input  logic                       i_pslverr
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    output logic                       o_psel,
+    output logic                       o_penable,
+    output logic                       o_pwrite,
+    output logic [  TB_APB_ADDR_W-1:0] o_paddr,
+    output logic [  TB_APB_DATA_W-1:0] o_pwdata,
+    output logic [TB_APB_DATA_W/8-1:0] o_pstrb,
+    output logic [                2:0] o_pprot,
+    input  logic [  TB_APB_DATA_W-1:0] i_prdata,
+    input  logic                       i_pready,
+    input  logic                       i_pslverr
 );
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
-  int  max_wait = 64;
-  int  accesses = 0;
-  int  timeouts = 0;
-  int  failures = 0;
-  bit  busy     = 1'b0;
+  int                         max_wait = 64;
+  int                         accesses = 0;
+  int                         timeouts = 0;
+  int                         failures = 0;
+  bit                         busy = 1'b0;
 
   // request from the tasks, taken by the bus process
   bit                         request = 1'b0;
   bit                         request_seen = 1'b0;
   bit                         request_write;
-  logic [TB_APB_ADDR_W-1:0]   request_addr;
-  logic [TB_APB_DATA_W-1:0]   request_wdata;
+  logic [  TB_APB_ADDR_W-1:0] request_addr;
+  logic [  TB_APB_DATA_W-1:0] request_wdata;
   logic [TB_APB_DATA_W/8-1:0] request_strb;
   bit                         done = 1'b0;
-  logic [TB_APB_DATA_W-1:0]   done_rdata;
+  logic [  TB_APB_DATA_W-1:0] done_rdata;
   bit                         done_error;
   int                         phase = 0;
   int                         waited = 0;
@@ -83,8 +82,8 @@ module mlh_tb_apb_master
           if (!i_pready) begin
             timeouts++;
             failures++;
-            $error("APB %s of 0x%03h got no PREADY in %0d cycles", o_pwrite ? "write" : "read", o_paddr,
-                   max_wait);
+            $error("APB %s of 0x%03h got no PREADY in %0d cycles", o_pwrite ? "write" : "read",
+                   o_paddr, max_wait);
           end
           done_rdata = i_prdata;
           done_error = i_pslverr;
@@ -149,7 +148,8 @@ module mlh_tb_apb_master
     read(addr, data);
     if ((data & mask) !== (expected & mask)) begin
       failures++;
-      $error("APB read of 0x%03h: expected 0x%08h, seen 0x%08h (mask 0x%08h)", addr, expected, data, mask);
+      $error("APB read of 0x%03h: expected 0x%08h, seen 0x%08h (mask 0x%08h)", addr, expected,
+             data, mask);
     end
   endtask
 

@@ -5,32 +5,31 @@
 module mlh_tb_axi_slave
   import mlh_tb_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic [TB_AXI_ID_W-1:0]     i_awid,
-  input  logic [TB_AXI_ADDR_W-1:0]   i_awaddr,
-  input  logic [7:0]                 i_awlen,
-  input  logic [2:0]                 i_awsize,
-  input  logic [1:0]                 i_awburst,
-  input  logic [3:0]                 i_awcache,
-  input  logic [2:0]                 i_awprot,
-  input  logic                       i_awvalid,
-  output logic                       o_awready,
-  input  logic [TB_AXI_DATA_W-1:0]   i_wdata,
-  input  logic [TB_AXI_DATA_W/8-1:0] i_wstrb,
-  input  logic                       i_wlast,
-  input  logic                       i_wvalid,
-  output logic                       o_wready,
-  output logic [TB_AXI_ID_W-1:0]     o_bid,
-  output logic [1:0]                 o_bresp,
-  output logic                       o_bvalid,
-  input  logic                       i_bready
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic [    TB_AXI_ID_W-1:0] i_awid,
+    input  logic [  TB_AXI_ADDR_W-1:0] i_awaddr,
+    input  logic [                7:0] i_awlen,
+    input  logic [                2:0] i_awsize,
+    input  logic [                1:0] i_awburst,
+    input  logic [                3:0] i_awcache,
+    input  logic [                2:0] i_awprot,
+    input  logic                       i_awvalid,
+    output logic                       o_awready,
+    input  logic [  TB_AXI_DATA_W-1:0] i_wdata,
+    input  logic [TB_AXI_DATA_W/8-1:0] i_wstrb,
+    input  logic                       i_wlast,
+    input  logic                       i_wvalid,
+    output logic                       o_wready,
+    output logic [    TB_AXI_ID_W-1:0] o_bid,
+    output logic [                1:0] o_bresp,
+    output logic                       o_bvalid,
+    input  logic                       i_bready
 );
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
@@ -49,38 +48,38 @@ module mlh_tb_axi_slave
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  int              aw_ready_percent = 100;
-  int              w_ready_percent  = 100;
-  int              b_delay_max      = 4;
-  int              max_outstanding  = 8;
-  int              max_beats        = 16;
-  logic [1:0]      error_of_burst[int];
-  longint          seed             = 64'hae15_0000_0000_0005;
-  mlh_tb_rng       rng              = new(seed);
+  int                            aw_ready_percent = 100;
+  int                            w_ready_percent = 100;
+  int                            b_delay_max = 4;
+  int                            max_outstanding = 8;
+  int                            max_beats = 16;
+  logic      [              1:0] error_of_burst                 [int];
+  longint                        seed = 64'hae15_0000_0000_0005;
+  mlh_tb_rng                     rng = new(seed);
 
   // ---------------------------------------------------------------------------
   // Record
   // ---------------------------------------------------------------------------
-  logic [7:0]      mem[longint];
-  burst_t          bursts[$];
-  int              aw_count      = 0;
-  int              b_count       = 0;
-  int              w_beats       = 0;
-  int              outstanding   = 0;
-  int              peak_outstanding = 0;
-  int              protocol_errors = 0;
-  longint          cycle         = 0;
+  logic      [              7:0] mem                            [longint];
+  burst_t                        bursts                         [$];
+  int                            aw_count = 0;
+  int                            b_count = 0;
+  int                            w_beats = 0;
+  int                            outstanding = 0;
+  int                            peak_outstanding = 0;
+  int                            protocol_errors = 0;
+  longint                        cycle = 0;
 
-  int              data_burst    = 0;
-  int              b_wait        = 0;
-  int              b_queue[$];
-  logic            aw_held       = 1'b0;
-  logic            w_held        = 1'b0;
-  logic            b_held        = 1'b0;
-  logic [TB_AXI_ADDR_W-1:0] held_awaddr;
-  logic [7:0]               held_awlen;
-  logic [TB_AXI_DATA_W-1:0] held_wdata;
-  bit                       reset_seen = 1'b0;
+  int                            data_burst = 0;
+  int                            b_wait = 0;
+  int                            b_queue                        [$];
+  logic                          aw_held = 1'b0;
+  logic                          w_held = 1'b0;
+  logic                          b_held = 1'b0;
+  logic      [TB_AXI_ADDR_W-1:0] held_awaddr;
+  logic      [              7:0] held_awlen;
+  logic      [TB_AXI_DATA_W-1:0] held_wdata;
+  bit                            reset_seen = 1'b0;
 
   typedef struct {
     logic [TB_AXI_DATA_W-1:0]   data;
@@ -88,7 +87,7 @@ module mlh_tb_axi_slave
     logic                       last;
   } beat_t;
 
-  beat_t                    w_queue[$];
+  beat_t w_queue[$];
 
   initial begin
     o_awready = 1'b0;
@@ -138,14 +137,14 @@ module mlh_tb_axi_slave
         protocol("AW changed or dropped while stalled");
       if (i_awvalid && o_awready) begin
         burst_t b;
-        b.index    = aw_count;
-        b.id       = i_awid;
-        b.addr     = i_awaddr;
-        b.beats    = int'(i_awlen) + 1;
-        b.received = 0;
-        b.resp     = error_of_burst.exists(aw_count) ? error_of_burst[aw_count] : RESP_OKAY;
-        b.aw_cycle = cycle;
-        b.b_cycle  = -1;
+        b.index         = aw_count;
+        b.id            = i_awid;
+        b.addr          = i_awaddr;
+        b.beats         = int'(i_awlen) + 1;
+        b.received      = 0;
+        b.resp          = error_of_burst.exists(aw_count) ? error_of_burst[aw_count] : RESP_OKAY;
+        b.aw_cycle      = cycle;
+        b.b_cycle       = -1;
         b.strobed_bytes = 0;
         if (i_awsize != 3'd4) protocol($sformatf("AWSIZE %0d", i_awsize));
         if (i_awburst != 2'b01) protocol("AWBURST is not INCR");
@@ -167,7 +166,8 @@ module mlh_tb_axi_slave
       held_awlen  = i_awlen;
 
       // data, in address order; a beat may come before its address
-      if (w_held && (!i_wvalid || i_wdata !== held_wdata)) protocol("W changed or dropped while stalled");
+      if (w_held && (!i_wvalid || i_wdata !== held_wdata))
+        protocol("W changed or dropped while stalled");
       if (i_wvalid && o_wready) begin
         beat_t w;
         w.data = i_wdata;
@@ -184,8 +184,7 @@ module mlh_tb_axi_slave
         b = bursts[data_burst];
         a = longint'(b.addr) + 16 * b.received;
         if (b.resp == RESP_OKAY) begin
-          for (int k = 0; k < 16; k++)
-            if (w.strb[k]) mem[a + k] = w.data[8*k+:8];
+          for (int k = 0; k < 16; k++) if (w.strb[k]) mem[a+k] = w.data[8*k+:8];
         end
         for (int k = 0; k < 16; k++) b.strobed_bytes += w.strb[k];
         b.received++;
@@ -225,7 +224,7 @@ module mlh_tb_axi_slave
 
   function automatic logic [127:0] read_beat(longint addr);
     logic [127:0] d;
-    for (int k = 0; k < 16; k++) d[8*k+:8] = mem.exists(addr + k) ? mem[addr + k] : 8'h00;
+    for (int k = 0; k < 16; k++) d[8*k+:8] = mem.exists(addr + k) ? mem[addr+k] : 8'h00;
     return d;
   endfunction
 

@@ -5,51 +5,50 @@
 module mlh_tb_link_monitor
   import mlh_tb_pkg::*;
 #(
-  parameter int NUM_PIXELS = 128,
-  parameter int NUM_PORTS  = 8
+    parameter int NUM_PIXELS = 128,
+    parameter int NUM_PORTS  = 8
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic [NUM_PORTS-1:0]                i_ev_valid,
-  input  logic [NUM_PORTS-1:0]                i_ev_seg,
-  input  logic [NUM_PORTS-1:0][TB_HALF_W-1:0] i_ev_data,
-  input  logic [NUM_PORTS-1:0]                i_ev_parity,
-  input  logic                                i_fire,
-  input  logic                                i_ref_valid
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic [NUM_PORTS-1:0]                i_ev_valid,
+    input logic [NUM_PORTS-1:0]                i_ev_seg,
+    input logic [NUM_PORTS-1:0][TB_HALF_W-1:0] i_ev_data,
+    input logic [NUM_PORTS-1:0]                i_ev_parity,
+    input logic                                i_fire,
+    input logic                                i_ref_valid
 );
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   // ---------------------------------------------------------------------------
   // Settings and results
   // ---------------------------------------------------------------------------
-  bit      check_contract = 1'b1;
-  int      retire_cycles  = 4600;
+  bit                     check_contract = 1'b1;
+  int                     retire_cycles = 4600;
 
-  event_t  received[$];
-  int      parity_errors[NUM_PORTS];
-  int      slips[NUM_PORTS];
-  int      contract_errors = 0;
-  longint  cycle = 0;
+  event_t                 received              [         $];
+  int                     parity_errors         [ NUM_PORTS];
+  int                     slips                 [ NUM_PORTS];
+  int                     contract_errors = 0;
+  longint                 cycle = 0;
 
   // ---------------------------------------------------------------------------
   // Shot state
   // ---------------------------------------------------------------------------
-  int      fires = 0;
-  int      strobes = 0;
-  longint  fire_cycle_of_tag[TB_TAGS];
-  int      shot_of_tag[TB_TAGS];
-  bit      strobe_seen[TB_TAGS];
-  int      last_stamp[NUM_PIXELS][TB_TAGS];
-  int      open_shot[NUM_PIXELS][TB_TAGS];
+  int                     fires = 0;
+  int                     strobes = 0;
+  longint                 fire_cycle_of_tag     [   TB_TAGS];
+  int                     shot_of_tag           [   TB_TAGS];
+  bit                     strobe_seen           [   TB_TAGS];
+  int                     last_stamp            [NUM_PIXELS] [TB_TAGS];
+  int                     open_shot             [NUM_PIXELS] [TB_TAGS];
 
   // ---------------------------------------------------------------------------
   // Per port reassembly
   // ---------------------------------------------------------------------------
-  bit                   have_upper[NUM_PORTS];
-  logic [TB_HALF_W-1:0] upper[NUM_PORTS];
-  bit                   drop_partner[NUM_PORTS];
+  bit                     have_upper            [ NUM_PORTS];
+  logic   [TB_HALF_W-1:0] upper                 [ NUM_PORTS];
+  bit                     drop_partner          [ NUM_PORTS];
 
   function automatic void violation(string what);
     contract_errors++;
@@ -59,17 +58,17 @@ module mlh_tb_link_monitor
   function automatic void take(int port, logic [31:0] w);
     event_t e;
     int     tag;
-    e.pixel       = int'(w[31:25]);
-    e.stamp       = int'(w[24:10]);
-    e.tot         = int'(w[9:4]);
-    e.tag         = int'(w[3:1]);
-    e.first       = w[0];
-    e.port        = port;
-    e.sent_cycle  = cycle;
-    e.fault       = INJ_NONE;
-    e.lost        = 1'b0;
-    tag           = e.tag;
-    e.shot        = shot_of_tag[tag];
+    e.pixel      = int'(w[31:25]);
+    e.stamp      = int'(w[24:10]);
+    e.tot        = int'(w[9:4]);
+    e.tag        = int'(w[3:1]);
+    e.first      = w[0];
+    e.port       = port;
+    e.sent_cycle = cycle;
+    e.fault      = INJ_NONE;
+    e.lost       = 1'b0;
+    tag          = e.tag;
+    e.shot       = shot_of_tag[tag];
     received.push_back(e);
 
     if (e.pixel >= NUM_PIXELS || e.pixel / TB_PIX_PER_PORT != port)
@@ -95,11 +94,11 @@ module mlh_tb_link_monitor
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (!i_rst_n) begin
-      fires   = 0;
+      fires = 0;
       strobes = 0;
-      have_upper   = '{default: 1'b0};
+      have_upper = '{default: 1'b0};
       drop_partner = '{default: 1'b0};
-      strobe_seen  = '{default: 1'b0};
+      strobe_seen = '{default: 1'b0};
       foreach (open_shot[p, t]) open_shot[p][t] = -1;
     end else begin
       if (i_fire) begin
@@ -111,7 +110,7 @@ module mlh_tb_link_monitor
         fires++;
       end
       if (i_ref_valid && strobes < fires) begin
-        strobe_seen[strobes % TB_TAGS] = 1'b1;
+        strobe_seen[strobes%TB_TAGS] = 1'b1;
         strobes++;
       end
 

@@ -4,29 +4,28 @@
 
 package mlh_tb_pkg;
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   // ---------------------------------------------------------------------------
   // Port widths and timing
   // ---------------------------------------------------------------------------
-  localparam int  TB_HALF_W       = 16;
-  localparam int  TB_STAMP_W      = 15;
-  localparam int  TB_DITHER_W     = 8;
-  localparam int  TB_APB_ADDR_W   = 12;
-  localparam int  TB_APB_DATA_W   = 32;
-  localparam int  TB_AXIS_W       = 128;
-  localparam int  TB_AXI_ID_W     = 4;
-  localparam int  TB_AXI_ADDR_W   = 32;
-  localparam int  TB_AXI_DATA_W   = 128;
-  localparam int  TB_TAGS         = 8;
-  localparam int  TB_PIX_PER_PORT = 16;
-  localparam int  TB_STAMP_RANGE  = 1 << TB_STAMP_W;
+  localparam int TB_HALF_W = 16;
+  localparam int TB_STAMP_W = 15;
+  localparam int TB_DITHER_W = 8;
+  localparam int TB_APB_ADDR_W = 12;
+  localparam int TB_APB_DATA_W = 32;
+  localparam int TB_AXIS_W = 128;
+  localparam int TB_AXI_ID_W = 4;
+  localparam int TB_AXI_ADDR_W = 32;
+  localparam int TB_AXI_DATA_W = 128;
+  localparam int TB_TAGS = 8;
+  localparam int TB_PIX_PER_PORT = 16;
+  localparam int TB_STAMP_RANGE = 1 << TB_STAMP_W;
 
-  localparam real CLK_PERIOD_NS   = 2.222;
-  localparam real STEP_NS         = 0.0625;
+  localparam real CLK_PERIOD_NS = 2.222;
+  localparam real STEP_NS = 0.0625;
   localparam real STEPS_PER_CYCLE = CLK_PERIOD_NS / STEP_NS;
-  localparam real MM_PER_STEP     = 9.3685;
+  localparam real MM_PER_STEP = 9.3685;
 
   // ---------------------------------------------------------------------------
   // Link error classes
@@ -44,13 +43,13 @@ package mlh_tb_pkg;
   // Records
   // ---------------------------------------------------------------------------
   typedef struct {
-    int      index;
-    int      tag;
-    int      dither;
-    int      ref_delay;
-    longint  fire_cycle;
-    longint  strobe_cycle;
-    bit      strobe_dropped;
+    int     index;
+    int     tag;
+    int     dither;
+    int     ref_delay;
+    longint fire_cycle;
+    longint strobe_cycle;
+    bit     strobe_dropped;
   } shot_t;
 
   typedef struct {
@@ -69,8 +68,8 @@ package mlh_tb_pkg;
   } event_t;
 
   localparam int KIND_AMBIENT = 0;
-  localparam int KIND_SIGNAL  = 1;
-  localparam int KIND_BURST   = 2;
+  localparam int KIND_SIGNAL = 1;
+  localparam int KIND_BURST = 2;
 
   // ---------------------------------------------------------------------------
   // Word helpers
@@ -170,25 +169,25 @@ package mlh_tb_pkg;
   endclass
 
   class mlh_tb_scene;
-    int            num_pixels;
-    mlh_tb_target  targets[][$];
-    real           ambient[];
-    int            cal[];
-    real           pulse_sigma;
-    int            spads;
-    int            dead_steps;
-    int            gate_steps;
-    int            link_latency;
+    int           num_pixels;
+    mlh_tb_target targets      [] [$];
+    real          ambient      [];
+    int           cal          [];
+    real          pulse_sigma;
+    int           spads;
+    int           dead_steps;
+    int           gate_steps;
+    int           link_latency;
 
     // burst of events at consecutive steps on one pixel
-    int            burst_pixel;
-    int            burst_start;
-    int            burst_events;
-    int            burst_every;
+    int           burst_pixel;
+    int           burst_start;
+    int           burst_events;
+    int           burst_every;
 
     // pile-up statistics of the last shots, for the self-test
-    longint        photons_seen;
-    longint        photons_dead;
+    longint       photons_seen;
+    longint       photons_dead;
 
     function new(int num_pixels);
       this.num_pixels = num_pixels;
@@ -231,14 +230,14 @@ package mlh_tb_pkg;
 
     // Raw stamps of one pixel in one shot, sorted, one detection per live
     // SPAD. Dead time is non-paralyzable and starts at each detection.
-    function void shoot_pixel(mlh_tb_rng rng, int pixel, int shot, int emission,
-                              ref int stamps[$], ref int kinds[$]);
-      real    times[$];
-      int     tkind[$];
-      int     spad_of[$];
-      real    dead_until[];
-      int     order[$];
-      int     n;
+    function void shoot_pixel(mlh_tb_rng rng, int pixel, int shot, int emission, ref int stamps[$],
+                              ref int kinds[$]);
+      real times     [ $];
+      int  tkind     [ $];
+      int  spad_of   [ $];
+      real dead_until[];
+      int  order     [ $];
+      int  n;
 
       stamps.delete();
       kinds.delete();
@@ -256,8 +255,8 @@ package mlh_tb_pkg;
       for (int k = 0; k < targets[pixel].size(); k++) begin
         n = rng.poisson(targets[pixel][k].signal);
         for (int i = 0; i < n; i++) begin
-          times.push_back(real'(emission) + targets[pixel][k].time_steps +
-                          pulse_sigma * rng.gauss());
+          times.push_back(
+              real'(emission) + targets[pixel][k].time_steps + pulse_sigma * rng.gauss());
           tkind.push_back(KIND_SIGNAL);
         end
       end
@@ -286,7 +285,7 @@ package mlh_tb_pkg;
       // burst, one event a step
       if (pixel == burst_pixel && burst_every > 0 && (shot % burst_every) == 0) begin
         int merged[$];
-        int mkind[$];
+        int mkind [$];
         int b;
         int i;
         b = 0;

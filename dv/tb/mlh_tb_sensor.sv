@@ -5,46 +5,45 @@
 module mlh_tb_sensor
   import mlh_tb_pkg::*;
 #(
-  parameter int NUM_PIXELS = 128,
-  parameter int NUM_PORTS  = 8
+    parameter int NUM_PIXELS = 128,
+    parameter int NUM_PORTS  = 8
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_shot_valid,
-  input  var shot_t                           i_shot,
-  output logic [NUM_PORTS-1:0]                o_ev_valid,
-  output logic [NUM_PORTS-1:0]                o_ev_seg,
-  output logic [NUM_PORTS-1:0][TB_HALF_W-1:0] o_ev_data,
-  output logic [NUM_PORTS-1:0]                o_ev_parity
+    input     logic                                 i_clk,
+    input     logic                                 i_rst_n,
+    input     logic                                 i_shot_valid,
+    input var shot_t                                i_shot,
+    output    logic  [NUM_PORTS-1:0]                o_ev_valid,
+    output    logic  [NUM_PORTS-1:0]                o_ev_seg,
+    output    logic  [NUM_PORTS-1:0][TB_HALF_W-1:0] o_ev_data,
+    output    logic  [NUM_PORTS-1:0]                o_ev_parity
 );
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   // ---------------------------------------------------------------------------
   // Settings and record
   // ---------------------------------------------------------------------------
-  longint      seed         = 64'h5eed_5a11_0000_0001;
-  mlh_tb_scene scene        = new(NUM_PIXELS);
-  mlh_tb_rng   rng          = new(seed);
-  bit          enable       = 1'b1;
-  bit          prbs_mode    = 1'b0;
-  int          retire_cycles = 4600;
+  longint             seed = 64'h5eed_5a11_0000_0001;
+  mlh_tb_scene        scene = new(NUM_PIXELS);
+  mlh_tb_rng          rng = new(seed);
+  bit                 enable = 1'b1;
+  bit                 prbs_mode = 1'b0;
+  int                 retire_cycles = 4600;
 
-  event_t      sent[$];
-  longint      cycle        = 0;
+  event_t             sent                           [        $];
+  longint             cycle = 0;
 
   // per port state
-  int          queue_of[NUM_PORTS][$];
-  event_t      events[$];
-  bit          second_pending[NUM_PORTS];
-  int          current[NUM_PORTS];
-  logic [14:0] prbs_state[NUM_PORTS];
-  inject_e     inject_q[NUM_PORTS][$];
-  int          down_left[NUM_PORTS];
-  int          down_len[NUM_PORTS][$];
-  inject_e     half_fault[NUM_PORTS];
-  int          halves_sent[NUM_PORTS];
+  int                 queue_of                       [NUM_PORTS] [$];
+  event_t             events                         [        $];
+  bit                 second_pending                 [NUM_PORTS];
+  int                 current                        [NUM_PORTS];
+  logic        [14:0] prbs_state                     [NUM_PORTS];
+  inject_e            inject_q                       [NUM_PORTS] [$];
+  int                 down_left                      [NUM_PORTS];
+  int                 down_len                       [NUM_PORTS] [$];
+  inject_e            half_fault                     [NUM_PORTS];
+  int                 halves_sent                    [NUM_PORTS];
 
   initial begin
     foreach (prbs_state[p]) prbs_state[p] = 15'h7fff;
@@ -88,25 +87,25 @@ module mlh_tb_sensor
 
   function automatic void generate_shot(shot_t s);
     int stamps[$];
-    int kinds[$];
+    int kinds [$];
     for (int p = 0; p < NUM_PIXELS; p++) begin
       scene.shoot_pixel(rng, p, s.index, s.dither + s.ref_delay, stamps, kinds);
       foreach (stamps[i]) begin
         event_t e;
-        e.shot        = s.index;
-        e.tag         = s.tag;
-        e.pixel       = p;
-        e.port        = p / TB_PIX_PER_PORT;
-        e.stamp       = stamps[i];
-        e.tot         = scene.tot_of(rng, kinds[i]);
-        e.first       = (i == 0);
-        e.kind        = kinds[i];
-        e.ready_cycle = s.fire_cycle + longint'($ceil(real'(stamps[i]) / STEPS_PER_CYCLE))
-                        + scene.link_latency;
+        e.shot = s.index;
+        e.tag = s.tag;
+        e.pixel = p;
+        e.port = p / TB_PIX_PER_PORT;
+        e.stamp = stamps[i];
+        e.tot = scene.tot_of(rng, kinds[i]);
+        e.first = (i == 0);
+        e.kind = kinds[i];
+        e.ready_cycle = s.fire_cycle + longint'($ceil(real'(stamps[i]) / STEPS_PER_CYCLE)) +
+            scene.link_latency;
         if (e.ready_cycle <= s.strobe_cycle) e.ready_cycle = s.strobe_cycle + 1;
-        e.sent_cycle  = -1;
-        e.fault       = INJ_NONE;
-        e.lost        = 1'b0;
+        e.sent_cycle = -1;
+        e.fault      = INJ_NONE;
+        e.lost       = 1'b0;
         add_event(e);
       end
     end
@@ -120,7 +119,7 @@ module mlh_tb_sensor
     int                   first_bit;
     d         = data;
     first_bit = rng.range(0, TB_HALF_W - 1);
-    for (int i = 0; i < bits; i++) d[(first_bit + 5 * i) % TB_HALF_W] ^= 1'b1;
+    for (int i = 0; i < bits; i++) d[(first_bit+5*i)%TB_HALF_W] ^= 1'b1;
     return d;
   endfunction
 
@@ -169,7 +168,7 @@ module mlh_tb_sensor
           bad   = 1'b1;
           while (queue_of[port].size() > 0 && events[queue_of[port][0]].ready_cycle <= cycle) begin
             int idx;
-            idx = queue_of[port].pop_front();
+            idx                    = queue_of[port].pop_front();
             events[idx].fault      = INJ_DOWN;
             events[idx].lost       = 1'b1;
             events[idx].sent_cycle = cycle;
@@ -179,8 +178,8 @@ module mlh_tb_sensor
           logic [15:0] bits;
           prbs_state[port] = prbs15_next(prbs_state[port], bits);
           valid = 1'b1;
-          seg   = halves_sent[port][0];
-          data  = bits;
+          seg = halves_sent[port][0];
+          data = bits;
           clean = bits;
           if (inject_q[port].size() > 0) begin
             inject_e k;
@@ -190,8 +189,8 @@ module mlh_tb_sensor
             else if (k == INJ_SLIP) seg = ~seg;
           end
         end else if (second_pending[port]) begin
-          event_t      e;
-          logic [31:0] w;
+          event_t        e;
+          logic   [31:0] w;
           e     = events[current[port]];
           w     = event_word(e.pixel, e.stamp, e.tot, e.tag, e.first);
           valid = 1'b1;
@@ -202,10 +201,10 @@ module mlh_tb_sensor
           second_pending[port] = 1'b0;
           half_fault[port]     = INJ_NONE;
         end else if (queue_of[port].size() > 0 && events[queue_of[port][0]].ready_cycle <= cycle) begin
-          int          idx;
-          event_t      e;
-          logic [31:0] w;
-          inject_e     k;
+          int             idx;
+          event_t         e;
+          logic    [31:0] w;
+          inject_e        k;
           idx = queue_of[port].pop_front();
           e   = events[idx];
           w   = event_word(e.pixel, e.stamp, e.tot, e.tag, e.first);
@@ -215,17 +214,17 @@ module mlh_tb_sensor
           e.fault      = k;
           e.lost       = (k != INJ_NONE);
           e.sent_cycle = cycle;
-          valid = 1'b1;
-          clean = (k == INJ_SLIP) ? w[15:0] : w[31:16];
+          valid        = 1'b1;
+          clean        = (k == INJ_SLIP) ? w[15:0] : w[31:16];
           case (k)
             INJ_SINGLE_HI: begin
-              seg  = 1'b0;
+              seg = 1'b0;
               data = flip(w[31:16], 1);
               second_pending[port] = 1'b1;
             end
             INJ_MULTI: begin
               // three flips, so parity still catches it outside PRBS mode
-              seg  = 1'b0;
+              seg = 1'b0;
               data = flip(w[31:16], 3);
               second_pending[port] = 1'b1;
             end
@@ -235,7 +234,7 @@ module mlh_tb_sensor
               data = w[15:0];
             end
             default: begin
-              seg  = 1'b0;
+              seg = 1'b0;
               data = w[31:16];
               second_pending[port] = 1'b1;
             end

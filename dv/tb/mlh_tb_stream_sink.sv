@@ -5,47 +5,46 @@
 module mlh_tb_stream_sink
   import mlh_tb_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  logic                 i_tvalid,
-  output logic                 o_tready,
-  input  logic [TB_AXIS_W-1:0] i_tdata,
-  input  logic                 i_tlast
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_tvalid,
+    output logic                 o_tready,
+    input  logic [TB_AXIS_W-1:0] i_tdata,
+    input  logic                 i_tlast
 );
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   // ---------------------------------------------------------------------------
   // Backpressure settings
   // ---------------------------------------------------------------------------
   // stall_percent drops ready on that share of cycles at random; every
   // long_every cycles ready is held low for long_length cycles
-  int              stall_percent = 0;
-  int              long_every    = 0;
-  int              long_length   = 0;
-  longint          seed          = 64'h5171_0000_0000_0003;
-  mlh_tb_rng       rng           = new(seed);
+  int                stall_percent = 0;
+  int                long_every = 0;
+  int                long_length = 0;
+  longint            seed = 64'h5171_0000_0000_0003;
+  mlh_tb_rng         rng = new(seed);
 
   // ---------------------------------------------------------------------------
   // Record
   // ---------------------------------------------------------------------------
-  logic [127:0]    beats[$];
-  bit              lasts[$];
-  longint          beat_cycle[$];
-  int              packet_start[$];
-  int              packets       = 0;
-  longint          cycle         = 0;
-  longint          stall_cycles  = 0;
-  longint          active_cycles = 0;
-  int              protocol_errors = 0;
+  logic      [127:0] beats                          [$];
+  bit                lasts                          [$];
+  longint            beat_cycle                     [$];
+  int                packet_start                   [$];
+  int                packets = 0;
+  longint            cycle = 0;
+  longint            stall_cycles = 0;
+  longint            active_cycles = 0;
+  int                protocol_errors = 0;
 
-  int              long_left     = 0;
-  logic            held_valid    = 1'b0;
-  logic [127:0]    held_data;
-  logic            held_last;
-  bit              in_packet     = 1'b0;
-  bit              reset_seen    = 1'b0;
+  int                long_left = 0;
+  logic              held_valid = 1'b0;
+  logic      [127:0] held_data;
+  logic              held_last;
+  bit                in_packet = 1'b0;
+  bit                reset_seen = 1'b0;
 
   initial begin
     o_tready = 1'b0;

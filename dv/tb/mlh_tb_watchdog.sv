@@ -3,11 +3,10 @@
 // =============================================================================
 
 module mlh_tb_watchdog (
-  input logic i_clk
+    input logic i_clk
 );
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   longint limit = 200_000;
   longint cycle = 0;

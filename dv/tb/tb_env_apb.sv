@@ -4,8 +4,7 @@
 
 module tb_env_apb;
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import mlh_tb_pkg::*;
 
@@ -14,14 +13,14 @@ module tb_env_apb;
   logic                       psel;
   logic                       penable;
   logic                       pwrite;
-  logic [TB_APB_ADDR_W-1:0]   paddr;
-  logic [TB_APB_DATA_W-1:0]   pwdata;
+  logic [  TB_APB_ADDR_W-1:0] paddr;
+  logic [  TB_APB_DATA_W-1:0] pwdata;
   logic [TB_APB_DATA_W/8-1:0] pstrb;
-  logic [2:0]                 pprot;
-  logic [TB_APB_DATA_W-1:0]   prdata;
+  logic [                2:0] pprot;
+  logic [  TB_APB_DATA_W-1:0] prdata;
   logic                       pready;
   logic                       pslverr;
-  logic [31:0]                mem[256];
+  logic [               31:0] mem                 [256];
   int                         wait_left = 0;
   int                         errors = 0;
   int                         protocol_errors = 0;
@@ -29,18 +28,18 @@ module tb_env_apb;
   always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
 
   mlh_tb_apb_master u_apb (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .o_psel    (psel),
-    .o_penable (penable),
-    .o_pwrite  (pwrite),
-    .o_paddr   (paddr),
-    .o_pwdata  (pwdata),
-    .o_pstrb   (pstrb),
-    .o_pprot   (pprot),
-    .i_prdata  (prdata),
-    .i_pready  (pready),
-    .i_pslverr (pslverr)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
   );
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
@@ -86,7 +85,7 @@ module tb_env_apb;
   end
 
   initial begin
-    logic [31:0] model[256];
+    logic [31:0] model [256];
     logic [31:0] data;
     bit          error;
     rst_n = 1'b0;
@@ -101,7 +100,7 @@ module tb_env_apb;
     repeat (300) begin
       int          index;
       logic [31:0] value;
-      logic [3:0]  strb;
+      logic [ 3:0] strb;
       index = $urandom_range(0, 255);
       value = $urandom;
       strb  = 4'($urandom_range(1, 15));
@@ -110,7 +109,8 @@ module tb_env_apb;
         for (int b = 0; b < 4; b++) if (strb[b]) model[index][8*b+:8] = value[8*b+:8];
       end else begin
         u_apb.read(12'(4 * index), data);
-        check(data == model[index], $sformatf("read of word %0d: 0x%08h, model 0x%08h", index, data, model[index]));
+        check(data == model[index], $sformatf(
+              "read of word %0d: 0x%08h, model 0x%08h", index, data, model[index]));
       end
     end
 

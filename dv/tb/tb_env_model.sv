@@ -4,8 +4,7 @@
 
 module tb_env_model;
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import mlh_tb_pkg::*;
   import mlh_model_pkg::*;
@@ -71,22 +70,22 @@ module tb_env_model;
     mlh_row     row;
     event_t     e;
     shot_t      s;
-    int         h[64];
-    c = new(NUM_PIXELS, NUM_ECHOES);
+    int         h   [64];
+    c              = new(NUM_PIXELS, NUM_ECHOES);
     c.coarse_bins  = 128;
     c.coarse_width = 0;
     c.coarse_shots = 16;
     c.fine_shots   = 16;
     c.cal[3]       = -5;
-    row = new(0, c, NUM_PIXELS, 0);
-    s.dither    = 200;
-    s.ref_delay = 40;
-    e.pixel     = 3;
-    e.shot      = 0;
-    e.tot       = 10;
+    row            = new(0, c, NUM_PIXELS, 0);
+    s.dither       = 200;
+    s.ref_delay    = 40;
+    e.pixel        = 3;
+    e.shot         = 0;
+    e.tot          = 10;
 
     // corrected time 245 + 5 = 250, bin 15
-    e.stamp = 485;
+    e.stamp        = 485;
     row.bin_event(e, s);
     check(row.coarse_hist[3][15] == 1, "coarse bin of a corrected time");
 
@@ -95,7 +94,8 @@ module tb_env_model;
     row.bin_event(e, s);
     e.stamp = 240 + 2048 - 5;
     row.bin_event(e, s);
-    check(row.coarse_oow[3] == 2, $sformatf("out-of-window total %0d, 2 expected", row.coarse_oow[3]));
+    check(row.coarse_oow[3] == 2, $sformatf("out-of-window total %0d, 2 expected", row.coarse_oow[3]
+          ));
     e.stamp = 240 + 2047 - 5;
     row.bin_event(e, s);
     check(row.coarse_hist[3][127] == 1, "last coarse bin");
@@ -120,11 +120,11 @@ module tb_env_model;
   // Scoreboard on a packet built from the model
   // ---------------------------------------------------------------------------
   task automatic check_scoreboard();
-    mlh_row_cfg    c;
-    mlh_row        row;
-    mlh_scoreboard board;
-    logic [127:0]  beats[$];
-    bit            lasts[$];
+    mlh_row_cfg            c;
+    mlh_row                row;
+    mlh_scoreboard         board;
+    logic          [127:0] beats [$];
+    bit                    lasts [$];
     c     = new(NUM_PIXELS, NUM_ECHOES);
     row   = new(5, c, NUM_PIXELS, 0);
     board = new(NUM_PIXELS, NUM_ECHOES);
@@ -147,11 +147,11 @@ module tb_env_model;
 
     // one wrong pixel number and a missing TLAST are both caught
     board.quiet = 1'b1;
-    beats[1 + 2 * 7][127:121] = 7'd8;
-    lasts[lasts.size() - 1]   = 1'b0;
+    beats[1+2*7][127:121] = 7'd8;
+    lasts[lasts.size()-1] = 1'b0;
     board.check_packet(row, beats, lasts, 0, beats.size());
-    check(board.mismatches == 2, $sformatf("%0d mismatches on a corrupted packet, 2 expected",
-                                           board.mismatches));
+    check(board.mismatches == 2, $sformatf(
+          "%0d mismatches on a corrupted packet, 2 expected", board.mismatches));
   endtask
 
   initial begin

@@ -4,75 +4,74 @@
 
 module tb_env_sensor;
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import mlh_tb_pkg::*;
 
   localparam int NUM_PIXELS = 32;
-  localparam int NUM_PORTS  = 2;
-  localparam int PERIOD     = 400;
-  localparam int SHOTS      = 200;
-  localparam int PIXEL      = 5;
-  localparam int GATE       = 8192;
-  localparam real AMBIENT   = 0.0005;
-  localparam real SIGNAL    = 0.5;
-  localparam real TARGET    = 3000.0;
-  localparam real SIGMA     = 4.0;
+  localparam int NUM_PORTS = 2;
+  localparam int PERIOD = 400;
+  localparam int SHOTS = 200;
+  localparam int PIXEL = 5;
+  localparam int GATE = 8192;
+  localparam real AMBIENT = 0.0005;
+  localparam real SIGNAL = 0.5;
+  localparam real TARGET = 3000.0;
+  localparam real SIGMA = 4.0;
 
-  logic                                clk = 1'b0;
-  logic                                rst_n;
-  logic                                fire;
-  logic [TB_DITHER_W-1:0]              dither;
-  logic                                ref_valid;
-  logic [TB_STAMP_W-1:0]               ref_time;
-  logic                                shot_valid;
-  shot_t                               shot;
-  logic [NUM_PORTS-1:0]                ev_valid;
-  logic [NUM_PORTS-1:0]                ev_seg;
-  logic [NUM_PORTS-1:0][TB_HALF_W-1:0] ev_data;
-  logic [NUM_PORTS-1:0]                ev_parity;
-  int                                  errors = 0;
+  logic                                   clk = 1'b0;
+  logic                                   rst_n;
+  logic                                   fire;
+  logic  [TB_DITHER_W-1:0]                dither;
+  logic                                   ref_valid;
+  logic  [ TB_STAMP_W-1:0]                ref_time;
+  logic                                   shot_valid;
+  shot_t                                  shot;
+  logic  [  NUM_PORTS-1:0]                ev_valid;
+  logic  [  NUM_PORTS-1:0]                ev_seg;
+  logic  [  NUM_PORTS-1:0][TB_HALF_W-1:0] ev_data;
+  logic  [  NUM_PORTS-1:0]                ev_parity;
+  int                                     errors = 0;
 
   always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
 
   mlh_tb_laser u_laser (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_fire        (fire),
-    .i_fire_dither (dither),
-    .o_ref_valid   (ref_valid),
-    .o_ref_time    (ref_time),
-    .o_shot_valid  (shot_valid),
-    .o_shot        (shot)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_fire       (fire),
+      .i_fire_dither(dither),
+      .o_ref_valid  (ref_valid),
+      .o_ref_time   (ref_time),
+      .o_shot_valid (shot_valid),
+      .o_shot       (shot)
   );
 
   mlh_tb_sensor #(
-    .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS)
+      .NUM_PIXELS(NUM_PIXELS),
+      .NUM_PORTS (NUM_PORTS)
   ) u_sensor (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_shot_valid (shot_valid),
-    .i_shot       (shot),
-    .o_ev_valid   (ev_valid),
-    .o_ev_seg     (ev_seg),
-    .o_ev_data    (ev_data),
-    .o_ev_parity  (ev_parity)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_shot_valid(shot_valid),
+      .i_shot      (shot),
+      .o_ev_valid  (ev_valid),
+      .o_ev_seg    (ev_seg),
+      .o_ev_data   (ev_data),
+      .o_ev_parity (ev_parity)
   );
 
   mlh_tb_link_monitor #(
-    .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS)
+      .NUM_PIXELS(NUM_PIXELS),
+      .NUM_PORTS (NUM_PORTS)
   ) u_monitor (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_ev_valid  (ev_valid),
-    .i_ev_seg    (ev_seg),
-    .i_ev_data   (ev_data),
-    .i_ev_parity (ev_parity),
-    .i_fire      (fire),
-    .i_ref_valid (ref_valid)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_ev_valid (ev_valid),
+      .i_ev_seg   (ev_seg),
+      .i_ev_data  (ev_data),
+      .i_ev_parity(ev_parity),
+      .i_fire     (fire),
+      .i_ref_valid(ref_valid)
   );
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
@@ -109,9 +108,10 @@ module tb_env_sensor;
     for (int i = from_received; i < u_monitor.received.size(); i++)
       seen[u_monitor.received[i].port].push_back(u_monitor.received[i]);
     for (int port = 0; port < NUM_PORTS; port++) begin
-      check(expected[port].size() == seen[port].size(),
-            $sformatf("port %0d: %0d events sent, %0d received", port,
-                      expected[port].size(), seen[port].size()));
+      check(
+          expected[port].size() == seen[port].size(), $sformatf(
+          "port %0d: %0d events sent, %0d received", port, expected[port].size(), seen[port].size()
+          ));
       for (int i = 0; i < seen[port].size(); i++) begin
         if (i >= expected[port].size()) break;
         if (seen[port][i].pixel != expected[port][i].pixel
@@ -119,9 +119,15 @@ module tb_env_sensor;
             || seen[port][i].tot != expected[port][i].tot
             || seen[port][i].tag != expected[port][i].tag
             || seen[port][i].first != expected[port][i].first) begin
-          check(0, $sformatf("port %0d event %0d: sent pixel %0d stamp %0d, received pixel %0d stamp %0d",
-                             port, i, expected[port][i].pixel, expected[port][i].stamp,
-                             seen[port][i].pixel, seen[port][i].stamp));
+          check(0, $sformatf(
+                "port %0d event %0d: sent pixel %0d stamp %0d, received pixel %0d stamp %0d",
+                port,
+                i,
+                expected[port][i].pixel,
+                expected[port][i].stamp,
+                seen[port][i].pixel,
+                seen[port][i].stamp
+                ));
           break;
         end
       end
@@ -170,10 +176,10 @@ module tb_env_sensor;
     int parity_before;
     int slips_before;
 
-    rst_n  = 1'b0;
-    fire   = 1'b0;
-    dither = '0;
-    u_watchdog.limit = 200_000;
+    rst_n                      = 1'b0;
+    fire                       = 1'b0;
+    dither                     = '0;
+    u_watchdog.limit           = 200_000;
     u_sensor.scene.gate_steps  = GATE;
     u_sensor.scene.spads       = 64;
     u_sensor.scene.dead_steps  = 16;
@@ -194,16 +200,17 @@ module tb_env_sensor;
     repeat (PERIOD) @(posedge clk);
     compare_loopback(0, 0);
     check(u_monitor.contract_errors == 0, "sensor broke its contract");
-    check(u_monitor.parity_errors[0] + u_monitor.parity_errors[1] == 0, "parity error without a fault");
+    check(u_monitor.parity_errors[0] + u_monitor.parity_errors[1] == 0,
+          "parity error without a fault");
     check(u_monitor.slips[0] + u_monitor.slips[1] == 0, "segment slip without a fault");
     check(u_sensor.sent.size() > SHOTS * NUM_PIXELS, "too few events");
     check_rates();
 
     // one fault of each class on port 0
-    sent_mark     = u_sensor.sent.size();
-    received_mark = u_monitor.received.size();
-    parity_before = u_monitor.parity_errors[0];
-    slips_before  = u_monitor.slips[0];
+    sent_mark                = u_sensor.sent.size();
+    received_mark            = u_monitor.received.size();
+    parity_before            = u_monitor.parity_errors[0];
+    slips_before             = u_monitor.slips[0];
     u_monitor.check_contract = 1'b0;
     u_sensor.inject(0, INJ_SINGLE_HI);
     u_sensor.inject(0, INJ_SINGLE_LO);
@@ -215,10 +222,10 @@ module tb_env_sensor;
     fire_shots(10);
     repeat (PERIOD) @(posedge clk);
     compare_loopback(sent_mark, received_mark);
-    check(u_monitor.parity_errors[0] - parity_before == 4 + 50,
-          $sformatf("%0d parity errors on port 0, 54 injected", u_monitor.parity_errors[0] - parity_before));
-    check(u_monitor.slips[0] - slips_before == 2,
-          $sformatf("%0d slips on port 0, 2 injected", u_monitor.slips[0] - slips_before));
+    check(u_monitor.parity_errors[0] - parity_before == 4 + 50, $sformatf(
+          "%0d parity errors on port 0, 54 injected", u_monitor.parity_errors[0] - parity_before));
+    check(u_monitor.slips[0] - slips_before == 2, $sformatf(
+          "%0d slips on port 0, 2 injected", u_monitor.slips[0] - slips_before));
     check(u_monitor.parity_errors[1] == 0, "fault leaked to port 1");
 
     // PRBS pattern

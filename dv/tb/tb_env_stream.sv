@@ -4,8 +4,7 @@
 
 module tb_env_stream;
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import mlh_tb_pkg::*;
 
@@ -15,19 +14,19 @@ module tb_env_stream;
   logic                 tready;
   logic [TB_AXIS_W-1:0] tdata;
   logic                 tlast;
-  logic [127:0]         sent[$];
-  bit                   sent_last[$];
+  logic [        127:0] sent       [$];
+  bit                   sent_last  [$];
   int                   errors = 0;
 
   always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
 
   mlh_tb_stream_sink u_sink (
-    .i_clk    (clk),
-    .i_rst_n  (rst_n),
-    .i_tvalid (tvalid),
-    .o_tready (tready),
-    .i_tdata  (tdata),
-    .i_tlast  (tlast)
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_tvalid(tvalid),
+      .o_tready(tready),
+      .i_tdata (tdata),
+      .i_tlast (tlast)
   );
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
@@ -65,8 +64,8 @@ module tb_env_stream;
 
   task automatic compare(string phase);
     repeat (2) @(posedge clk);
-    check(u_sink.beats.size() == sent.size(),
-          $sformatf("%s: %0d beats sent, %0d received", phase, sent.size(), u_sink.beats.size()));
+    check(u_sink.beats.size() == sent.size(), $sformatf(
+          "%s: %0d beats sent, %0d received", phase, sent.size(), u_sink.beats.size()));
     foreach (sent[i]) begin
       if (i >= u_sink.beats.size()) break;
       if (u_sink.beats[i] !== sent[i] || u_sink.lasts[i] != sent_last[i]) begin
@@ -78,10 +77,10 @@ module tb_env_stream;
 
   initial begin
     real share;
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
     tvalid = 1'b0;
-    tdata  = '0;
-    tlast  = 1'b0;
+    tdata = '0;
+    tlast = 1'b0;
     u_watchdog.limit = 100_000;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

@@ -4,209 +4,208 @@
 
 module tb_top;
 
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import mlh_tb_pkg::*;
   import mlh_model_pkg::*;
 
 `ifdef MLH_SMALL
   localparam int NUM_PIXELS = 32;
-  localparam int NUM_PORTS  = 2;
+  localparam int NUM_PORTS = 2;
   localparam int NUM_ECHOES = 2;
 `else
   localparam int NUM_PIXELS = 128;
-  localparam int NUM_PORTS  = 8;
+  localparam int NUM_PORTS = 8;
   localparam int NUM_ECHOES = 4;
 `endif
-  localparam int  LINK_LATENCY = 4;
+  localparam int LINK_LATENCY = 4;
   localparam logic [31:0] DMA_BASE = 32'h8000_0000;
 
   // ===========================================================================
   // Block and models
   // ===========================================================================
-  logic                                clk = 1'b0;
-  logic                                rst_n;
-  logic [NUM_PORTS-1:0]                ev_valid;
-  logic [NUM_PORTS-1:0]                ev_seg;
-  logic [NUM_PORTS-1:0][TB_HALF_W-1:0] ev_data;
-  logic [NUM_PORTS-1:0]                ev_parity;
-  logic                                ref_valid;
-  logic [TB_STAMP_W-1:0]               ref_time;
-  logic                                fire;
-  logic [TB_DITHER_W-1:0]              fire_dither;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic [TB_APB_ADDR_W-1:0]            paddr;
-  logic [TB_APB_DATA_W-1:0]            pwdata;
-  logic [TB_APB_DATA_W/8-1:0]          pstrb;
-  logic [2:0]                          pprot;
-  logic [TB_APB_DATA_W-1:0]            prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                tvalid;
-  logic                                tready;
-  logic [TB_AXIS_W-1:0]                tdata;
-  logic                                tlast;
-  logic [TB_AXI_ID_W-1:0]              awid;
-  logic [TB_AXI_ADDR_W-1:0]            awaddr;
-  logic [7:0]                          awlen;
-  logic [2:0]                          awsize;
-  logic [1:0]                          awburst;
-  logic [3:0]                          awcache;
-  logic [2:0]                          awprot;
-  logic                                awvalid;
-  logic                                awready;
-  logic [TB_AXI_DATA_W-1:0]            wdata;
-  logic [TB_AXI_DATA_W/8-1:0]          wstrb;
-  logic                                wlast;
-  logic                                wvalid;
-  logic                                wready;
-  logic [TB_AXI_ID_W-1:0]              bid;
-  logic [1:0]                          bresp;
-  logic                                bvalid;
-  logic                                bready;
-  logic                                irq;
-  logic                                shot_valid;
-  shot_t                               shot;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n;
+  logic  [      NUM_PORTS-1:0]                ev_valid;
+  logic  [      NUM_PORTS-1:0]                ev_seg;
+  logic  [      NUM_PORTS-1:0][TB_HALF_W-1:0] ev_data;
+  logic  [      NUM_PORTS-1:0]                ev_parity;
+  logic                                       ref_valid;
+  logic  [     TB_STAMP_W-1:0]                ref_time;
+  logic                                       fire;
+  logic  [    TB_DITHER_W-1:0]                fire_dither;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic  [  TB_APB_ADDR_W-1:0]                paddr;
+  logic  [  TB_APB_DATA_W-1:0]                pwdata;
+  logic  [TB_APB_DATA_W/8-1:0]                pstrb;
+  logic  [                2:0]                pprot;
+  logic  [  TB_APB_DATA_W-1:0]                prdata;
+  logic                                       pready;
+  logic                                       pslverr;
+  logic                                       tvalid;
+  logic                                       tready;
+  logic  [      TB_AXIS_W-1:0]                tdata;
+  logic                                       tlast;
+  logic  [    TB_AXI_ID_W-1:0]                awid;
+  logic  [  TB_AXI_ADDR_W-1:0]                awaddr;
+  logic  [                7:0]                awlen;
+  logic  [                2:0]                awsize;
+  logic  [                1:0]                awburst;
+  logic  [                3:0]                awcache;
+  logic  [                2:0]                awprot;
+  logic                                       awvalid;
+  logic                                       awready;
+  logic  [  TB_AXI_DATA_W-1:0]                wdata;
+  logic  [TB_AXI_DATA_W/8-1:0]                wstrb;
+  logic                                       wlast;
+  logic                                       wvalid;
+  logic                                       wready;
+  logic  [    TB_AXI_ID_W-1:0]                bid;
+  logic  [                1:0]                bresp;
+  logic                                       bvalid;
+  logic                                       bready;
+  logic                                       irq;
+  logic                                       shot_valid;
+  shot_t                                      shot;
 
   always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
 
   mlh_top #(
-    .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_ECHOES (NUM_ECHOES)
+      .NUM_PIXELS(NUM_PIXELS),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_ECHOES(NUM_ECHOES)
   ) dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_ev_valid    (ev_valid),
-    .i_ev_seg      (ev_seg),
-    .i_ev_data     (ev_data),
-    .i_ev_parity   (ev_parity),
-    .i_ref_valid   (ref_valid),
-    .i_ref_time    (ref_time),
-    .o_fire        (fire),
-    .o_fire_dither (fire_dither),
-    .i_psel        (psel),
-    .i_penable     (penable),
-    .i_pwrite      (pwrite),
-    .i_paddr       (paddr),
-    .i_pwdata      (pwdata),
-    .i_pstrb       (pstrb),
-    .i_pprot       (pprot),
-    .o_prdata      (prdata),
-    .o_pready      (pready),
-    .o_pslverr     (pslverr),
-    .o_tvalid      (tvalid),
-    .i_tready      (tready),
-    .o_tdata       (tdata),
-    .o_tlast       (tlast),
-    .o_awid        (awid),
-    .o_awaddr      (awaddr),
-    .o_awlen       (awlen),
-    .o_awsize      (awsize),
-    .o_awburst     (awburst),
-    .o_awcache     (awcache),
-    .o_awprot      (awprot),
-    .o_awvalid     (awvalid),
-    .i_awready     (awready),
-    .o_wdata       (wdata),
-    .o_wstrb       (wstrb),
-    .o_wlast       (wlast),
-    .o_wvalid      (wvalid),
-    .i_wready      (wready),
-    .i_bid         (bid),
-    .i_bresp       (bresp),
-    .i_bvalid      (bvalid),
-    .o_bready      (bready),
-    .o_irq         (irq)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ev_valid   (ev_valid),
+      .i_ev_seg     (ev_seg),
+      .i_ev_data    (ev_data),
+      .i_ev_parity  (ev_parity),
+      .i_ref_valid  (ref_valid),
+      .i_ref_time   (ref_time),
+      .o_fire       (fire),
+      .o_fire_dither(fire_dither),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_prdata     (prdata),
+      .o_pready     (pready),
+      .o_pslverr    (pslverr),
+      .o_tvalid     (tvalid),
+      .i_tready     (tready),
+      .o_tdata      (tdata),
+      .o_tlast      (tlast),
+      .o_awid       (awid),
+      .o_awaddr     (awaddr),
+      .o_awlen      (awlen),
+      .o_awsize     (awsize),
+      .o_awburst    (awburst),
+      .o_awcache    (awcache),
+      .o_awprot     (awprot),
+      .o_awvalid    (awvalid),
+      .i_awready    (awready),
+      .o_wdata      (wdata),
+      .o_wstrb      (wstrb),
+      .o_wlast      (wlast),
+      .o_wvalid     (wvalid),
+      .i_wready     (wready),
+      .i_bid        (bid),
+      .i_bresp      (bresp),
+      .i_bvalid     (bvalid),
+      .o_bready     (bready),
+      .o_irq        (irq)
   );
 
   mlh_tb_laser u_laser (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_fire        (fire),
-    .i_fire_dither (fire_dither),
-    .o_ref_valid   (ref_valid),
-    .o_ref_time    (ref_time),
-    .o_shot_valid  (shot_valid),
-    .o_shot        (shot)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_fire       (fire),
+      .i_fire_dither(fire_dither),
+      .o_ref_valid  (ref_valid),
+      .o_ref_time   (ref_time),
+      .o_shot_valid (shot_valid),
+      .o_shot       (shot)
   );
 
   mlh_tb_sensor #(
-    .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS)
+      .NUM_PIXELS(NUM_PIXELS),
+      .NUM_PORTS (NUM_PORTS)
   ) u_sensor (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_shot_valid (shot_valid),
-    .i_shot       (shot),
-    .o_ev_valid   (ev_valid),
-    .o_ev_seg     (ev_seg),
-    .o_ev_data    (ev_data),
-    .o_ev_parity  (ev_parity)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_shot_valid(shot_valid),
+      .i_shot      (shot),
+      .o_ev_valid  (ev_valid),
+      .o_ev_seg    (ev_seg),
+      .o_ev_data   (ev_data),
+      .o_ev_parity (ev_parity)
   );
 
   mlh_tb_link_monitor #(
-    .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS)
+      .NUM_PIXELS(NUM_PIXELS),
+      .NUM_PORTS (NUM_PORTS)
   ) u_monitor (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_ev_valid  (ev_valid),
-    .i_ev_seg    (ev_seg),
-    .i_ev_data   (ev_data),
-    .i_ev_parity (ev_parity),
-    .i_fire      (fire),
-    .i_ref_valid (ref_valid)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_ev_valid (ev_valid),
+      .i_ev_seg   (ev_seg),
+      .i_ev_data  (ev_data),
+      .i_ev_parity(ev_parity),
+      .i_fire     (fire),
+      .i_ref_valid(ref_valid)
   );
 
   mlh_tb_apb_master u_apb (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .o_psel    (psel),
-    .o_penable (penable),
-    .o_pwrite  (pwrite),
-    .o_paddr   (paddr),
-    .o_pwdata  (pwdata),
-    .o_pstrb   (pstrb),
-    .o_pprot   (pprot),
-    .i_prdata  (prdata),
-    .i_pready  (pready),
-    .i_pslverr (pslverr)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
   );
 
   mlh_tb_stream_sink u_sink (
-    .i_clk    (clk),
-    .i_rst_n  (rst_n),
-    .i_tvalid (tvalid),
-    .o_tready (tready),
-    .i_tdata  (tdata),
-    .i_tlast  (tlast)
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_tvalid(tvalid),
+      .o_tready(tready),
+      .i_tdata (tdata),
+      .i_tlast (tlast)
   );
 
   mlh_tb_axi_slave u_axi (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .i_awid    (awid),
-    .i_awaddr  (awaddr),
-    .i_awlen   (awlen),
-    .i_awsize  (awsize),
-    .i_awburst (awburst),
-    .i_awcache (awcache),
-    .i_awprot  (awprot),
-    .i_awvalid (awvalid),
-    .o_awready (awready),
-    .i_wdata   (wdata),
-    .i_wstrb   (wstrb),
-    .i_wlast   (wlast),
-    .i_wvalid  (wvalid),
-    .o_wready  (wready),
-    .o_bid     (bid),
-    .o_bresp   (bresp),
-    .o_bvalid  (bvalid),
-    .i_bready  (bready)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_awcache(awcache),
+      .i_awprot (awprot),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .o_bid    (bid),
+      .o_bresp  (bresp),
+      .o_bvalid (bvalid),
+      .i_bready (bready)
   );
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
@@ -218,16 +217,16 @@ module tb_top;
   mlh_row_cfg      cfg_next;
   mlh_scoreboard   board;
   mlh_dither_model dither_model;
-  mlh_row          rows[$];
-  int              errors       = 0;
-  int              num_rows     = 1;
-  int              commit_row   = -1;
+  mlh_row          rows                [$];
+  int              errors = 0;
+  int              num_rows = 1;
+  int              commit_row = -1;
   int              commit_at_shot = -1;
   bit              expect_clean = 1'b1;
-  bit              check_dumps  = 1'b1;
-  string           test_name    = "top";
-  longint          fire_cycles[$];
-  int              fire_dithers[$];
+  bit              check_dumps = 1'b1;
+  string           test_name = "top";
+  longint          fire_cycles         [$];
+  int              fire_dithers        [$];
 
   initial begin
     cfg          = new(NUM_PIXELS, NUM_ECHOES);
@@ -252,9 +251,17 @@ module tb_top;
       fire_cycles.push_back(u_watchdog.cycle);
       fire_dithers.push_back(int'(fire_dither));
       if (rst_n !== 1'b1) check(0, "o_fire high in reset");
-      else if (cfg != null && (int'(fire_dither) != (int'(dither_model.lfsr[7:0]) & mask_of_fire(fire_cycles.size() - 1))))
-        check(0, $sformatf("fire %0d dither 0x%02h, LFSR gives 0x%02h", fire_cycles.size() - 1,
-                           fire_dither, int'(dither_model.lfsr[7:0]) & mask_of_fire(fire_cycles.size() - 1)));
+      else if (cfg != null && (int'(fire_dither) != (int'(dither_model.lfsr[7:0]) & mask_of_fire(
+              fire_cycles.size() - 1
+          ))))
+        check(0, $sformatf(
+              "fire %0d dither 0x%02h, LFSR gives 0x%02h",
+              fire_cycles.size() - 1,
+              fire_dither,
+              int'(dither_model.lfsr[7:0]) & mask_of_fire(
+                  fire_cycles.size() - 1
+              )
+              ));
     end
     if (rst_n !== 1'b1) dither_model.reset();
     else dither_model.step();
@@ -277,9 +284,19 @@ module tb_top;
   // Register access
   // ===========================================================================
   task automatic program_set(mlh_row_cfg c);
-    logic [11:0] row_regs[11] = '{REG_ROW_COARSE, REG_ROW_FINE, REG_ROW_TIMING, REG_ROW_REF,
-                                  REG_ROW_SHOT, REG_ROW_PILEUP, REG_ROW_AMBIENT, REG_ROW_PEAK,
-                                  REG_ROW_TAPS_LO, REG_ROW_TAPS_HI, REG_ROW_DUMP};
+    logic [11:0] row_regs[11] = '{
+        REG_ROW_COARSE,
+        REG_ROW_FINE,
+        REG_ROW_TIMING,
+        REG_ROW_REF,
+        REG_ROW_SHOT,
+        REG_ROW_PILEUP,
+        REG_ROW_AMBIENT,
+        REG_ROW_PEAK,
+        REG_ROW_TAPS_LO,
+        REG_ROW_TAPS_HI,
+        REG_ROW_DUMP
+    };
     foreach (row_regs[i]) u_apb.write(row_regs[i], c.word(row_regs[i]));
     for (int p = 0; p < NUM_PIXELS; p++)
       if (c.cal[p] != 0) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
@@ -291,10 +308,12 @@ module tb_top;
     logic [31:0] status;
     u_apb.write(REG_CTRL, 32'(1 << CTRL_COMMIT));
     do u_apb.read(REG_STATUS, status); while (status[STATUS_COMMIT_CHECKING]);
-    if (expect_refused) check(status[STATUS_COMMIT_REFUSED] && !status[STATUS_COMMIT_PENDING],
-                              "commit was not refused");
-    else check(status[STATUS_COMMIT_PENDING] && !status[STATUS_COMMIT_REFUSED],
-               $sformatf("commit not pending, STATUS 0x%08h", status));
+    if (expect_refused)
+      check(status[STATUS_COMMIT_REFUSED] && !status[STATUS_COMMIT_PENDING],
+            "commit was not refused");
+    else
+      check(status[STATUS_COMMIT_PENDING] && !status[STATUS_COMMIT_REFUSED], $sformatf(
+            "commit not pending, STATUS 0x%08h", status));
   endtask
 
   task automatic read_stat(int slot, output int value);
@@ -326,8 +345,8 @@ module tb_top;
   function automatic void sensor_gate();
     u_sensor.scene.gate_steps = cfg.coarse_range() + cfg.dither_mask + cfg.ref_limit + cfg.cal_max();
     if (u_sensor.scene.gate_steps > TB_STAMP_RANGE) u_sensor.scene.gate_steps = TB_STAMP_RANGE;
-    u_laser.ref_limit        = cfg.ref_limit;
-    u_monitor.retire_cycles  = cfg.retire_time;
+    u_laser.ref_limit       = cfg.ref_limit;
+    u_monitor.retire_cycles = cfg.retire_time;
   endfunction
 
   // short passes and a retire time that covers the gate
@@ -383,7 +402,8 @@ module tb_top;
   function automatic bit shot_invalid(int index);
     shot_t s;
     s = u_laser.shots[index];
-    foreach (rows[r]) if (rows[r].is_coarse(index) || rows[r].is_fine(index))
+    foreach (rows[r])
+    if (rows[r].is_coarse(index) || rows[r].is_fine(index))
       return s.strobe_dropped || s.strobe_cycle + 1 > s.fire_cycle + rows[r].cfg.ref_timeout - 1
           || s.ref_delay > rows[r].cfg.ref_limit;
     return 1'b0;
@@ -424,7 +444,8 @@ module tb_top;
       event_t e;
       e = u_sensor.sent[i];
       if (e.lost || e.shot >= u_laser.shots.size() || shot_invalid(e.shot)) continue;
-      foreach (rows[r]) if (rows[r].is_coarse(e.shot) || rows[r].is_fine(e.shot))
+      foreach (rows[r])
+      if (rows[r].is_coarse(e.shot) || rows[r].is_fine(e.shot))
         rows[r].bin_event(e, u_laser.shots[e.shot]);
     end
   endfunction
@@ -433,8 +454,10 @@ module tb_top;
   // Checks
   // ===========================================================================
   function automatic int dump_bin(longint addr);
-    return int'({u_axi.mem.exists(addr + 1) ? u_axi.mem[addr + 1] : 8'h00,
-                 u_axi.mem.exists(addr) ? u_axi.mem[addr] : 8'h00});
+    return int'({
+      u_axi.mem.exists(addr + 1) ? u_axi.mem[addr+1] : 8'h00,
+      u_axi.mem.exists(addr) ? u_axi.mem[addr] : 8'h00
+    });
   endfunction
 
   function automatic longint bin_addr(int parity, bit fine, int pixel, int w, int i);
@@ -463,7 +486,8 @@ module tb_top;
         if (seen != row.coarse_hist[p][b]) begin
           bad++;
           if (bad <= 10)
-            board.miss(row.number, p, $sformatf("coarse dump bin %0d", b), row.coarse_hist[p][b], seen);
+            board.miss(row.number, p, $sformatf("coarse dump bin %0d", b), row.coarse_hist[p][b],
+                       seen);
         end
       end
     end
@@ -479,21 +503,23 @@ module tb_top;
     fwid = 1 << row.cfg.fine_width;
     for (int p = 0; p < NUM_PIXELS; p++) begin
       for (int w = 0; w < row.cfg.num_windows && w < NUM_ECHOES; w++) begin
-        int  dumped[64];
-        int  model[64];
-        int  first_bin;
-        bit  found;
+        int dumped[64];
+        int model[64];
+        int first_bin;
+        bit found;
         first_bin = -1;
         row.fine_found[p][w] = 1'b0;
         for (int i = 0; i < 64; i++) begin
-          dumped[i] = (i < row.cfg.fine_bins) ? dump_bin(bin_addr(row.number % 2, 1'b1, p, w, i)) : 0;
+          dumped[i] = (i < row.cfg.fine_bins) ? dump_bin(bin_addr(row.number % 2, 1'b1, p, w, i)) :
+              0;
           if (dumped[i] != 0 && first_bin < 0) first_bin = i;
         end
         if (first_bin < 0) continue;
         // a start of the zoom placement rule is tried first, because a
         // window with few counts matches several starts
         found = 1'b0;
-        for (int pass = 0; pass < 2 && !found; pass++) foreach (row.fine_events[p][k]) begin
+        for (int pass = 0; pass < 2 && !found; pass++)
+        foreach (row.fine_events[p][k]) begin
           for (int o = 0; o < fwid && !found; o++) begin
             int s;
             int cw;
@@ -512,8 +538,8 @@ module tb_top;
         end
         if (!found) begin
           errors++;
-          board.miss(row.number, p, $sformatf("fine dump window %0d, no start binning the events", w),
-                     1, 0);
+          board.miss(row.number, p, $sformatf("fine dump window %0d, no start binning the events", w
+                     ), 1, 0);
         end
       end
     end
@@ -534,8 +560,8 @@ module tb_top;
     read_stat(STAT_ORPHANS, orphans);
     read_stat(STAT_DISCARDS, discards);
     read_stat(STAT_LATE_EVENTS, late);
-    check(shots == u_laser.shots.size(),
-          $sformatf("STATS SHOTS %0d, %0d fired", shots, u_laser.shots.size()));
+    check(shots == u_laser.shots.size(), $sformatf(
+          "STATS SHOTS %0d, %0d fired", shots, u_laser.shots.size()));
     received = 0;
     foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
     begin
@@ -549,15 +575,21 @@ module tb_top;
         read_stat(8 * port + 6, value);
         overruns += value;
       end
-      $display("%s: statistics shots %0d binned %0d out of window %0d orphans %0d discards %0d late %0d invalid shots %0d invalid events %0d overruns %0d",
-               test_name, shots, binned, oow, orphans, discards, late, invalid_shots, invalid_events, overruns);
+      $display(
+          "%s: statistics shots %0d binned %0d out of window %0d orphans %0d discards %0d late %0d invalid shots %0d invalid events %0d overruns %0d",
+          test_name, shots, binned, oow, orphans, discards, late, invalid_shots, invalid_events,
+          overruns);
     end
     if (expect_clean) begin
-      check(binned + oow == received,
-            $sformatf("binned %0d + out of window %0d, %0d events received", binned, oow, received));
-      check(orphans == 0 && discards == 0 && late == 0 && overruns == 0,
-            $sformatf("orphans %0d, discards %0d, late %0d, overruns %0d on clean traffic", orphans, discards,
-                      late, overruns));
+      check(binned + oow == received, $sformatf(
+            "binned %0d + out of window %0d, %0d events received", binned, oow, received));
+      check(orphans == 0 && discards == 0 && late == 0 && overruns == 0, $sformatf(
+            "orphans %0d, discards %0d, late %0d, overruns %0d on clean traffic",
+            orphans,
+            discards,
+            late,
+            overruns
+            ));
     end
   endtask
 
@@ -570,8 +602,9 @@ module tb_top;
     void'($system("mkdir -p build/dv_dumps"));
     fd = $fopen(name, "w");
     $fdisplay(fd, "ambient_min %0d", row.cfg.ambient_min_bins);
-    $fdisplay(fd, "taps %0d %0d %0d %0d %0d %0d %0d %0d", row.cfg.taps[0], row.cfg.taps[1], row.cfg.taps[2],
-              row.cfg.taps[3], row.cfg.taps[4], row.cfg.taps[5], row.cfg.taps[6], row.cfg.taps[7]);
+    $fdisplay(fd, "taps %0d %0d %0d %0d %0d %0d %0d %0d", row.cfg.taps[0], row.cfg.taps[1],
+              row.cfg.taps[2], row.cfg.taps[3], row.cfg.taps[4], row.cfg.taps[5], row.cfg.taps[6],
+              row.cfg.taps[7]);
     $fdisplay(fd, "cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", row.cfg.coarse_bins,
               row.cfg.coarse_width, row.cfg.fine_bins, row.cfg.fine_width, row.coarse_valid,
               row.fine_valid, row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
@@ -580,7 +613,8 @@ module tb_top;
     for (int p = 0; p < NUM_PIXELS; p++) begin
       string line;
       line = $sformatf("coarse %0d", p);
-      for (int b = 0; b < row.cfg.coarse_bins; b++) line = {line, $sformatf(" %0d", row.coarse_hist[p][b])};
+      for (int b = 0; b < row.cfg.coarse_bins; b++)
+      line = {line, $sformatf(" %0d", row.coarse_hist[p][b])};
       $fdisplay(fd, "%s", line);
       for (int w = 0; w < 4; w++) begin
         int h[64];
@@ -591,15 +625,21 @@ module tb_top;
         $fdisplay(fd, "%s", line);
       end
       foreach (u_sensor.scene.targets[p][k])
-        $fdisplay(fd, "target %0d %f %f %f", p, u_sensor.scene.targets[p][k].time_steps,
-                  u_sensor.scene.targets[p][k].signal, u_sensor.scene.ambient[p]);
+      $fdisplay(
+          fd,
+          "target %0d %f %f %f",
+          p,
+          u_sensor.scene.targets[p][k].time_steps,
+          u_sensor.scene.targets[p][k].signal,
+          u_sensor.scene.ambient[p]
+      );
     end
     first = u_sink.packet_start[packet];
     for (int p = 0; p < NUM_PIXELS; p++) begin
       logic [127:0] b0;
       logic [127:0] b1;
-      b0 = u_sink.beats[first + 1 + 2 * p];
-      b1 = u_sink.beats[first + 2 + 2 * p];
+      b0 = u_sink.beats[first+1+2*p];
+      b1 = u_sink.beats[first+2+2*p];
       $fdisplay(fd, "pixel %0d %0d %0d", p, b1[127:112], b1[111:104]);
       for (int s = 0; s < int'(b0[120:118]) && s < 4; s++) begin
         echo_t e;
@@ -614,8 +654,8 @@ module tb_top;
 
   task automatic check_rows();
     build_rows();
-    check(u_sink.packets == num_rows,
-          $sformatf("%0d packets on the stream, %0d rows run", u_sink.packets, num_rows));
+    check(u_sink.packets == num_rows, $sformatf(
+          "%0d packets on the stream, %0d rows run", u_sink.packets, num_rows));
     for (int r = 0; r < num_rows && r < u_sink.packets; r++) begin
       int first;
       int count;
@@ -633,12 +673,15 @@ module tb_top;
       windows  = 0;
       echoes   = 0;
       foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
-      foreach (rows[r]) foreach (rows[r].fine_found[p]) foreach (rows[r].fine_found[p][w])
-        windows += rows[r].fine_found[p][w];
+      foreach (rows[r])
+      foreach (rows[r].fine_found[p])
+      foreach (rows[r].fine_found[p][w]) windows += rows[r].fine_found[p][w];
       for (int r = 0; r < u_sink.packets; r++)
-        for (int p = 0; p < NUM_PIXELS; p++) echoes += record_beat(r, p, 0)[120:118];
-      $display("%s: %0d shots, %0d events received, %0d packets, %0d beats, %0d fine windows found, %0d echoes",
-               test_name, u_laser.shots.size(), received, u_sink.packets, u_sink.beats.size(), windows, echoes);
+      for (int p = 0; p < NUM_PIXELS; p++) echoes += record_beat(r, p, 0) [120:118];
+      $display(
+          "%s: %0d shots, %0d events received, %0d packets, %0d beats, %0d fine windows found, %0d echoes",
+          test_name, u_laser.shots.size(), received, u_sink.packets, u_sink.beats.size(), windows,
+          echoes);
     end
     sample_records();
     check(board.mismatches == 0, $sformatf("%0d record mismatches", board.mismatches));
@@ -654,7 +697,8 @@ module tb_top;
   function automatic void measure(string name, real value, string unit, real target, bit below);
     bit met;
     met = below ? (value <= target) : (value >= target);
-    $display("MEASURE %s %0.3f %s target %0.3f %s", name, value, unit, target, met ? "met" : "missed");
+    $display("MEASURE %s %0.3f %s target %0.3f %s", name, value, unit, target,
+             met ? "met" : "missed");
   endfunction
 
   function automatic void measure_latency(int r);
@@ -665,7 +709,7 @@ module tb_top;
     // by one cycle, so the figure is at most two cycles long
     zoom_us = real'(rows[r].first_fine_fire - rows[r].last_coarse_fire) * CLK_PERIOD_NS / 1000.0;
     last    = ((r + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[r + 1] : u_sink.beats.size()) - 1;
-    row_us  = real'(u_sink.beat_cycle[last] - rows[r].last_fine_fire) * CLK_PERIOD_NS / 1000.0;
+    row_us = real'(u_sink.beat_cycle[last] - rows[r].last_fine_fire) * CLK_PERIOD_NS / 1000.0;
     measure($sformatf("%s_zoom_latency", test_name), zoom_us, "us", 12.0, 1'b1);
     measure($sformatf("%s_row_latency", test_name), row_us, "us", 15.0, 1'b1);
   endfunction
@@ -674,25 +718,33 @@ module tb_top;
     string name;
     int    code;
     name = write_accuracy_file(rows[r], r);
-    code = $system($sformatf("python3 dv/model/accuracy.py %s--name %s_accuracy %s",
-                             only_measure ? "--measure " : "", test_name, name));
+    code = $system(
+        $sformatf(
+            "python3 dv/model/accuracy.py %s--name %s_accuracy %s",
+            only_measure ? "--measure " : "",
+            test_name,
+            name
+        )
+    );
     check(code == 0, $sformatf("floating-point model exit code %0d on %s", code, name));
   endtask
 
   // ===========================================================================
   // Cover points
   // ===========================================================================
-  covergroup record_cg with function sample (int echoes, bit at_edge, bit clamped, logic [7:0] flags);
-    cp_echoes     : coverpoint echoes {bins count[] = {[0:4]};}
-    cp_edge       : coverpoint at_edge;
-    cp_clamped    : coverpoint clamped;
-    cp_no_denom   : coverpoint flags[FLAG_NO_DENOM];
-    cp_fallback   : coverpoint flags[FLAG_FALLBACK];
-    cp_saturated  : coverpoint flags[FLAG_SATURATED];
-    cp_discarded  : coverpoint flags[FLAG_DISCARDED];
-    cp_overrun    : coverpoint flags[FLAG_OVERRUN];
-    cp_link_err   : coverpoint flags[FLAG_LINK_ERR];
-    cp_truncated  : coverpoint flags[FLAG_TRUNCATED];
+  covergroup record_cg with function sample (
+      int echoes, bit at_edge, bit clamped, logic [7:0] flags
+  );
+    cp_echoes: coverpoint echoes {bins count[] = {[0 : 4]};}
+    cp_edge: coverpoint at_edge;
+    cp_clamped: coverpoint clamped;
+    cp_no_denom: coverpoint flags[FLAG_NO_DENOM];
+    cp_fallback: coverpoint flags[FLAG_FALLBACK];
+    cp_saturated: coverpoint flags[FLAG_SATURATED];
+    cp_discarded: coverpoint flags[FLAG_DISCARDED];
+    cp_overrun: coverpoint flags[FLAG_OVERRUN];
+    cp_link_err: coverpoint flags[FLAG_LINK_ERR];
+    cp_truncated: coverpoint flags[FLAG_TRUNCATED];
   endgroup
 
   record_cg record_cover = new();
@@ -700,11 +752,12 @@ module tb_top;
   function automatic void sample_records();
     for (int r = 0; r < u_sink.packets; r++) begin
       for (int p = 0; p < NUM_PIXELS; p++) begin
-        logic [127:0] b0;
-        echo_t        e;
+        logic  [127:0] b0;
+        echo_t         e;
         b0 = record_beat(r, p, 0);
         e  = echo_of(b0[51:0]);
-        record_cover.sample(int'(b0[120:118]), e.at_edge, e.clamped, record_beat(r, p, 1)[111:104]);
+        record_cover.sample(int'(b0[120:118]), e.at_edge, e.clamped, record_beat(r, p, 1
+                            ) [111:104]);
       end
     end
   endfunction
@@ -724,17 +777,18 @@ module tb_top;
     if (packet >= u_sink.packet_start.size()) return 0;
     first = u_sink.packet_start[packet];
     for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(packet) - 1; i++)
-      if (u_sink.beats[i][127:124] == BEAT_ERROR && u_sink.beats[i][123:120] == 4'(source)
-          && (code < 0 || u_sink.beats[i][119:112] == 8'(code))) n++;
+    if (u_sink.beats[i][127:124] == BEAT_ERROR && u_sink.beats[i][123:120] == 4'(source)
+          && (code < 0 || u_sink.beats[i][119:112] == 8'(code)))
+      n++;
     return n;
   endfunction
 
   function automatic logic [7:0] pixel_flags(int packet, int pixel);
-    return u_sink.beats[u_sink.packet_start[packet] + 2 + 2 * pixel][111:104];
+    return u_sink.beats[u_sink.packet_start[packet]+2+2*pixel][111:104];
   endfunction
 
   function automatic logic [127:0] record_beat(int packet, int pixel, int beat);
-    return u_sink.beats[u_sink.packet_start[packet] + 1 + 2 * pixel + beat];
+    return u_sink.beats[u_sink.packet_start[packet]+1+2*pixel+beat];
   endfunction
 
   // ===========================================================================
@@ -765,7 +819,7 @@ module tb_top;
   initial begin
     rst_n = 1'b0;
     u_watchdog.limit = 400_000;
-    u_sensor.enable  = 1'b1;
+    u_sensor.enable = 1'b1;
     repeat (1) @(posedge clk);
     wait (cfg != null);
 
@@ -787,7 +841,7 @@ module tb_top;
     test_name = "top_stall";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
-    u_sink.stall_percent = 25;
+    u_sink.stall_percent   = 25;
     u_axi.aw_ready_percent = 70;
     u_axi.w_ready_percent  = 70;
     apply_reset(8);
@@ -840,7 +894,7 @@ module tb_top;
     test_name = "top_shadow";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
-    cfg_next = cfg.copy();
+    cfg_next            = cfg.copy();
     cfg_next.fine_width = 0;
     cfg_next.taps       = '{1, 3, 1, 0, 0, 0, 0, 0};
     for (int p = 0; p < NUM_PIXELS; p++) cfg_next.cal[p] = p % 5;
@@ -874,11 +928,11 @@ module tb_top;
       for (int p = 0; p < NUM_PIXELS; p++) begin
         logic [127:0] b0;
         logic [127:0] b1;
-        b0 = u_sink.beats[1 + 2 * p];
-        b1 = u_sink.beats[2 + 2 * p];
+        b0 = u_sink.beats[1+2*p];
+        b1 = u_sink.beats[2+2*p];
         check(b0[120:118] == 0, $sformatf("pixel %0d reports echoes with every shot discarded", p));
-        check(b1[104 + FLAG_NO_DENOM] && b1[104 + FLAG_DISCARDED],
-              $sformatf("pixel %0d flags 0x%02h, no_denom and discarded expected", p, b1[111:104]));
+        check(b1[104+FLAG_NO_DENOM] && b1[104+FLAG_DISCARDED], $sformatf(
+              "pixel %0d flags 0x%02h, no_denom and discarded expected", p, b1[111:104]));
       end
     end
 `elsif MLH_TEST_RESET_MID
@@ -914,7 +968,7 @@ module tb_top;
     cfg.shot_period = cfg.retire_time / 4;
     default_scene(0.0002, 0.0);
     for (int p = 0; p < NUM_PIXELS; p++)
-      u_sensor.scene.add_target(p, real'(cfg.coarse_range() - 40), 3.0);
+    u_sensor.scene.add_target(p, real'(cfg.coarse_range() - 40), 3.0);
     u_sensor.scene.burst_pixel = 2;
     u_sensor.scene.burst_start = cfg.coarse_range() - 70;
     u_sensor.scene.burst_every = 1;
@@ -931,8 +985,8 @@ module tb_top;
       program_set(bad);
       commit(1'b1);
       u_apb.read(REG_COMMIT_RULES, rules);
-      check(rules == 32'(bad.rules(NUM_ECHOES)),
-            $sformatf("COMMIT_RULES 0x%03h, rules 0x%03h broken", rules, bad.rules(NUM_ECHOES)));
+      check(rules == 32'(bad.rules(NUM_ECHOES)), $sformatf(
+            "COMMIT_RULES 0x%03h, rules 0x%03h broken", rules, bad.rules(NUM_ECHOES)));
     end
 `elsif MLH_TEST_DR02
     // out-of-window traffic in C(r+1) while R(r) is read out
@@ -945,16 +999,16 @@ module tb_top;
     // flat-topped return and eight strong returns with the widest template
     test_name = "top_dr03_suppression";
     quick_cfg(128, 0, 16);
-    cfg.num_taps = 8;
-    cfg.taps     = '{1, 1, 1, 1, 1, 1, 1, 1};
+    cfg.num_taps         = 8;
+    cfg.taps             = '{1, 1, 1, 1, 1, 1, 1, 1};
     cfg.ambient_min_bins = 65;
     default_scene(0.0004, 0.0);
     for (int k = 0; k < 12; k++) u_sensor.scene.add_target(1, 600.0 + 4.0 * k, 1.0);
     for (int k = 0; k < 8; k++) u_sensor.scene.add_target(2, 100.0 + 250.0 * k, 6.0);
     apply_reset(8);
     run_rows(1);
-    check(pixel_flags(0, 2)[FLAG_FALLBACK], "pixel with eight returns has no ambient fallback");
-    check(record_beat(0, 1, 1)[127:112] < 16'h0100, "flat-topped return gives a large ambient");
+    check(pixel_flags(0, 2) [FLAG_FALLBACK], "pixel with eight returns has no ambient fallback");
+    check(record_beat(0, 1, 1) [127:112] < 16'h0100, "flat-topped return gives a large ambient");
 `elsif MLH_TEST_DR05
     // invalid shot and stray strobe in C(r+1) while R(r) is sent
     test_name = "top_dr05_error_rows";
@@ -966,13 +1020,13 @@ module tb_top;
     apply_reset(8);
     run_rows(2);
     check(error_records(0, 2, 1) == 0, "invalid shot of row 1 reported in row 0");
-    check(error_records(1, 2, 1) == 1,
-          $sformatf("%0d invalid-shot records in row 1, 1 expected", error_records(1, 2, 1)));
+    check(error_records(1, 2, 1) == 1, $sformatf(
+          "%0d invalid-shot records in row 1, 1 expected", error_records(1, 2, 1)));
 `elsif MLH_TEST_DR06
     test_name = "top_dr06_shadow";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
-    cfg_next = cfg.copy();
+    cfg_next            = cfg.copy();
     cfg_next.fine_width = 0;
     cfg_next.taps       = '{1, 3, 1, 0, 0, 0, 0, 0};
     for (int p = 0; p < NUM_PIXELS; p++) cfg_next.cal[p] = (p % 5) - 2;
@@ -1014,9 +1068,11 @@ module tb_top;
       check(error_records(0, 1, 1) == 1 && error_records(0, 1, 2) == 1,
             "port down and relock records missing in the row");
       for (int p = 16; p < 32; p++)
-        check(pixel_flags(0, p)[FLAG_LINK_ERR], $sformatf("pixel %0d of the down port has no link flag", p));
+      check(pixel_flags(0, p) [FLAG_LINK_ERR], $sformatf(
+            "pixel %0d of the down port has no link flag", p));
       for (int p = 0; p < 16; p++)
-        check(!pixel_flags(0, p)[FLAG_LINK_ERR], $sformatf("pixel %0d of a live port has a link flag", p));
+      check(!pixel_flags(0, p) [FLAG_LINK_ERR], $sformatf(
+            "pixel %0d of a live port has a link flag", p));
     end
     build_rows();
     board.check_packet(rows[0], u_sink.beats, u_sink.lasts, 0, packet_beats(0));
@@ -1034,18 +1090,21 @@ module tb_top;
     start_run(3);
     wait_packets(3);
     build_rows();
-    for (int r = 0; r < 3; r++) board.check_packet(rows[r], u_sink.beats, u_sink.lasts,
-                                                   u_sink.packet_start[r], packet_beats(r));
+    for (int r = 0; r < 3; r++)
+    board.check_packet(rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r], packet_beats(r
+                       ));
     // each DMA record names the burst ID, whose bit 0 is the row parity
     check(error_records(0, 8, -1) >= 1, "no DMA error record in row 0");
     for (int r = 0; r < 3; r++) begin
       int first;
       first = u_sink.packet_start[r];
       for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(r) - 1; i++)
-        if (u_sink.beats[i][123:120] == 4'd8)
-          check(u_sink.beats[i][96] == r[0], $sformatf("DMA record of ID %0d in row %0d", u_sink.beats[i][103:96], r));
+      if (u_sink.beats[i][123:120] == 4'd8)
+        check(u_sink.beats[i][96] == r[0], $sformatf(
+              "DMA record of ID %0d in row %0d", u_sink.beats[i][103:96], r));
     end
-    check(error_records(2, 8, -1) == 0 || u_axi.bursts[40].id[0] == 1'b0, "DMA error record in row 2");
+    check(error_records(2, 8, -1) == 0 || u_axi.bursts[40].id[0] == 1'b0,
+          "DMA error record in row 2");
     check_coarse_dump(rows[2]);
     check_fine_dump(rows[2]);
     begin
@@ -1077,8 +1136,8 @@ module tb_top;
       read_stat(0, single);
       read_stat(1, multi);
       read_stat(2, slip);
-      check(single == 3 && multi == 0 && slip == 1,
-            $sformatf("port 0 counts single %0d multi %0d slip %0d, 3 0 1 injected", single, multi, slip));
+      check(single == 3 && multi == 0 && slip == 1, $sformatf(
+            "port 0 counts single %0d multi %0d slip %0d, 3 0 1 injected", single, multi, slip));
     end
     // PRBS mode, one single-bit and one multi-bit word
     u_apb.write(REG_GLB_LINK, 32'h0020_0801);
@@ -1093,8 +1152,8 @@ module tb_top;
       int multi;
       read_stat(4, single);
       read_stat(5, multi);
-      check(single == 1 && multi == 1,
-            $sformatf("PRBS counts single %0d multi %0d, 1 and 1 injected", single, multi));
+      check(single == 1 && multi == 1, $sformatf(
+            "PRBS counts single %0d multi %0d, 1 and 1 injected", single, multi));
     end
 `elsif MLH_TEST_DR12
     test_name = "top_dr12_spads16";
@@ -1111,9 +1170,9 @@ module tb_top;
     test_name = "top_dr13_intensity";
     quick_cfg(128, 0, 1024);
     cfg.coarse_spads_log2 = 4;
-    cfg.fine_spads_log2   = 4;
+    cfg.fine_spads_log2 = 4;
     cfg.dump_coarse = 1'b0;
-    cfg.dump_fine   = 1'b0;
+    cfg.dump_fine = 1'b0;
     default_scene(0.0, 0.0);
     u_sensor.scene.burst_pixel = 6;
     u_sensor.scene.burst_start = 1000;
@@ -1123,14 +1182,15 @@ module tb_top;
     apply_reset(8);
     run_rows(1);
     begin
-      logic [127:0] b0;
-      echo_t        e;
+      logic  [127:0] b0;
+      echo_t         e;
       b0 = record_beat(0, 6, 0);
       e  = echo_of(b0[51:0]);
       check(b0[120:118] >= 1, "burst pixel reports no echo");
-      check(e.saturated == (e.intensity == 65535), $sformatf("burst intensity %0d, saturated %0d",
-                                                              e.intensity, e.saturated));
-      check(e.intensity >= 64 * 64, $sformatf("burst intensity %0d below 64 counts a shot", e.intensity));
+      check(e.saturated == (e.intensity == 65535), $sformatf(
+            "burst intensity %0d, saturated %0d", e.intensity, e.saturated));
+      check(e.intensity >= 64 * 64, $sformatf(
+            "burst intensity %0d below 64 counts a shot", e.intensity));
     end
 `elsif MLH_TEST_DR14
     // echo in the first fine bin with the largest walk entry clamps at zero
@@ -1144,17 +1204,18 @@ module tb_top;
     run_rows(1);
     for (int p = 0; p < NUM_PIXELS; p++) begin
       echo_t e;
-      e = echo_of(record_beat(0, p, 0)[51:0]);
-      if (record_beat(0, p, 0)[120:118] > 0)
-        check(e.clamped && e.range_mm == 0, $sformatf("pixel %0d echo range %0d clamped %0d", p,
-                                                      e.range_mm, e.clamped));
+      e = echo_of(record_beat(0, p, 0) [51:0]);
+      if (record_beat(0, p, 0) [120:118] > 0)
+        check(e.clamped && e.range_mm == 0, $sformatf(
+              "pixel %0d echo range %0d clamped %0d", p, e.range_mm, e.clamped));
     end
 `elsif MLH_TEST_MEAS
     // throughput, zoom and row latency and accuracy in one run
-    test_name = $sformatf("top_meas_b%0d_w%0d_s%0d", `MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
+    test_name =
+        $sformatf("top_meas_b%0d_w%0d_s%0d", `MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
     quick_cfg(`MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
-    cfg.fine_bins   = 64;
-    cfg.fine_width  = `MLH_MEAS_FINE_WIDTH;
+    cfg.fine_bins  = 64;
+    cfg.fine_width = `MLH_MEAS_FINE_WIDTH;
 `ifdef MLH_MEAS_COARSE_DUMP
     test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
     cfg.dump_coarse = 1'b1;
@@ -1165,7 +1226,7 @@ module tb_top;
     if (cfg.retire_time > 8 * cfg.shot_period) cfg.shot_period = cfg.retire_time / 8 + 1;
     default_scene(0.0, 6.0);
     for (int p = 0; p < NUM_PIXELS; p++)
-      u_sensor.scene.ambient[p] = 2.0 / real'(u_sensor.scene.gate_steps);
+    u_sensor.scene.ambient[p] = 2.0 / real'(u_sensor.scene.gate_steps);
     u_sensor.scene.burst_pixel = 17;
     u_sensor.scene.burst_start = cfg.coarse_range() / 2;
     u_sensor.scene.burst_every = 4;
@@ -1178,9 +1239,9 @@ module tb_top;
     measure_latency(0);
     measure_accuracy(0, 1'b1);
     begin
-      int  dropped;
-      int  value;
-      int  received;
+      int dropped;
+      int value;
+      int received;
       received = 0;
       foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
       dropped = 0;
