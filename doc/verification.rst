@@ -267,13 +267,6 @@ The listed tests below fail or cannot measure. Each stays in the list.
    ==========================  ==============================================================
    Test                        Reason
    ==========================  ==============================================================
-   ``top_dither_edges``        every pixel has its return at one range, and at 1 MHz with
-                               about 6.4 events a pixel-shot several hundred events are lost
-                               to port overrun, which the router section rules out inside
-                               the contract
-   ``top_edge_bins``           the same overrun with echoes at both ends of the range
-   ``top_meas_b512_w0_s16``    two events lost to port overrun at the throughput load, so
-                               the binned count misses the events received
    ``top_meas_b512_w1_s1024``  1,024 shots at 400 kHz need millions of cycles at this load,
                                so the run ends on the watchdog and nothing is measured
    ``top_meas_b246_w3_s1024``  as above
@@ -299,11 +292,10 @@ The items below do not exist yet.
   are the injected fault class by port half, the stall pattern, the bin width
   and count ends, a commit in each row phase, and an echo in each window
   position (first bin, last bin, inside).
-* Verilator runs of the top level. Every testbench passes Verilator lint,
-  ``env_sensor`` and ``env_apb`` pass in Verilator, and ``tb_top`` builds.
-  ``top_row_small`` stops there on the register block assertion
-  ``a_active_only_at_row_start`` at 1.17 us, while it passes in the
-  simulator, so no top-level test passes in Verilator yet.
+* Verilator runs of the top level in the coverage flow. The register block
+  assertion that stopped ``top_row_small`` in Verilator was rewritten with
+  registered copies, and the top-level tests have not been run in Verilator
+  since.
 * The measurement tests at 1,024 shots end on the watchdog, so the targets
   are not yet measured at the upper end of the shot-count range.
 
