@@ -60,6 +60,13 @@ that measured it, run by ``make test``.
    * - All four targets at 1,024 shots
      - not measured
      - See the failing tests above.
+   * - Accumulator, one update a cycle on mixed traffic
+     - 0.824 a cycle
+     - ``acc_rate``, on uniform random words of one bank. Every update reads
+       and writes its sub-bank, and the six-word write buffer does not hide
+       the runs of one sub-bank in random traffic. Alternating sub-banks
+       give 1.000, one word 1.000 and one sub-bank 0.505. The largest load
+       of the requirements is 0.29 a bank.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``top_dr10_coarse_dump``. Missed by design, as the DMA section states.
@@ -100,6 +107,9 @@ The weaknesses below were found by tests, probes or reasoning.
   handshakes. One module should serve both.
 - No test measures the update rate of a flat return at one bank after the
   word-pair swap (integration finding IN-2).
+- A fine window whose pixel has an ambient of zero has a threshold of zero, so
+  a placed window with no counts still reports an echo of zero signal. The
+  accuracy check leaves such echoes out.
 - The range estimator's saturation flag cannot be reached with legal
   settings, so no test sets it.
 - The sequencer keeps stray-strobe error events in a 3-bit pending count, so
