@@ -226,10 +226,7 @@ module mlh_bin_map
       s3_update.addr   = WORD_ADDR_W'({s3_update.lpix, s3_bin[8:1]});
     end
 
-    // Pixels whose local index differs in bit 1 come from neighbouring ports,
-    // so swapping word pairs on that bit sends a flat return of every pixel to
-    // alternating sub-banks instead of one.
-    s3_update.addr[0] = s3_update.addr[0] ^ s3_update.lpix[1];
+    s3_update.addr[0] = s3_update.addr[0] ^ word_swap(s3_update.lpix);
   end
 
   always_ff @(posedge i_clk) begin

@@ -190,8 +190,7 @@ module mlh_readout_seq
     end else begin
       next_addr = WORD_ADDR_W'({LPIX_W'(lpix_r), word_r});
     end
-    // word pairs swap on bit 1 of the local pixel, as bin mapping writes them
-    next_addr[0]        = next_addr[0] ^ (fine_r ? next_addr[8] : next_addr[9]);
+    next_addr[0]        = next_addr[0] ^ word_swap(LPIX_W'(lpix_r));
     word_last           = (WORDS_W'(word_r) == words_r - 1'b1);
     win_last            = !fine_r || (3'(win_r) == wins_r - 1'b1);
     pix_last            = word_last && win_last;

@@ -120,7 +120,7 @@ module mlh_bank_queue
   a_level_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
   else $error("bank queue level past its depth");
-  a_take_own_bank :
+  a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_take & ~i_head_valid) == '0)
   else $error("empty head taken");
