@@ -28,7 +28,7 @@ detecting unit defines each case exactly.
    Port FIFO full              router           overrun, event lost, pixel flagged                       ``P_OVERRUN``
    Time outside the window     bin mapping      event added to the out-of-window total                   ``OUT_OF_WINDOW``
    Bin saturation              accumulator      count held at 4,095, pixel flagged                       ``SATURATIONS``
-   Zero denominator            pile-up          pixel flagged, no echoes
+   Zero denominator            pile-up          pixel flagged, no echoes, error record
    Error queue full            formatter        record lost, counted in the trailer                      ``ERR_DROPPED``
    AXI error response          DMA              dump stopped for the row, interrupt                      ``DMA_ERRORS``
    Bad configuration           registers        commit refused, interrupt                                ``STATUS``, ``COMMIT_RULES``
@@ -61,8 +61,8 @@ port or in ``STATUS``.
 
 The codes of each source are collected below from the sections of their
 units, which also define the pixel, index and information fields. The
-accumulator, lane, range estimator and formatter sections give no codes, so
-those sources are not listed.
+accumulator, range estimator and formatter sections give no codes, so those
+sources are not listed.
 
 .. table:: Error record codes
 
@@ -74,6 +74,7 @@ those sources are not listed.
    ``ERR_SRC_SEQ``      1     invalid shot
    ``ERR_SRC_SEQ``      2     stray reference strobe
    ``ERR_SRC_ROUTER``   1     first overrun of a port in a pass
+   ``ERR_SRC_LANE``     1     zero denominator of a pixel in a pass
    ``ERR_SRC_DMA``      2     SLVERR write response
    ``ERR_SRC_DMA``      3     DECERR write response
    ===================  ====  =================================================

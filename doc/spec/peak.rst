@@ -178,8 +178,9 @@ ambient and ``d_i = max(c_i - a_f, 0)``.
    =================================  ===========================================
    ``lpix``, ``window``, ``parity``   of the window
    ``pix_last``                       the window is the last of the pixel
-   ``found``                          ``z.windows[window].valid``, ``D`` not 0
-                                      and ``y_p >= thr_f``
+   ``found``                          ``z.windows[window].valid``, ``D`` not 0,
+                                      ``y_p >= thr_f`` and
+                                      ``cen_den >= 256 x min_signal``
    ``peak_bin``                       ``p``
    ``y_prev``                         ``y_(p-1) - R``, signed, padded at bin -1
    ``y_peak``                         ``y_p - R``
@@ -203,6 +204,13 @@ ambient and ``d_i = max(c_i - a_f, 0)``.
 
 The centroid sums run over ``j``, the bins ``i`` in ``[0, N)`` with
 ``|i - p| <= n >> 1``. They are exact, Q.8, with ``cen_den`` below ``2^32``.
+
+``min_signal`` is the minimum signal of an echo, in corrected counts. It is
+compared with ``cen_den``, the ambient-subtracted signal of the centroid span,
+which is also the signal that gives the intensity. A pixel with zero ambient
+has a threshold of zero, so without this check a window with no counts would
+meet it with ``y_p`` = 0. Such a window has ``cen_den`` = 0 and reports no
+echo. A commit with ``min_signal`` = 0 is refused.
 
 The flags of a measurement are those of ``z.coarse_flags`` combined by OR with
 the fine pass: ``no_denom`` when ``D = 0``, ``live_clamp`` when any item of the

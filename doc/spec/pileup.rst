@@ -14,14 +14,20 @@ The unit takes one ``lane_item_t`` in every cycle in which ``i_valid`` and
 ``o_ready`` are both high. ``o_ready`` is high when the two-entry input buffer
 is not full and ``i_rst_n`` is high. It never depends on ``i_valid``. Items
 leave on ``o_valid``/``o_item`` in the order in which they arrived, at up to one
-a cycle, and an item is held while ``i_ready`` is low. With ``i_ready`` high an
-item appears on ``o_valid`` 32 cycles after the cycle in which it was taken.
+a cycle, and an item is held while ``i_ready`` is low. An item leaves the input
+buffer when the pipeline can move and, for the first item of a used fine window,
+once the reads of the coarse record for that window are done (section Fine-pass
+seed), which holds it at the head of the buffer for six cycles. With ``i_ready``
+high an item appears on ``o_valid`` 31 cycles after the cycle in which it left
+the buffer, which is 32 cycles after it was taken when the buffer was empty.
 Nothing is dropped.
 
 A reset empties the pipeline and the input buffer, and the items in them are
 lost. ``o_valid`` and ``o_ready`` are low while ``i_rst_n`` is low, and an item
 can be taken in the first cycle after the reset ends. The first item after a
-reset must be the first item of a pixel.
+reset must be the first item of a pixel. A reset does not clear the coarse
+record, so a fine readout after a reset uses the record of the last coarse
+readout before it.
 
 ``o_ctx`` carries the pixel context of the output item. The unit latches
 ``i_ctx`` at the first item of a pixel, which is an item with ``first`` set in a
@@ -66,41 +72,106 @@ only the bin before, which for an odd bin is the even bin of its own word.
 The sum is at most 511 x 4,095 and is passed on unscaled as ``dead[b]`` of the
 output item, for the candidate seeds of the peak detector.
 
+Coarse record
+-------------
+
+In a coarse pass the lane writes every raw bin of the pixel into its coarse
+record, so that the fine pass can find the coarse counts before each of its
+windows. Word ``m`` of local pixel ``lpix`` holds ``P_(2m)`` and ``g_(2m)`` of
+the coarse pass, where ``P_k`` is the sum of ``g_j`` for ``j < k`` in the
+pixel (21 bits) and ``g_k`` is the raw count ``h_k`` of coarse bin ``k`` (12
+bits, 0 where ``bin_ok`` is clear). The word is written as the item of word
+``m`` leaves the input buffer. The record keeps only the last coarse readout of the lane, which
+is the coarse pass of the same row when the fine readout runs, because a
+readout of the next row's coarse pass starts only after the fine readout has
+left the lanes.
+
+The record is 256 words of 33 bits for each local pixel, 4,096 words in the
+large build (135,168 bits) and 1,024 words in the small one. It is behind the
+RAM wrapper, as two or one 2,048-word macros a lane. A coarse pass writes one
+word a cycle and a fine pass reads at most one word a cycle, so one port
+serves both.
+
+A record per window would be smaller. A window needs the counts of at most 33
+coarse bins that leave its dead span (64 fine bins of 500 ps over 1 ns coarse
+bins) and one sum, about 26,800 bits a bank for 64 windows. It cannot be filled
+until the zoom controller has placed the windows, after the pixel's readout has
+ended, so the pixel's coarse bins must be buffered in any case. That buffer is
+written by the next pixel while it is read, which needs two macros, and with
+the window store three macros a lane against the two above.
+
 Fine-pass seed
 --------------
 
-In a fine pass the events before the window are represented by the seed of the
-zoom table, which is the coarse dead-span sum at the candidate's coarse bin
-counted over the coarse pass. The lane scales it by the ratio of the fine to
-the coarse denominator. With ``z = zoom[ctx.parity][lpix]``, ``s =
-z.windows[window].seed`` and ``C = max(z.coarse_denom, 1)``, and with
-``(q, l)`` the reciprocal of ``C`` (section below)::
+In a fine pass the events of the coarse pass that lie before the window stand
+for the events that keep the SPADs dead at the start of the window. The seed of
+bin ``i`` counts the coarse events in the part of the dead span of bin ``i``
+that lies before the window. A coarse bin leaves the dead span pro rata, one
+fine-bin share at a time, as the span moves along the window. All quantities are
+integers in TDC steps, from ``row_cfg[ctx.parity]``, and ``z =
+zoom[ctx.parity][lpix]``.
 
-   rho   = (D x q) >> (21 - l)                       ratio, UQ11.16
-   sigma = min((s x rho + 32,768) >> 16, 2^24 - 1)   scaled seed
+.. table:: Seed quantities
 
-In a coarse pass ``sigma`` is 0. The seed is added to every bin of the window
-and does not change along it.
+   ========  ==================================================================
+   Name      Value
+   ========  ==================================================================
+   ``s``     ``z.windows[window].start``, the first step of the window
+   ``cs``    ``4 + coarse_width``, so a coarse bin is ``2^cs`` steps
+   ``t_i``   ``s + (i << fine_width)``, the first step of fine bin ``i``
+   ``X``     ``fine_dead_span << fine_width``, the dead span in steps
+   ``u_i``   ``min(max(t_i - X, 0), s)``, or 0 when ``fine_dead_span`` is 0
+   ========  ==================================================================
 
-A single seed per window has two known limitations. First, coarse events that
-lie less than one dead span before the window should leave the sum one by one
-as the window advances, but the seed keeps them in it for the whole window.
-With ``D`` = 1,000, one SPAD, a dead time of 8 ns, 64 fine bins of 125 ps and
-600 events 7.5 ns before the window, the live count from 0.5 ns into the window
-is 400 where it should be 1,000, so those bins are corrected 2.5 times too
-high. Second, the seed is the dead-span sum before the candidate's coarse bin,
-while the window that is centred on that bin starts earlier, so coarse bins
-that the window covers are counted both in the seed and in the fine bins.
-Carrying the coarse counts of every bin of the dead span with each window would
-remove both, at the cost of about 12 bits per coarse bin, window and pixel in
-the zoom table.
+The coarse count before step ``t`` is taken linearly inside a coarse bin, with
+``k = t >> cs`` and ``r = t - (k << cs)``::
+
+   Q(t) = P_k + ((g_k x r) >> cs)        r > 0
+   Q(t) = P_k                            r = 0
+
+and the raw seed of bin ``i`` is::
+
+   e_i = Q(s) - Q(u_i)                   z.windows[window].valid set
+   e_i = 0                               otherwise
+
+``e_i`` counts the coarse bins from ``u_i`` up to the window start. A coarse
+bin that lies wholly in ``[u_i, s)`` counts whole, and the bins under ``u_i``
+and ``s`` count by the share of their steps that lies in that interval,
+rounded down at each end. As ``i`` grows, ``u_i`` moves by one fine bin, and
+once ``t_i - X`` reaches ``s`` the seed is zero. With ``fine_dead_span`` = 0
+the whole coarse range before the window counts for every bin. Note that
+``Q(s) >= Q(u_i)``, so ``e_i`` is never negative, and that ``e_i < 2^21``.
+
+The lane scales the seed by the ratio of the fine to the coarse denominator.
+With ``C = max(z.coarse_denom, 1)`` and ``(q, l)`` the reciprocal of ``C``
+(section below)::
+
+   rho     = (D x q) >> (21 - l)                          ratio, UQ11.16
+   sigma_i = min((e_i x rho + 32,768) >> 16, 2^24 - 1)    scaled seed
+
+In a coarse pass ``sigma_i`` is 0.
+
+As an example, take ``D`` = 1,000 in both passes, one SPAD, coarse bins of
+1 ns, fine bins of 125 ps, a dead span of 64 fine bins (8 ns), a window start
+``s`` = 3,200 and 600 coarse events in coarse bin 192 (steps 3,072 to 3,087,
+7.5 to 8 ns before the window) and none in bins 193 to 199. Then ``u_0`` =
+3,072, the start of bin 192, so ``e_0`` = 600. Fine bin ``i`` has ``u_i =
+3,072 + 2i`` and ``e_i = 600 - floor(600 x 2i / 16)``, which is 525 at ``i`` =
+1 and 0 from ``i`` = 8 on, where the live count is back at ``D``.
+
+The first item of a window whose ``valid`` bit is set reads five words of the
+coarse record before it leaves the input buffer: two for ``Q(s)`` and three for
+``Q(u_0)`` and the bins that follow. Later items of the window read at most one
+more word each, without a wait, because ``u_i`` moves by at most one coarse bin
+an item (a fine bin is at most 8 steps and a coarse bin at least 16), so the
+record word under it moves by at most one every two items.
 
 Live count and correction
 -------------------------
 
 The live count of bin ``i`` and the corrected bin ``c_i`` are::
 
-   live_i = S - E_i - sigma          when this is at least 1
+   live_i = S - E_i - sigma_i        when this is at least 1
    live_i = 1                        otherwise, and live_clamp is set
 
    (q, l) = reciprocal of live_i
@@ -114,6 +185,31 @@ does not set ``live_clamp``. With no events in the dead span and no seed,
 A pixel with ``D`` = 0 is not corrected. Every bin gives ``c_i`` = 0,
 ``no_denom`` is set on every item of the pixel and ``live_clamp`` is clear.
 The peak detector gives such a pixel no candidates and no echoes.
+
+Zero denominator event
+----------------------
+
+When the first item of a pixel with ``D`` = 0 leaves the input buffer, the
+lane raises one error event, once per pixel and pass. The eight lanes share the
+error event slot of source ``ERR_SRC_LANE`` at the top level through a
+round-robin merge, which passes one event a cycle. The record fields are
+listed below.
+
+.. table:: Zero denominator error record
+
+   ============  ==============================================================
+   Field         Value
+   ============  ==============================================================
+   source        ``ERR_SRC_LANE`` (5)
+   code          1
+   parity        ``ctx.parity`` of the item
+   pixel         ``8 x lpix + bank``, with the pixel field valid
+   unit          the bank of the lane
+   info          0 for the coarse pass, 1 for the fine pass
+   ============  ==============================================================
+
+The first items of two pixels of one lane are at least eight items apart, so
+the merge always passes every event before the lane can raise another.
 
 The output item carries, per bin, ``cbins[b] = c_i``, ``raw[b] = h_i`` and
 ``dead[b] = E_i``. ``live_clamp`` of the item is set when either bin of the item

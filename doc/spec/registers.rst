@@ -80,7 +80,7 @@ register read as zero and ignore writes.
    0x04C    ``ROW_REF``            RW      0x04000040   Reference timeout and limit
    0x050    ``ROW_SHOT``           RW      0x000030FF   Dither and queue threshold
    0x054    ``ROW_PILEUP``         RW      0x00000000   Pile-up correction
-   0x058    ``ROW_AMBIENT``        RW      0x00000020   Ambient estimate
+   0x058    ``ROW_AMBIENT``        RW      0x00010020   Ambient estimate, minimum signal
    0x05C    ``ROW_PEAK``           RW      0x04000003   Peak detection and interpolation
    0x060    ``ROW_TAPS_LO``        RW      0x00010201   Template taps 0 to 3
    0x064    ``ROW_TAPS_HI``        RW      0x00000000   Template taps 4 to 7
@@ -208,6 +208,7 @@ which the event router refuses no pixel-shot inside the sensor contract.
    ``ROW_PILEUP``   14:8    ``fine_dead_span``     0        fine bins, 0 is the whole window
    ``ROW_PILEUP``   25:16   ``coarse_dead_span``   0        coarse bins, 0 is the whole window
    ``ROW_AMBIENT``  9:0     ``ambient_min_bins``   32       coarse bins
+   ``ROW_AMBIENT``  31:16   ``min_signal``         1        corrected counts an echo
    ``ROW_PEAK``     3:0     ``num_taps``           3        taps
    ``ROW_PEAK``     8       ``interp_parabola``    0        1 for parabola, 0 for centroid
    ``ROW_PEAK``     31:16   ``k_thresh``           1024     UQ8.8, 4.0
@@ -307,6 +308,7 @@ positive and zero otherwise. ``E`` is ``NUM_ECHOES``.
    9    ``RETIRE``         ``retire_time`` <= ``ref_timeout``                    a shot's reference is decided before it retires
    10   ``FINE_SPAN``      ``fine_bins << fine_width`` < ``16 << coarse_width``  a fine window covers at least one coarse bin
    11   ``DEAD_SPAN``      ``coarse_dead_span`` > 128                            the lanes sum a dead span of at most 128 bins
+   12   ``MIN_SIGNAL``     ``min_signal`` = 0                                    an empty window must not give an echo
    ===  =================  ====================================================  =================================================
 
 With no dither, reference limit or calibration, 512 coarse bins are legal at

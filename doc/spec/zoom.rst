@@ -19,7 +19,11 @@ valid are both high, so every lane is served once every eight cycles. This is
 eight times the rate that 128 coarse bins need (eight pixels every 64 cycles).
 
 The table is ``o_zoom_table[parity][bank][lpix]`` of type ``zoom_pixel_t``,
-held in flops. A result is written into the entry given by its own ``parity``,
+held in flops (28,416 bits in the large build). It stays in flops because bin
+mapping reads an entry for every event in each of the eight banks while the
+lanes and the readout sequencer read others in the same cycle, which one port
+of a macro cannot serve. The coarse counts that the fine pass needs before
+each window are kept in the lanes (section Pile-up Correction, Coarse record). A result is written into the entry given by its own ``parity``,
 its lane and its ``lpix``, and into no other entry, so the set of the other
 parity is never disturbed. The fields written are listed below.
 
@@ -30,14 +34,13 @@ parity is never disturbed. The fields written are listed below.
    ====================  ======================================================
    ``windows[w].valid``  window ``w`` is placed (see Window placement)
    ``windows[w].start``  first step of window ``w``, corrected time
-   ``windows[w].seed``   ``cands[w].seed`` of the result, unchanged
    ``coarse_denom``      ``denom`` of the result
    ``ambient``           ``ambient`` of the result
    ``coarse_flags``      ``flags`` of the result
    ====================  ======================================================
 
-A window that is not placed is written with ``valid``, ``start`` and ``seed``
-all zero. Windows ``NUM_ECHOES`` and above are always written as zero. The table
+A window that is not placed is written with ``valid`` and ``start`` both
+zero. Windows ``NUM_ECHOES`` and above are always written as zero. The table
 is not reset. An entry is defined once its pixel has been written.
 
 The entry is written ``3 x NUM_ECHOES + 1`` clock edges after the edge at
