@@ -103,6 +103,8 @@
 #define MLH_ROW_COARSE_DEAD_SPAN_MASK        0x03FF0000u
 #define MLH_ROW_AMBIENT_MIN_SHIFT            0u
 #define MLH_ROW_AMBIENT_MIN_MASK             0x000003FFu
+#define MLH_ROW_MIN_SIGNAL_SHIFT             16u
+#define MLH_ROW_MIN_SIGNAL_MASK              0xFFFF0000u
 #define MLH_ROW_NUM_TAPS_SHIFT               0u
 #define MLH_ROW_NUM_TAPS_MASK                0x0000000Fu
 #define MLH_ROW_INTERP_PARABOLA              (1u << 8)
@@ -110,7 +112,7 @@
 #define MLH_ROW_K_THRESH_MASK                0xFFFF0000u
 #define MLH_ROW_DUMP_COARSE                  (1u << 0)
 #define MLH_ROW_DUMP_FINE                    (1u << 1)
-#define MLH_NUM_RULES                        12u
+#define MLH_NUM_RULES                        13u
 #define MLH_RULE_COARSE_BINS                 (1u << 0)
 #define MLH_RULE_FINE_BINS                   (1u << 1)
 #define MLH_RULE_COARSE_SHOTS                (1u << 2)
@@ -123,6 +125,7 @@
 #define MLH_RULE_RETIRE                      (1u << 9)
 #define MLH_RULE_FINE_SPAN                   (1u << 10)
 #define MLH_RULE_DEAD_SPAN                   (1u << 11)
+#define MLH_RULE_MIN_SIGNAL                  (1u << 12)
 #define MLH_DEAD_SPAN_MAX                    128u
 #define MLH_SPADS_LOG2_MAX                   4u
 #define MLH_RANGE_SUM_W                      19u
@@ -142,6 +145,7 @@
 #define MLH_RST_DITHER_MASK                  255u
 #define MLH_RST_QUEUE_THRESHOLD              48u
 #define MLH_RST_AMBIENT_MIN_BINS             32u
+#define MLH_RST_MIN_SIGNAL                   1u
 #define MLH_RST_NUM_TAPS                     3u
 #define MLH_RST_K_THRESH                     1024u
 #define MLH_RST_TAP_0                        1u

@@ -101,6 +101,7 @@ package mlh_model_pkg;
     int fine_dead_span         = 0;
     int coarse_dead_span       = 0;
     int ambient_min_bins       = 32;
+    int min_signal             = 1;
     int num_taps               = 3;
     bit interp_parabola        = 1'b0;
     int k_thresh               = 1024;
@@ -138,6 +139,7 @@ package mlh_model_pkg;
       c.fine_dead_span = fine_dead_span;
       c.coarse_dead_span = coarse_dead_span;
       c.ambient_min_bins = ambient_min_bins;
+      c.min_signal = min_signal;
       c.num_taps = num_taps;
       c.interp_parabola = interp_parabola;
       c.k_thresh = k_thresh;
@@ -172,7 +174,7 @@ package mlh_model_pkg;
           1'b0,
           3'(coarse_spads_log2)
         };
-        REG_ROW_AMBIENT: return {22'd0, 10'(ambient_min_bins)};
+        REG_ROW_AMBIENT: return {16'(min_signal), 6'd0, 10'(ambient_min_bins)};
         REG_ROW_PEAK: return {16'(k_thresh), 7'd0, interp_parabola, 4'd0, 4'(num_taps)};
         REG_ROW_TAPS_LO: return {8'(taps[3]), 8'(taps[2]), 8'(taps[1]), 8'(taps[0])};
         REG_ROW_TAPS_HI: return {8'(taps[7]), 8'(taps[6]), 8'(taps[5]), 8'(taps[4])};
@@ -217,6 +219,7 @@ package mlh_model_pkg;
       if (retire_time <= ref_timeout) r |= 1 << 9;
       if ((fine_bins << fine_width) < (16 << coarse_width)) r |= 1 << 10;
       if (coarse_dead_span > 128) r |= 1 << 11;
+      if (min_signal == 0) r |= 1 << 12;
       return r;
     endfunction
 

@@ -33,7 +33,7 @@ module tb_env_model;
     check(c.word(REG_ROW_REF) == 32'h04000040, "ROW_REF default word");
     check(c.word(REG_ROW_SHOT) == 32'h000020FF, "ROW_SHOT default word");
     check(c.word(REG_ROW_PILEUP) == 32'h00000000, "ROW_PILEUP default word");
-    check(c.word(REG_ROW_AMBIENT) == 32'h00000020, "ROW_AMBIENT default word");
+    check(c.word(REG_ROW_AMBIENT) == 32'h00010020, "ROW_AMBIENT default word");
     check(c.word(REG_ROW_PEAK) == 32'h04000003, "ROW_PEAK default word");
     check(c.word(REG_ROW_TAPS_LO) == 32'h00010201, "ROW_TAPS_LO default word");
     check(c.rules(4) == 0, $sformatf("default set breaks rules 0x%03h", c.rules(4)));

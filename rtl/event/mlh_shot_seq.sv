@@ -143,7 +143,7 @@ module mlh_shot_seq
                         go_cfg.fine_bins, go_cfg.fine_width, go_cfg.num_windows,
                         go_cfg.coarse_spads_log2, go_cfg.fine_spads_log2,
                         go_cfg.coarse_dead_span, go_cfg.fine_dead_span,
-                        go_cfg.ambient_min_bins, go_cfg.taps, go_cfg.num_taps,
+                        go_cfg.ambient_min_bins, go_cfg.min_signal, go_cfg.taps, go_cfg.num_taps,
                         go_cfg.k_thresh, go_cfg.interp_parabola, go_cfg.queue_threshold,
                         go_cfg.dump_coarse, go_cfg.dump_fine};
 

@@ -722,7 +722,8 @@ module mlh_peak
     meas.window = w_meta_r.window;
     meas.parity = w_meta_r.pass.parity;
     meas.pix_last = w_meta_r.pix_last;
-    meas.found = w_zoom.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r;
+    meas.found = w_zoom.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r
+        && (y_den_r >= (CSUM_W'(w_cfg.min_signal) << CBIN_FRAC_W));
     meas.peak_bin = 6'(w_bin_r);
     meas.y_prev = y_prev_r;
     meas.y_peak = y_peak_r;

@@ -193,7 +193,6 @@ package mlh_pkg;
   typedef struct packed {
     logic                       valid;
     logic [STAMP_W-1:0]         start;      // corrected time of the first fine bin
-    logic [SEED_W-1:0]          seed;       // unscaled coarse dead-span sum
   } zoom_window_t;
 
   typedef struct packed {
@@ -363,6 +362,7 @@ package mlh_pkg;
     logic [COARSE_BINS_W-1:0]         coarse_dead_span;  // 0 is the whole window
     logic [FINE_BINS_W-1:0]           fine_dead_span;
     logic [COARSE_BINS_W-1:0]         ambient_min_bins;
+    logic [15:0]                      min_signal;        // corrected counts an echo
     logic [NUM_TAPS-1:0][TAP_W-1:0]   taps;
     logic [3:0]                       num_taps;
     logic [15:0]                      k_thresh;          // UQ8.8

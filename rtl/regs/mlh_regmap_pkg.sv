@@ -120,6 +120,8 @@ package mlh_regmap_pkg;
   localparam int ROW_COARSE_DEAD_SPAN_W = COARSE_BINS_W;
   localparam int ROW_AMBIENT_MIN_LSB = 0;
   localparam int ROW_AMBIENT_MIN_W = COARSE_BINS_W;
+  localparam int ROW_MIN_SIGNAL_LSB = 16;
+  localparam int ROW_MIN_SIGNAL_W = 16;
   localparam int ROW_NUM_TAPS_LSB = 0;
   localparam int ROW_NUM_TAPS_W = 4;
   localparam int ROW_INTERP_PARABOLA = 8;
@@ -131,7 +133,7 @@ package mlh_regmap_pkg;
   // ---------------------------------------------------------------------------
   // Commit rules, one bit of COMMIT_RULES each
   // ---------------------------------------------------------------------------
-  localparam int NUM_RULES = 12;
+  localparam int NUM_RULES = 13;
   localparam int RULE_COARSE_BINS = 0;
   localparam int RULE_FINE_BINS = 1;
   localparam int RULE_COARSE_SHOTS = 2;
@@ -144,6 +146,7 @@ package mlh_regmap_pkg;
   localparam int RULE_RETIRE = 9;
   localparam int RULE_FINE_SPAN = 10;
   localparam int RULE_DEAD_SPAN = 11;
+  localparam int RULE_MIN_SIGNAL = 12;
 
   // the lanes keep a running dead-span sum over at most this many coarse bins
   localparam int DEAD_SPAN_MAX = 128;
@@ -167,6 +170,7 @@ package mlh_regmap_pkg;
   localparam logic [DITHER_W-1:0] RST_DITHER_MASK = 8'hFF;
   localparam logic [5:0] RST_QUEUE_THRESHOLD = 6'd48;
   localparam logic [COARSE_BINS_W-1:0] RST_AMBIENT_MIN_BINS = 10'd32;
+  localparam logic [15:0] RST_MIN_SIGNAL = 16'd1;
   localparam logic [3:0] RST_NUM_TAPS = 4'd3;
   localparam logic [15:0] RST_K_THRESH = 16'h0400;  // 4.0
   localparam logic [TAP_W-1:0] RST_TAP_0 = 8'd1;
@@ -193,6 +197,7 @@ package mlh_regmap_pkg;
     cfg.dither_mask      = RST_DITHER_MASK;
     cfg.queue_threshold  = RST_QUEUE_THRESHOLD;
     cfg.ambient_min_bins = RST_AMBIENT_MIN_BINS;
+    cfg.min_signal       = RST_MIN_SIGNAL;
     cfg.num_taps         = RST_NUM_TAPS;
     cfg.k_thresh         = RST_K_THRESH;
     cfg.taps[0]          = RST_TAP_0;
@@ -247,6 +252,7 @@ package mlh_regmap_pkg;
       end
       REG_ROW_AMBIENT[5:0]: begin
         word[ROW_AMBIENT_MIN_LSB+:ROW_AMBIENT_MIN_W] = cfg.ambient_min_bins;
+        word[ROW_MIN_SIGNAL_LSB+:ROW_MIN_SIGNAL_W]   = cfg.min_signal;
       end
       REG_ROW_PEAK[5:0]: begin
         word[ROW_NUM_TAPS_LSB+:ROW_NUM_TAPS_W] = cfg.num_taps;
@@ -304,6 +310,7 @@ package mlh_regmap_pkg;
       end
       REG_ROW_AMBIENT[5:0]: begin
         next.ambient_min_bins = word[ROW_AMBIENT_MIN_LSB+:ROW_AMBIENT_MIN_W];
+        next.min_signal       = word[ROW_MIN_SIGNAL_LSB+:ROW_MIN_SIGNAL_W];
       end
       REG_ROW_PEAK[5:0]: begin
         next.num_taps        = word[ROW_NUM_TAPS_LSB+:ROW_NUM_TAPS_W];

@@ -133,6 +133,7 @@ module mlh_regs_check
     rules[RULE_RETIRE] = (i_row_cfg.retire_time <= i_row_cfg.ref_timeout);
     rules[RULE_FINE_SPAN] = (fine_span < coarse_bin);
     rules[RULE_DEAD_SPAN] = (i_row_cfg.coarse_dead_span > COARSE_BINS_W'(DEAD_SPAN_MAX));
+    rules[RULE_MIN_SIGNAL] = (i_row_cfg.min_signal == '0);
   end
 
   always_ff @(posedge i_clk) begin

@@ -346,7 +346,8 @@ module tb_peak;
       ex.window     = WIN_W'(w);
       ex.parity     = parity;
       ex.pix_last   = (w == nwin - 1);
-      ex.found      = z.windows[w].valid && ctx.denom != 0 && y[p] >= thr;
+      ex.found      = z.windows[w].valid && ctx.denom != 0 && y[p] >= thr
+          && den >= 256 * longint'(cfg.min_signal);
       ex.peak_bin   = 6'(p);
       ex.y_prev     = (FILT_W + 1)'(filt(cfg, c, p - 1) - resp);
       ex.y_peak     = (FILT_W + 1)'(y[p] - resp);
@@ -394,6 +395,11 @@ module tb_peak;
     row_cfg[parity].coarse_bins = COARSE_BINS_W
         '($urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 136));
     row_cfg[parity].fine_bins = FINE_BINS_W'($urandom_range(16, 64));
+    case ($urandom_range(0, 5))
+      0:       row_cfg[parity].min_signal = 16'($urandom_range(0, 3000));
+      1:       row_cfg[parity].min_signal = 16'($urandom);
+      default: row_cfg[parity].min_signal = 16'd1;
+    endcase
   endfunction
 
   function automatic pix_ctx_t random_ctx();
@@ -487,6 +493,36 @@ module tb_peak;
     if (!exp_meas_q[$].found || !exp_meas_q[$-1].found) $error("model: edge echo not found");
   endtask
 
+  // Windows with no counts, or a single count, in a pixel of zero ambient.
+  // The threshold is zero, so only the minimum signal keeps the empty ones out.
+  task automatic empty_pixel(input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    longint   win_c                  [4][];
+    ctx.denom = 200;
+    row_cfg[1].fine_bins = 32;
+    row_cfg[1].min_signal = 1;
+    row_cfg[1].num_taps = 3;
+    row_cfg[1].taps = '0;
+    row_cfg[1].taps[0] = 1;
+    row_cfg[1].taps[1] = 2;
+    row_cfg[1].taps[2] = 1;
+    zoom[1][lpix].coarse_denom = 200;
+    zoom[1][lpix].ambient = '0;
+    for (int w = 0; w < 4; w++) begin
+      zoom[1][lpix].windows[w].valid = 1'b1;
+      win_c[w] = new[32];
+      foreach (win_c[w][i]) win_c[w][i] = 0;
+    end
+    win_c[2][9] = 256;
+    win_c[3][20] = 255;
+    fine_pixel(1'b1, lpix, 4, 32, win_c, ctx);
+    for (int w = 0; w < 4; w++) begin
+      if (exp_meas_q[$-3+w].found != (w == 2))
+        $error("model: window %0d of an empty pixel found %0d", w, exp_meas_q[$-3+w].found);
+      mode_checks++;
+    end
+  endtask
+
   // two maxima 3 bins apart on one flat-topped return, 5-tap template
   task automatic flat_pixel(input int lpix);
     pix_ctx_t ctx = random_ctx();
@@ -576,6 +612,8 @@ module tb_peak;
     for (int p = 0; p < 4; p++) flat_pixel(p);
 `elsif DR3
     for (int p = 0; p < 4; p++) dr3_pixel(p);
+`elsif EMPTY
+    for (int p = 0; p < 4; p++) empty_pixel(p);
 `else
     random_pixels(60);
 `endif

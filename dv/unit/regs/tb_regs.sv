@@ -40,7 +40,7 @@ module tb_regs;
       32'h7FFFFFFF,
       32'h00003FFF,
       32'h03FF7F77,
-      32'h000003FF,
+      32'hFFFF03FF,
       32'hFFFF010F,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -54,7 +54,7 @@ module tb_regs;
       R_TIMING:  return 32'h04000708;
       R_REF:     return 32'h04000040;
       R_SHOT:    return 32'h000030FF;
-      R_AMBIENT: return 32'h00000020;
+      R_AMBIENT: return 32'h00010020;
       R_PEAK:    return 32'h04000003;
       R_TAPS_LO: return 32'h00010201;
       default:   return 32'h0;
@@ -64,7 +64,7 @@ module tb_regs;
   // rule bits
   localparam int B_CBINS = 0, B_FBINS = 1, B_CSHOTS = 2, B_FSHOTS = 3, B_WIN = 4, B_TAPS = 5;
   localparam int B_SPADS = 6, B_RANGE = 7, B_REFTO = 8, B_RETIRE = 9, B_SPAN = 10;
-  localparam int B_DEAD = 11;
+  localparam int B_DEAD = 11, B_MIN_SIGNAL = 12;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -173,7 +173,7 @@ module tb_regs;
   bit cm_active;  // commit requested and not yet resolved
   bit cm_ok;  // model rules passed
   int cm_done_cyc;  // first cycle with pending or refused visible
-  logic [11:0] cm_rules;
+  logic [12:0] cm_rules;
   bit cm_refused;
   logic [15:0] cm_row;
   int loads;
@@ -229,6 +229,7 @@ module tb_regs;
     c.fine_dead_span    = w[5][14:8];
     c.coarse_dead_span  = w[5][25:16];
     c.ambient_min_bins  = w[6][9:0];
+    c.min_signal        = w[6][31:16];
     c.num_taps          = w[7][3:0];
     c.interp_parabola   = w[7][8];
     c.k_thresh          = w[7][31:16];
@@ -241,9 +242,9 @@ module tb_regs;
     return c;
   endfunction
 
-  function automatic logic [11:0] model_rules();
+  function automatic logic [12:0] model_rules();
     row_cfg_t c;
-    logic [11:0] r;
+    logic [12:0] r;
     int cmax, sum, span, cbin;
     c    = unpack(sh_row);
     cmax = 0;
@@ -264,6 +265,7 @@ module tb_regs;
     r[B_RETIRE] = c.retire_time <= c.ref_timeout;
     r[B_SPAN] = span < cbin;
     r[B_DEAD] = c.coarse_dead_span > 128;
+    r[B_MIN_SIGNAL] = c.min_signal == 0;
     return r;
   endfunction
 
