@@ -6,7 +6,8 @@ module mlh_pileup
   import mlh_pkg::*;
   import mlh_lane_pkg::*;
 #(
-    parameter int PIX_PER_BANK = 16
+    parameter int PIX_PER_BANK = 16,
+    parameter int BANK         = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,7 +23,11 @@ module mlh_pileup
     output logic       o_valid,
     output cbin_item_t o_item,
     output pix_ctx_t   o_ctx,
-    input  logic       i_ready
+    input  logic       i_ready,
+
+    // zero denominator event, one cycle
+    output logic       o_err_valid,
+    output err_event_t o_err
 );
 
   localparam int NB = BINS_PER_WORD;
@@ -33,8 +38,23 @@ module mlh_pileup
   localparam int PQ_W = PROD_W + RECIP_Q_W;
   localparam int MAX_SPADS = 4;
 
+  // coarse record, {P_2m, g_2m} a word
+  localparam int PREFIX_W = BIN_W + BIN_IDX_W;
+  localparam int REC_W = PREFIX_W + BIN_W;
+  localparam int REC_WORD_W = BIN_IDX_W - 1;
+  localparam int REC_DEPTH = PIX_PER_BANK * COARSE_WORDS;
+  localparam int REC_ADDR_W = $clog2(REC_DEPTH);
+  localparam int RAM_DEPTH = (REC_DEPTH > 2048) ? 2048 : REC_DEPTH;
+  localparam int NUM_RAMS = REC_DEPTH / RAM_DEPTH;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int SEL_W = (NUM_RAMS > 1) ? $clog2(NUM_RAMS) : 1;
+  localparam int V_W = STAMP_W + 3;  // signed step of the dead-span start
+  localparam int R_W = 7;  // step inside a coarse bin
+  localparam int E_W = PREFIX_W + 1;
+
   // stage of each step, counted from the input buffer
   localparam int ST_DEAD = 1;
+  localparam int ST_SEED = 4;
   localparam int ST_RHO_P = ST_DEAD + RECIP_LAT + 1;
   localparam int ST_RHO = ST_RHO_P + 1;
   localparam int ST_SEED_P = ST_RHO + 1;
@@ -63,8 +83,19 @@ module mlh_pileup
     pix_ctx_t                  ctx;
     logic                      no_denom;
     logic [15:0]               spads;     // D << G
-    logic [SEED_W-1:0]         seed;
+    logic [NB-1:0][E_W-1:0]    seed;      // raw coarse seed e_i
   } carry_t;
+
+  // record word and one bin seen through two words
+  typedef struct packed {
+    logic [PREFIX_W-1:0] prefix;
+    logic [BIN_W-1:0]    count;
+  } rec_word_t;
+
+  typedef struct packed {
+    logic [1:0]     pick;  // bin 2m + pick of the word pair
+    logic [R_W-1:0] step;
+  } bin_pos_t;
 
   // ---------------------------------------------------------------------------
   // Input buffer
@@ -98,8 +129,10 @@ module mlh_pileup
   // ---------------------------------------------------------------------------
   logic [ST_OUT:1] valid_r;
 
+  logic            fetch_ok;
+
   assign enable  = !valid_r[ST_OUT] || i_ready;
-  assign buf_pop = enable && !buf_empty;
+  assign buf_pop = enable && !buf_empty && fetch_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,6 +232,347 @@ module mlh_pileup
   end
 
   // ---------------------------------------------------------------------------
+  // Coarse record
+  // ---------------------------------------------------------------------------
+  // A coarse pass writes one word an item and a fine pass reads at most one
+  // word a cycle, so the single port never sees both.
+  logic      [  PREFIX_W-1:0]            prefix_r;
+  logic      [  PREFIX_W-1:0]            prefix_now;
+  logic                                  rec_write;
+  logic                                  rec_read;
+  logic      [REC_ADDR_W-1:0]            rec_write_addr;
+  logic      [REC_ADDR_W-1:0]            rec_read_addr;
+  logic      [REC_ADDR_W-1:0]            rec_addr;
+  rec_word_t                             rec_wdata;
+  rec_word_t                             rec_rdata;
+  logic      [  NUM_RAMS-1:0]            ram_en;
+  logic      [  NUM_RAMS-1:0][REC_W-1:0] ram_rdata;
+  logic      [     SEL_W-1:0]            ram_sel_r;
+
+  assign prefix_now     = head.first ? '0 : prefix_r;
+  assign rec_write      = buf_pop && !fine;
+  assign rec_write_addr = {head.lpix[PIX_W-1:0], head.word};
+  assign rec_wdata      = '{prefix: prefix_now, count: counts[0]};
+  assign rec_addr       = rec_write ? rec_write_addr : rec_read_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (rec_write) begin
+      prefix_r <= prefix_now + PREFIX_W'(counts[0]) + PREFIX_W'(counts[1]);
+    end
+  end
+
+  for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_rec_ram
+    if (NUM_RAMS > 1) begin : g_sel
+      assign ram_en[ram] = (rec_write || rec_read)
+                         && (rec_addr[REC_ADDR_W-1:RAM_ADDR_W] == SEL_W'(ram));
+    end else begin : g_one
+      assign ram_en[ram] = rec_write || rec_read;
+    end
+
+    mlh_sp_ram #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(REC_W)
+    ) u_rec_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[ram]),
+        .i_we   (rec_write),
+        .i_addr (rec_addr[RAM_ADDR_W-1:0]),
+        .i_wdata(rec_wdata),
+        .o_rdata(ram_rdata[ram])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_read) begin
+      ram_sel_r <= (NUM_RAMS > 1) ? SEL_W'(rec_read_addr >> RAM_ADDR_W) : '0;
+    end
+  end
+
+  if (NUM_RAMS > 1) begin : g_read_sel
+    assign rec_rdata = ram_rdata[ram_sel_r];
+  end else begin : g_read_one
+    assign rec_rdata = ram_rdata[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Seed fetch
+  // ---------------------------------------------------------------------------
+  // The first item of a used window waits at the head while five record
+  // words are read: two around the window start for Q(s) and three from the
+  // word under u_0. Later items move the three-word cache by at most one word
+  // every two items, and the word that enters it is read at the pop.
+  typedef enum logic [2:0] {
+    LOAD_NONE,
+    LOAD_S0,
+    LOAD_S1,
+    LOAD_C0,
+    LOAD_C1,
+    LOAD_C2
+  } load_e;
+
+  logic        [           2:0] shift_cs;  // coarse bin is 2^shift_cs steps
+  logic        [           3:0] word_shift;  // record word is 2^word_shift steps
+  logic        [   STAMP_W-1:0] u_first;
+  logic        [           3:0] fine_shift;
+  logic        [   STAMP_W-1:0] win_start;
+  logic                         win_valid;
+  logic                         win_head;
+  logic signed [       V_W-1:0] dead_steps;
+  logic signed [       V_W-1:0] v_first;
+  logic signed [       V_W-1:0] v_step;
+  logic        [REC_WORD_W-1:0] word_start;
+
+  logic                         prime_busy_r;
+  logic                         prime_done_r;
+  logic        [           2:0] prime_step_r;
+  load_e                        load_r;
+  logic        [   STAMP_W-1:0] s_r;
+  logic                         zero_r;
+  logic signed [       V_W-1:0] v_even_r;
+  logic signed [       V_W-1:0] v_odd_r;
+  logic        [REC_WORD_W-1:0] m_first_r;
+  logic        [REC_WORD_W-1:0] m_start_r;
+  logic        [REC_WORD_W-1:0] m_cache_r;
+  rec_word_t   [           2:0] cache_r;
+  rec_word_t   [           1:0] start_word_r;
+
+  logic        [   STAMP_W-1:0] u_even;
+  logic        [   STAMP_W-1:0] u_odd;
+  logic        [REC_WORD_W-1:0] m_low;
+  logic                         cache_shift;
+  bin_pos_t    [        NB-1:0] pos_now;
+  rec_word_t   [           1:0] pair_now;
+
+  assign shift_cs   = 3'd4 + 3'(cfg.coarse_width);
+  assign word_shift = 4'd5 + 4'(cfg.coarse_width);
+  assign fine_shift = 4'(cfg.fine_width);
+  assign win_start  = zoom.windows[head.window].start;
+  assign win_valid  = zoom.windows[head.window].valid;
+  assign win_head   = !buf_empty && fine && head.first;
+  assign dead_steps = V_W'(cfg.fine_dead_span) <<< fine_shift;
+  assign v_first    = $signed({3'd0, win_start}) - dead_steps;
+  assign v_step     = V_W'(2) <<< fine_shift;
+  assign word_start = REC_WORD_W'(win_start >> word_shift);
+
+  // the head may leave unless it is a used window still being primed
+  assign fetch_ok   = !win_head || !win_valid || prime_done_r;
+
+  // dead-span start of a bin, clipped to [0, s], or 0 with the whole window
+  function automatic logic [STAMP_W-1:0] clip_start(
+      input logic signed [V_W-1:0] v, input logic [STAMP_W-1:0] start, input logic whole);
+    if (whole || v < 0) return '0;
+    if (v > $signed({3'd0, start})) return start;
+    return STAMP_W'(v);
+  endfunction
+
+  // P_k and g_k of bin k = 2m + pick, seen from words m and m + 1
+  function automatic logic [PREFIX_W+BIN_W-1:0] bin_of(input rec_word_t low, input rec_word_t high,
+                                                       input logic [1:0] pick);
+    logic [PREFIX_W-1:0] base;
+    logic [   BIN_W-1:0] count;
+    case (pick)
+      2'd0: begin
+        base  = low.prefix;
+        count = low.count;
+      end
+      2'd1: begin
+        base  = low.prefix + PREFIX_W'(low.count);
+        count = BIN_W'(high.prefix - base);
+      end
+      default: begin
+        base  = high.prefix;
+        count = high.count;
+      end
+    endcase
+    return {base, count};
+  endfunction
+
+  // share (g_k x r) >> cs of the bin under the step
+  function automatic logic [BIN_W-1:0] share_of(input logic [BIN_W-1:0] count,
+                                                input logic [R_W-1:0] step, input logic [2:0] cs);
+    logic [BIN_W+R_W-1:0] product;
+    product = (BIN_W + R_W)'(count) * (BIN_W + R_W)'(step);
+    return (step == '0) ? '0 : BIN_W'(product >> cs);
+  endfunction
+
+  function automatic bin_pos_t position(input logic [STAMP_W-1:0] u, input logic [REC_WORD_W-1:0] m,
+                                        input logic [2:0] cs);
+    logic [STAMP_W-1:0] k;
+    bin_pos_t pos;
+    k        = u >> cs;
+    pos.pick = 2'(k - (STAMP_W'(m) << 1));
+    pos.step = R_W'(u - (k << cs));
+    return pos;
+  endfunction
+
+  assign u_even      = clip_start(v_even_r, s_r, cfg.fine_dead_span == '0);
+  assign u_odd       = clip_start(v_odd_r, s_r, cfg.fine_dead_span == '0);
+  assign m_low       = REC_WORD_W'(u_even >> word_shift);
+  assign u_first     = clip_start(v_even_r, s_r, cfg.fine_dead_span == '0);
+  assign cache_shift = buf_pop && fine && !zero_r && !head.first && (m_low != m_cache_r);
+  assign pair_now    = cache_shift ? cache_r[2:1] : cache_r[1:0];
+  assign pos_now[0]  = position(u_even, m_low, shift_cs);
+  assign pos_now[1]  = position(u_odd, m_low, shift_cs);
+
+  // priming steps: 1 read s0, 2 read s1, 3 read c0, 4 read c1, 5 read c2,
+  // 6 last word in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prime_busy_r <= 1'b0;
+      prime_done_r <= 1'b0;
+      prime_step_r <= '0;
+    end else begin
+      if (buf_pop) begin
+        prime_busy_r <= 1'b0;
+        prime_done_r <= 1'b0;
+        prime_step_r <= '0;
+      end else if (win_head && win_valid && !prime_busy_r && !prime_done_r) begin
+        prime_busy_r <= 1'b1;
+        prime_step_r <= 3'd1;
+      end else if (prime_busy_r) begin
+        prime_step_r <= prime_step_r + 1'b1;
+        if (prime_step_r == 3'd5) begin
+          prime_busy_r <= 1'b0;
+          prime_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rec_read      = 1'b0;
+    rec_read_addr = {head.lpix[PIX_W-1:0], word_start};
+    if (win_head && win_valid && !prime_busy_r && !prime_done_r) begin
+      rec_read = 1'b1;
+    end else if (prime_busy_r) begin
+      rec_read = 1'b1;
+      case (prime_step_r)
+        3'd1:    rec_read_addr = {head.lpix[PIX_W-1:0], m_start_r + 1'b1};
+        3'd2:    rec_read_addr = {head.lpix[PIX_W-1:0], m_first_r};
+        3'd3:    rec_read_addr = {head.lpix[PIX_W-1:0], m_first_r + REC_WORD_W'(1)};
+        3'd4:    rec_read_addr = {head.lpix[PIX_W-1:0], m_first_r + REC_WORD_W'(2)};
+        default: rec_read = 1'b0;
+      endcase
+    end else if (cache_shift) begin
+      rec_read      = 1'b1;
+      rec_read_addr = {head.lpix[PIX_W-1:0], m_cache_r + REC_WORD_W'(3)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= LOAD_NONE;
+    end else if (win_head && win_valid && !prime_busy_r && !prime_done_r) begin
+      load_r <= LOAD_S0;
+    end else if (prime_busy_r) begin
+      case (prime_step_r)
+        3'd1:    load_r <= LOAD_S1;
+        3'd2:    load_r <= LOAD_C0;
+        3'd3:    load_r <= LOAD_C1;
+        3'd4:    load_r <= LOAD_C2;
+        default: load_r <= LOAD_NONE;
+      endcase
+    end else if (cache_shift) begin
+      load_r <= LOAD_C2;
+    end else begin
+      load_r <= LOAD_NONE;
+    end
+  end
+
+  // window registers and cache
+  always_ff @(posedge i_clk) begin
+    if (win_head && !prime_busy_r && !prime_done_r) begin
+      s_r       <= win_start;
+      m_start_r <= word_start;
+      v_even_r  <= v_first;
+      v_odd_r   <= v_first + (V_W'(1) <<< fine_shift);
+    end
+    if (prime_busy_r && prime_step_r == 3'd1) begin
+      m_first_r <= REC_WORD_W'(u_first >> word_shift);
+      m_cache_r <= REC_WORD_W'(u_first >> word_shift);
+    end
+    if (buf_pop) begin
+      zero_r   <= !fine || (head.first ? !win_valid : zero_r);
+      v_even_r <= v_even_r + v_step;
+      v_odd_r  <= v_odd_r + v_step;
+    end
+    if (cache_shift) begin
+      m_cache_r  <= m_cache_r + 1'b1;
+      cache_r[0] <= cache_r[1];
+      cache_r[1] <= cache_r[2];
+    end
+    case (load_r)
+      LOAD_S0: start_word_r[0] <= rec_rdata;
+      LOAD_S1: start_word_r[1] <= rec_rdata;
+      LOAD_C0: cache_r[0] <= rec_rdata;
+      LOAD_C1: cache_r[1] <= rec_rdata;
+      LOAD_C2: cache_r[2] <= rec_rdata;
+      default: ;
+    endcase
+  end
+
+  // Q(s) of the window, ready three cycles after its second word
+  bin_pos_t                start_pos_r;
+  logic     [PREFIX_W-1:0] start_base_r;
+  logic     [   BIN_W-1:0] start_count_r;
+  logic     [     R_W-1:0] start_step_r;
+  logic     [PREFIX_W-1:0] start_base_2_r;
+  logic     [   BIN_W-1:0] start_share_r;
+  logic     [     E_W-1:0] start_q_r;
+
+  always_ff @(posedge i_clk) begin
+    start_pos_r                   <= position(s_r, m_start_r, shift_cs);
+    {start_base_r, start_count_r} <= bin_of(start_word_r[0], start_word_r[1], start_pos_r.pick);
+    start_step_r                  <= start_pos_r.step;
+    start_base_2_r                <= start_base_r;
+    start_share_r                 <= share_of(start_count_r, start_step_r, shift_cs);
+    start_q_r                     <= E_W'(start_base_2_r) + E_W'(start_share_r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Seed pipeline, e = Q(s) - Q(u) a bin
+  // ---------------------------------------------------------------------------
+  rec_word_t [   1:0]               sd_pair_r;
+  bin_pos_t  [NB-1:0]               sd_pos_r;
+  logic      [   2:0]               sd_cs_r;
+  logic      [   2:0]               sd_cs_2_r;
+  logic      [   2:0]               sd_zero_r;
+  logic      [   2:0][     E_W-1:0] sd_q_start_r;
+  logic      [NB-1:0][PREFIX_W-1:0] sd_base_r;
+  logic      [NB-1:0][   BIN_W-1:0] sd_count_r;
+  logic      [NB-1:0][     R_W-1:0] sd_step_r;
+  logic      [NB-1:0][PREFIX_W-1:0] sd_base_2_r;
+  logic      [NB-1:0][   BIN_W-1:0] sd_share_r;
+  logic      [NB-1:0][     E_W-1:0] seed_now;
+
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      sd_pair_r         <= pair_now;
+      sd_pos_r          <= pos_now;
+      sd_cs_r           <= shift_cs;
+      sd_cs_2_r         <= sd_cs_r;
+      sd_zero_r[0]      <= !fine || (head.first ? !win_valid : zero_r);
+      sd_q_start_r[0]   <= start_q_r;
+      sd_zero_r[2:1]    <= sd_zero_r[1:0];
+      sd_q_start_r[2:1] <= sd_q_start_r[1:0];
+
+      for (int b = 0; b < NB; b++) begin
+        {sd_base_r[b], sd_count_r[b]} <= bin_of(sd_pair_r[0], sd_pair_r[1], sd_pos_r[b].pick);
+        sd_step_r[b] <= sd_pos_r[b].step;
+        sd_base_2_r[b] <= sd_base_r[b];
+        sd_share_r[b] <= share_of(sd_count_r[b], sd_step_r[b], sd_cs_2_r);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      seed_now[b] = sd_zero_r[2] ? '0
+                  : sd_q_start_r[2] - E_W'(sd_base_2_r[b]) - E_W'(sd_share_r[b]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Carried fields
   // ---------------------------------------------------------------------------
   carry_t [ST_OUT:ST_DEAD] carry_r;
@@ -219,7 +593,6 @@ module mlh_pileup
     carry_in.ctx      = ctx_now;
     carry_in.no_denom = (ctx_now.denom == '0);
     carry_in.spads    = 16'(ctx_now.denom) << spads_log2;
-    carry_in.seed     = fine ? zoom.windows[head.window].seed : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -228,6 +601,7 @@ module mlh_pileup
       for (int stage = ST_DEAD + 1; stage <= ST_OUT; stage++) begin
         carry_r[stage] <= carry_r[stage-1];
       end
+      carry_r[ST_SEED].seed <= seed_now;
     end
   end
 
@@ -252,19 +626,23 @@ module mlh_pileup
       .o_shift(coarse_shift)
   );
 
-  logic [   SHOTS_W+RECIP_Q_W-1:0] rho_prod_r;
-  logic [           RECIP_L_W-1:0] rho_shift_r;
-  logic [             RATIO_W-1:0] rho_r;
-  logic [SHOTS_W+RECIP_Q_W+15-1:0] rho_wide;
-  logic [           SEED_W+14-1:0] seed_low_r;
-  logic [           SEED_W+13-1:0] seed_high_r;
-  logic [      SEED_W+RATIO_W-1:0] seed_full;
-  logic [      SEED_W+RATIO_W-1:0] seed_round;
-  logic [             SIGMA_W-1:0] sigma_r;
+  logic [   SHOTS_W+RECIP_Q_W-1:0]                  rho_prod_r;
+  logic [           RECIP_L_W-1:0]                  rho_shift_r;
+  logic [             RATIO_W-1:0]                  rho_r;
+  logic [SHOTS_W+RECIP_Q_W+15-1:0]                  rho_wide;
+  logic [                  NB-1:0][     E_W+14-1:0] seed_low_r;
+  logic [                  NB-1:0][     E_W+13-1:0] seed_high_r;
+  logic [                  NB-1:0][E_W+RATIO_W-1:0] seed_round;
+  logic [                  NB-1:0][    SIGMA_W-1:0] sigma_r;
 
-  assign rho_wide   = (SHOTS_W + RECIP_Q_W + 15)'(rho_prod_r) << rho_shift_r;
-  assign seed_full  = (SEED_W + RATIO_W)'(seed_low_r) + {seed_high_r, 14'd0};
-  assign seed_round = seed_full + (SEED_W + RATIO_W)'(1 << (RATIO_FRAC_W - 1));
+  assign rho_wide = (SHOTS_W + RECIP_Q_W + 15)'(rho_prod_r) << rho_shift_r;
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      seed_round[b] = (E_W + RATIO_W)'(seed_low_r[b]) + {seed_high_r[b], 14'd0}
+                    + (E_W + RATIO_W)'(1 << (RATIO_FRAC_W - 1));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
@@ -274,13 +652,15 @@ module mlh_pileup
       // D x q >> (21 - l) is D / C in UQ11.16
       rho_r       <= rho_wide[21+RATIO_W-1:21];
 
-      seed_low_r  <= carry_r[ST_SEED_P-1].seed * rho_r[13:0];
-      seed_high_r <= carry_r[ST_SEED_P-1].seed * rho_r[RATIO_W-1:14];
+      for (int b = 0; b < NB; b++) begin
+        seed_low_r[b]  <= carry_r[ST_SEED_P-1].seed[b] * rho_r[13:0];
+        seed_high_r[b] <= carry_r[ST_SEED_P-1].seed[b] * rho_r[RATIO_W-1:14];
 
-      if (seed_round[SEED_W+RATIO_W-1:RATIO_FRAC_W+SIGMA_W] != '0) begin
-        sigma_r <= '1;
-      end else begin
-        sigma_r <= seed_round[RATIO_FRAC_W+SIGMA_W-1:RATIO_FRAC_W];
+        if (seed_round[b][E_W+RATIO_W-1:RATIO_FRAC_W+SIGMA_W] != '0) begin
+          sigma_r[b] <= '1;
+        end else begin
+          sigma_r[b] <= seed_round[b][RATIO_FRAC_W+SIGMA_W-1:RATIO_FRAC_W];
+        end
       end
     end
   end
@@ -298,7 +678,7 @@ module mlh_pileup
 
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      live_full[b] = LIVE_W'(at_live.spads) - LIVE_W'(at_live.dead[b]) - LIVE_W'(sigma_r);
+      live_full[b] = LIVE_W'(at_live.spads) - LIVE_W'(at_live.dead[b]) - LIVE_W'(sigma_r[b]);
     end
   end
 
@@ -416,10 +796,40 @@ module mlh_pileup
     o_ctx             = at_out.ctx;
   end
 
+  // ---------------------------------------------------------------------------
+  // Zero denominator event
+  // ---------------------------------------------------------------------------
+  logic       err_valid_r;
+  err_event_t err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= buf_pop && pixel_first && (buf_head.ctx.denom == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_pop && pixel_first) begin
+      err_r          <= '0;
+      err_r.source   <= ERR_SRC_LANE;
+      err_r.code     <= 8'd1;
+      err_r.parity   <= head.ctx.parity;
+      err_r.pixel_ok <= 1'b1;
+      err_r.pixel    <= PIXEL_W'({head.lpix, BANK_W'(BANK)});
+      err_r.unit     <= 8'(BANK);
+      err_r.info     <= 32'(fine);
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
   // fields that other stages use
   logic unused_bits;
 
-  assign unused_bits = ^{cfg, zoom, at_live, at_out, rho_wide, seed_round, buf_level};
+  assign unused_bits = ^{cfg, zoom, at_live, at_out, rho_wide, seed_round, buf_level, ram_sel_r};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -435,6 +845,19 @@ module mlh_pileup
   a_live_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[ST_LIVE] |-> live_r[0] != '0 && live_r[1] != '0)
     else $error("zero live count reached the reciprocal");
+  a_cache_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_pop && fine && !zero_r && !head.first |->
+      m_low == m_cache_r || m_low == m_cache_r + 1'b1)
+    else $error("dead-span start moved by more than one record word m_low %0d cache %0d u %0d s %0d v %0d first %0d word %0d win %0d lpix %0d", m_low, m_cache_r, u_even, s_r, v_even_r, head.first, head.word, head.window, head.lpix);
+  a_cache_loaded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cache_shift |-> load_r != LOAD_C2)
+    else $error("record cache moved before its last word arrived");
+  a_port_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(rec_write && rec_read))
+    else $error("coarse record written and read in one cycle");
+  a_prime_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    prime_busy_r |-> !buf_pop)
+    else $error("window start left the buffer while its words were read");
   // verilog_format: on
 `endif
 

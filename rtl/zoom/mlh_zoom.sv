@@ -42,7 +42,6 @@ module mlh_zoom
     time_t [NWIN-1:0]                back;    // start - span
     time_t [NWIN-1:0]                centre;
     logic [NWIN-1:0][NWIN-1:0]       above;   // above[i][j]: centre i > centre j
-    zoom_window_t [NWIN-1:0]         seeds;
     time_t                           span;
     time_t                           range_end;
     time_t                           limit;   // range_end - span
@@ -145,8 +144,6 @@ module mlh_zoom
       centre = (time_t'(cap_r.cands[win].bin) << (3'd4 + 3'(coarse_width)))
              + (time_t'(8) << coarse_width);
       centre_r.centre[win]     <= centre;
-      centre_r.seeds[win]      <= '0;
-      centre_r.seeds[win].seed <= cap_r.cands[win].seed;
       centre_r.live[win]       <= (win < 32'(num_use)) && cap_r.cands[win].valid
                                   && (cap_r.denom != '0);
       raw_start_r[win]         <= centre - (span >>> 1);
@@ -324,7 +321,6 @@ module mlh_zoom
       if (done_pixel.live[win]) begin
         entry.windows[win].valid = 1'b1;
         entry.windows[win].start = done_pixel.start[win][STAMP_W-1:0];
-        entry.windows[win].seed  = done_pixel.seeds[win].seed;
       end
     end
   end

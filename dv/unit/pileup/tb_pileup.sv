@@ -2,8 +2,8 @@
 // tb_pileup.sv : pile-up correction against an arithmetic model
 // =============================================================================
 // Modes (one define or none): DR12 sparse bins at 16 SPADs must come out as
-// h exactly, DR4 fine pass with heavy discards, SEED_LEAVE the fine seed that
-// should leave the dead span inside the window, RESET a reset in mid-traffic
+// h exactly, DR4 fine pass with heavy discards, SEED_LEAVE coarse events that
+// leave the dead span inside the window, RESET a reset in mid-traffic
 // followed by new pixels from the first cycle after it.
 
 module tb_pileup;
@@ -29,8 +29,12 @@ module tb_pileup;
 
   always #1 clk = ~clk;
 
+  logic       err_valid;
+  err_event_t err;
+
   mlh_pileup #(
-      .PIX_PER_BANK(PPB)
+      .PIX_PER_BANK(PPB),
+      .BANK        (5)
   ) dut (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
@@ -42,8 +46,10 @@ module tb_pileup;
       .o_ready  (in_ready),
       .o_valid  (out_valid),
       .o_item   (out_item),
-      .o_ctx    (out_ctx),
-      .i_ready  (out_ready)
+      .o_ctx      (out_ctx),
+      .i_ready    (out_ready),
+      .o_err_valid(err_valid),
+      .o_err      (err)
   );
 
   // ---------------------------------------------------------------------------
@@ -71,6 +77,12 @@ module tb_pileup;
   pix_ctx_t   exp_ctx_q       [$];
   longint     exp_live_q      [$];  // live count of the even and odd bin, for checks
 
+  // coarse record of each local pixel: raw bins of its last coarse block
+  int         record          [PPB][512];
+  int         record_bins     [PPB];
+  bit         record_known    [PPB];
+  int         exp_err_q       [$];  // pixel first items with D = 0, {fine, parity, lpix}
+
   int         errors = 0;
   int         checked = 0;
   int         clamps = 0;
@@ -85,26 +97,43 @@ module tb_pileup;
     int       g;
     longint   d;
     longint   s;
-    longint   sigma = 0;
+    longint   seed                    [];
     longint   dead                    [];
     int       words = (nbins + 1) / 2;
     dead = new[2 * words];
+    seed = new[2 * words];
     span = fine ? int'(cfg.fine_dead_span) : int'(cfg.coarse_dead_span);
     if (span > 128) span = 128;
     g = fine ? int'(cfg.fine_spads_log2) : int'(cfg.coarse_spads_log2);
     if (g > 4) g = 4;
     d = ctx.denom;
     s = d << g;
+    foreach (seed[i]) seed[i] = 0;
     if (fine) begin
       longint qc;
       int     lc;
       longint rho;
       longint c = zoom[parity][lpix].coarse_denom;
+      int     cs = 4 + int'(cfg.coarse_width);
+      int     fw = int'(cfg.fine_width);
+      int     s_start = int'(zoom[parity][lpix].windows[window].start);
+      int     x = int'(cfg.fine_dead_span) << fw;
       recip(c == 0 ? 1 : c, qc, lc);
-      rho   = (d * qc) >> (21 - lc);
-      sigma = (longint'(zoom[parity][lpix].windows[window].seed) * rho + 32768) >> 16;
-      if (sigma > (1 << 24) - 1) sigma = (1 << 24) - 1;
+      rho = (d * qc) >> (21 - lc);
+      if (!record_known[lpix]) $error("model: fine block of pixel %0d without a coarse record", lpix);
+      for (int i = 0; i < 2 * words; i++) begin
+        int     t = s_start + (i << fw);
+        int     u;
+        longint e;
+        if (cfg.fine_dead_span == 0) u = 0;
+        else u = (t - x < 0) ? 0 : (t - x > s_start) ? s_start : t - x;
+        e = zoom[parity][lpix].windows[window].valid ? coarse_before(lpix, s_start, cs)
+            - coarse_before(lpix, u, cs) : 0;
+        seed[i] = (e * rho + 32768) >> 16;
+        if (seed[i] > (1 << 24) - 1) seed[i] = (1 << 24) - 1;
+      end
     end
+    if (ctx.denom == 0 && pixel_first) exp_err_q.push_back((int'(fine) << 8) | (int'(parity) << 7) | lpix);
     for (int i = 0; i < 2 * words; i++) begin
       dead[i] = 0;
       for (int j = 0; j < i; j++) begin
@@ -149,7 +178,7 @@ module tb_pileup;
         ex.bin_ok[b]      = ok;
         ex.raw[b]         = BIN_W'(hv);
         ex.dead[b]        = SEED_W'(dead[i]);
-        live              = s - dead[i] - sigma;
+        live              = s - dead[i] - seed[i];
         if (live < 1) begin
           live = 1;
           if (ok && d != 0) begin
@@ -168,7 +197,22 @@ module tb_pileup;
       exp_q.push_back(ex);
       exp_ctx_q.push_back(ctx);
     end
+    if (!fine) begin
+      for (int k = 0; k < 512; k++) record[lpix][k] = (k < nbins) ? h[k] : 0;
+      record_bins[lpix]  = nbins;
+      record_known[lpix] = 1'b1;
+    end
   endtask
+
+  // coarse events of the record before step t, linear inside a coarse bin
+  function automatic longint coarse_before(input int lpix, input int t, input int cs);
+    longint total = 0;
+    int     k = t >> cs;
+    int     r = t - (k << cs);
+    for (int j = 0; j < k; j++) total += record[lpix][j];
+    if (r > 0) total += (longint'(record[lpix][k]) * r) >> cs;
+    return total;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Random configuration and histograms
@@ -225,7 +269,7 @@ module tb_pileup;
   task automatic random_pixel(input bit fine, input bit parity, input int lpix);
     pix_ctx_t ctx = random_ctx();
     int       level = $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(0, 300);
-    if (!fine) begin
+    if (!fine || !record_known[lpix]) begin
       int nbins = $urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 140);
       int h[] = new[nbins];
       foreach (h[i]) h[i] = random_count(level);
@@ -268,14 +312,22 @@ module tb_pileup;
   endtask
 
   // Fine pass of a pixel with 256 of 1,024 shots discarded, seed scaled by D/Dc.
+  // The coarse pass put every event of the dead span in bin 5.
   task automatic dr4_pixel(input int lpix, input int seed);
     pix_ctx_t ctx = random_ctx();
+    int       coarse                  [] = new[128];
     int       h                  [] = new[32];
+    foreach (coarse[i]) coarse[i] = 0;
+    coarse[5] = seed;
+    ctx.denom = 1024;
+    add_block(1'b0, 1'b0, lpix, 0, 128, coarse, ctx, 1'b1, 1'b1);
     ctx.denom = 768;
     row_cfg[1].fine_spads_log2 = 3'd0;
     row_cfg[1].fine_dead_span = 0;
+    row_cfg[1].coarse_width = 2'd1;
     zoom[1][lpix].coarse_denom = 1024;
-    zoom[1][lpix].windows[0].seed = SEED_W'(seed);
+    zoom[1][lpix].windows[0].valid = 1'b1;
+    zoom[1][lpix].windows[0].start = STAMP_W'(6 * 32);
     foreach (h[i]) h[i] = $urandom_range(0, 30);
     add_block(1'b1, 1'b1, lpix, 0, 32, h, ctx, 1'b1, 1'b1);
     // live count of bin 0 is 768 - seed x 0.75, never 768 - seed
@@ -284,20 +336,32 @@ module tb_pileup;
     mode_checks++;
   endtask
 
-  // Review case: 600 coarse events 7.5 ns before the window, dead time 8 ns,
-  // 64 fine bins of 125 ps. From bin 4 on they have left the dead span and the
-  // live count is D = 1,000.
+  // Review case: 600 coarse events 7.5 to 8 ns before the window, dead time
+  // 8 ns, coarse bins of 1 ns, 64 fine bins of 125 ps. The events leave the
+  // dead span over fine bins 0 to 7, and from bin 8 on the live count is
+  // D = 1,000.
   int seed_leave_start;
   task automatic seed_leave_pixel(input int lpix);
     pix_ctx_t ctx = random_ctx();
+    int       coarse                  [] = new[256];
     int       h                  [] = new[64];
-    ctx.denom                     = 1000;
+    foreach (coarse[i]) coarse[i] = 0;
+    coarse[192] = 600;
+    coarse[150] = 3000;
+    ctx.denom = 1000;
+    row_cfg[0].coarse_spads_log2 = 3'd0;
+    row_cfg[0].coarse_dead_span = 0;
+    add_block(1'b0, 1'b0, lpix, 0, 256, coarse, ctx, 1'b1, 1'b1);
     row_cfg[1].fine_spads_log2    = 3'd0;
     row_cfg[1].fine_dead_span     = 64;
     row_cfg[1].fine_width         = 2'd1;
+    row_cfg[1].coarse_width       = 2'd0;
     zoom[1][lpix].coarse_denom    = 1000;
-    zoom[1][lpix].windows[0].seed = 600;
+    zoom[1][lpix].windows[0].valid = 1'b1;
+    zoom[1][lpix].windows[0].start = 3200;
     foreach (h[i]) h[i] = 0;
+    h[4]  = 8;
+    h[8]  = 4;
     h[20] = 10;
     seed_leave_start = exp_q.size();
     add_block(1'b1, 1'b1, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
@@ -307,6 +371,7 @@ module tb_pileup;
   // Drivers and checker
   // ---------------------------------------------------------------------------
   int cycles = 0;
+  int err_checked = 0;
   int stalls = 0;
   int resets = 0;
 
@@ -342,15 +407,12 @@ module tb_pileup;
           $urandom
         });
         if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
+        // starts inside the first 127 coarse bins, which every coarse block holds
         for (int w = 0; w < 4; w++) begin
-          if ($urandom_range(0, 1))
-            zoom[parity][lpix].windows[w].seed = ($urandom_range(
-                0, 7
-            ) == 0) ? SEED_W'($urandom_range(
-                0, 4000000
-            )) : SEED_W'($urandom_range(
-                0, 3000
-            ));
+          zoom[parity][lpix].windows[w].start = STAMP_W'($urandom_range(
+              0, 127 << (4 + int'(row_cfg[parity].coarse_width))
+          ));
+          if ($urandom_range(0, 3) == 0) zoom[parity][lpix].windows[w].valid = 1'b0;
         end
       end
     end
@@ -371,6 +433,8 @@ module tb_pileup;
         exp_q.delete();
         exp_ctx_q.delete();
         exp_live_q.delete();
+        exp_err_q.delete();
+        foreach (record_known[p]) record_known[p] = 1'b0;
         repeat (3) begin
           @(posedge clk);
           #0.1;
@@ -407,29 +471,68 @@ module tb_pileup;
           if (errors < 10) $error("item %0d: context %p, expected %p", checked, out_ctx, ec);
         end
 `ifdef SEED_LEAVE
-        begin
-          automatic int word = checked - 1 - seed_leave_start;
-          for (int b = 0; b < 2; b++) begin
-            automatic int i = 2 * word + b;
-            // with no fine events the live count is the corrected value of a
-            // single event: c x live = h x D x 256
-            if (i == 20 && out_item.cbins[0] != CBIN_W'(10 * 256)) begin
-              errors++;
-              $error("bin 20 corrected to %0d, expected %0d with the seed gone", out_item.cbins[0],
-                     10 * 256);
-            end
+        // Worked by hand from the definition: bin 4 has u = 3,080, half of
+        // coarse bin 192 left and live 1,000 - 300. Bins 8 and 20 have the
+        // seed gone and live 1,000 - 8 and 1,000 - 12. The reciprocal is
+        // never below the true value, so c lies within one count below.
+        if (checked - 1 == seed_leave_start + 2) begin
+          automatic real ideal = 8.0 * 1000.0 * 256.0 / 700.0;
+          if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
+            errors++;
+            $error("bin 4 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+          end
+          mode_checks++;
+        end
+        if (checked - 1 == seed_leave_start + 4) begin
+          automatic real ideal = 4.0 * 1000.0 * 256.0 / 992.0;
+          if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
+            errors++;
+            $error("bin 8 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+          end
+          mode_checks++;
+        end
+        if (checked - 1 == seed_leave_start + 10) begin
+          automatic real ideal = 10.0 * 1000.0 * 256.0 / 988.0;
+          if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
+            errors++;
+            $error("bin 20 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
           end
           mode_checks++;
         end
 `endif
       end
+      if (err_valid) begin
+        if (exp_err_q.size() == 0) begin
+          errors++;
+          $error("zero denominator event with none expected: %p", err);
+        end else begin
+          automatic int         key = exp_err_q.pop_front();
+          automatic err_event_t want = '0;
+          want.source   = ERR_SRC_LANE;
+          want.code     = 8'd1;
+          want.parity   = key[7];
+          want.pixel_ok = 1'b1;
+          want.pixel    = PIXEL_W'(8 * (key & 8'h7f) + 5);
+          want.unit     = 8'd5;
+          want.info     = 32'(key >> 8);
+          if (err !== want) begin
+            errors++;
+            $error("zero denominator event %p, expected %p", err, want);
+          end
+          err_checked++;
+        end
+      end
       out_ready <= ($urandom_range(0, 3) != 0);
       if (out_valid && !out_ready) stalls++;
       if (stim_q.size() == 0 && exp_q.size() == 0) begin
+        if (exp_err_q.size() != 0) begin
+          errors++;
+          $error("%0d zero denominator events missing", exp_err_q.size());
+        end
         if (errors == 0 && checked > 0 && stalls > 0) $display("TEST PASSED");
         else $error("TEST FAILED, %0d errors, %0d items, %0d stalls", errors, checked, stalls);
-        $display("items %0d, clamped bins %0d, mode checks %0d, resets %0d", checked, clamps,
-                 mode_checks, resets);
+        $display("items %0d, clamped bins %0d, mode checks %0d, resets %0d, error events %0d",
+                 checked, clamps, mode_checks, resets, err_checked);
         $finish;
       end
       if (cycles > 400000) begin

@@ -137,7 +137,6 @@ module tb_zoom;
       if (placed[w]) begin
         entry.windows[w].valid = 1'b1;
         entry.windows[w].start = STAMP_W'(start[w]);
-        entry.windows[w].seed  = r.cands[w].seed;
       end
     end
     return entry;
