@@ -513,9 +513,13 @@ module mlh_top
   // ---------------------------------------------------------------------------
   // Lanes: pile-up correction and peak detection
   // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0] lane_err_valid;
+  err_event_t [NUM_BANKS-1:0] lane_err;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_lane
     mlh_pileup #(
-      .PIX_PER_BANK (PIX_PER_BANK)
+      .PIX_PER_BANK (PIX_PER_BANK),
+      .BANK         (bank)
     ) u_pileup (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -528,7 +532,9 @@ module mlh_top
       .o_valid    (cb_valid[bank]),
       .o_item     (cb[bank]),
       .o_ctx      (cb_ctx[bank]),
-      .i_ready    (cb_ready[bank])
+      .i_ready    (cb_ready[bank]),
+      .o_err_valid (lane_err_valid[bank]),
+      .o_err       (lane_err[bank])
     );
 
     mlh_peak #(
@@ -551,6 +557,15 @@ module mlh_top
       .i_meas_ready (meas_ready[bank])
     );
   end
+
+  mlh_lane_err u_lane_err (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_err_valid (lane_err_valid),
+    .i_err       (lane_err),
+    .o_err_valid (err_valid[NUM_PORTS+3]),
+    .o_err       (err[NUM_PORTS+3])
+  );
 
   // ---------------------------------------------------------------------------
   // Zoom controller
@@ -661,8 +676,6 @@ module mlh_top
   // ---------------------------------------------------------------------------
   // Unused slots
   // ---------------------------------------------------------------------------
-  assign err_valid[NUM_PORTS+3] = 1'b0;
-  assign err[NUM_PORTS+3]       = '0;
   assign err_valid[NUM_PORTS+4] = 1'b0;
   assign err[NUM_PORTS+4]       = '0;
 
