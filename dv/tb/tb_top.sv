@@ -792,6 +792,142 @@ module tb_top;
   endfunction
 
   // ===========================================================================
+  // Fine-pass seeds of the lanes
+  // ===========================================================================
+`ifdef MLH_TEST_DR16
+  // corrected bins of every fine item, taken at the pile-up outputs
+  typedef struct {
+    int                  bank;
+    mlh_pkg::cbin_item_t item;
+  } lane_probe_t;
+
+  lane_probe_t lane_probes[$];
+
+  for (genvar bank = 0; bank < 8; bank++) begin : g_lane_probe
+    always @(posedge clk) begin
+      if (rst_n && dut.g_lane[bank].u_pileup.o_valid && dut.g_lane[bank].u_pileup.i_ready
+          && dut.g_lane[bank].u_pileup.o_item.ctx.pass == mlh_pkg::PASS_FINE)
+        lane_probes.push_back('{bank, dut.g_lane[bank].u_pileup.o_item});
+    end
+  end
+
+  // reciprocal as the pile-up section defines it
+  function automatic void spec_recip(input longint x, output longint q, output int l);
+    longint xn;
+    if (x == 0) x = 1;
+    l  = 0;
+    xn = x;
+    while (xn < 32768) begin
+      xn = xn << 1;
+      l++;
+    end
+    q = ((64'd1 << 37) + xn - 1) / xn;
+  endfunction
+
+  // coarse events of a pixel before step t, linear inside a coarse bin
+  function automatic longint coarse_before(mlh_row row, int pixel, int t);
+    int     cs;
+    int     k;
+    int     r;
+    longint total;
+    cs    = 4 + row.cfg.coarse_width;
+    k     = t >> cs;
+    r     = t - (k << cs);
+    total = 0;
+    for (int j = 0; j < k; j++) total += row.coarse_hist[pixel][j];
+    if (r > 0) total += (longint'(row.coarse_hist[pixel][k]) * r) >> cs;
+    return total;
+  endfunction
+
+  // Every fine bin against the corrected value of the pile-up section, from
+  // the row model's histograms and the placed window starts.
+  function automatic void check_fine_correction(mlh_row row);
+    longint d;
+    longint c;
+    longint spads;
+    longint q;
+    int     l;
+    longint rho;
+    int     bad;
+    int     total_bins;
+    int     seeded;
+    int     leaving;
+    int     fw;
+    int     x;
+    d     = row.fine_valid;
+    c     = row.coarse_valid;
+    spads = d << row.cfg.fine_spads_log2;
+    fw    = row.cfg.fine_width;
+    x     = row.cfg.fine_dead_span << fw;
+    spec_recip(c, q, l);
+    rho        = (d * q) >> (21 - l);
+    bad        = 0;
+    total_bins = 0;
+    seeded     = 0;
+    leaving    = 0;
+    foreach (lane_probes[k]) begin
+      mlh_pkg::cbin_item_t item;
+      mlh_pkg::zoom_pixel_t zoom;
+      int pixel;
+      int start;
+      int hist[64];
+      item  = lane_probes[k].item;
+      pixel = 8 * item.lpix + lane_probes[k].bank;
+      zoom  = dut.zoom_table[item.ctx.parity][lane_probes[k].bank][item.lpix];
+      if (!zoom.windows[item.window].valid) continue;
+      start = zoom.windows[item.window].start;
+      row.fine_hist(pixel, start, hist);
+      for (int b = 0; b < 2; b++) begin
+        int     i;
+        int     u;
+        longint dead;
+        longint e;
+        longint sigma;
+        longint live;
+        longint ql;
+        int     ll;
+        longint expected;
+        i = 2 * item.word + b;
+        if (i >= row.cfg.fine_bins) continue;
+        dead = 0;
+        for (int j = 0; j < i; j++)
+        if (row.cfg.fine_dead_span == 0 || j >= i - row.cfg.fine_dead_span) dead += hist[j];
+        u = start + (i << fw) - x;
+        if (u < 0) u = 0;
+        if (u > start) u = start;
+        e = coarse_before(row, pixel, start) - coarse_before(row, pixel, u);
+        if (e > 0) seeded++;
+        if (e != coarse_before(
+                row, pixel, start
+            ) - coarse_before(
+                row, pixel, (start - x < 0) ? 0 : start - x
+            ))
+          leaving++;
+        sigma = (e * rho + 32768) >> 16;
+        if (sigma > (1 << 24) - 1) sigma = (1 << 24) - 1;
+        live = spads - dead - sigma;
+        if (live < 1) live = 1;
+        spec_recip(live, ql, ll);
+        expected = (longint'(hist[i]) * spads * ql) >> (29 - ll);
+        if (expected > (1 << 28) - 1) expected = (1 << 28) - 1;
+        total_bins++;
+        if (expected != longint'(item.cbins[b])) begin
+          bad++;
+          if (bad <= 10)
+            board.miss(row.number, pixel, $sformatf("window %0d corrected bin %0d", item.window, i),
+                       expected, item.cbins[b]);
+        end
+      end
+    end
+    $display(
+        "%s: %0d fine bins checked, %0d with a coarse seed, %0d with a seed that has left in part",
+        test_name, total_bins, seeded, leaving);
+    check(bad == 0, $sformatf("%0d corrected fine bins differ", bad));
+    check(seeded > 0 && leaving > 0, "no fine bin has a coarse seed that leaves the dead span");
+  endfunction
+`endif
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
   task automatic run_rows(int count);
@@ -1208,6 +1344,98 @@ module tb_top;
       if (record_beat(0, p, 0) [120:118] > 0)
         check(e.clamped && e.range_mm == 0, $sformatf(
               "pixel %0d echo range %0d clamped %0d", p, e.range_mm, e.clamped));
+    end
+`elsif MLH_TEST_DR16
+    // a strong return 6 ns before a weaker one, inside the dead span of the
+    // weaker one's fine window
+    test_name = "top_dr16_seed_leave";
+    quick_cfg(128, 0, 64);
+    cfg.coarse_spads_log2 = 4;
+    cfg.fine_spads_log2   = 4;
+    cfg.coarse_dead_span  = 8;
+    cfg.fine_dead_span    = 64;
+    cfg.shot_period       = cfg.retire_time;
+    default_scene(0.0004, 0.0);
+    u_sensor.scene.dead_steps = 128;
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      u_sensor.scene.targets[p].delete();
+      u_sensor.scene.add_target(p, 500.0 + 37.0 * p, 12.0);
+      u_sensor.scene.add_target(p, 600.0 + 37.0 * p, 3.0);
+    end
+    apply_reset(8);
+    run_rows(1);
+    check_fine_correction(rows[0]);
+`elsif MLH_TEST_LANE_ERR
+    // every pixel-shot refused, so every pixel has D = 0 in both passes
+    test_name = "top_lane_zero_denom";
+    quick_cfg(128, 0, 16);
+    cfg.queue_threshold = 0;
+    cfg.shot_period     = cfg.retire_time;
+    default_scene(0.0004, 10.0);
+    expect_clean = 1'b0;
+    check_dumps  = 1'b0;
+    apply_reset(8);
+    run_rows(1);
+    begin
+      int first;
+      int sent;
+      int lost;
+      int lane;
+      bit seen[int];
+      logic [127:0] trailer;
+      first   = u_sink.packet_start[0];
+      trailer = u_sink.beats[first+packet_beats(0)-1];
+      sent    = int'(trailer[107:92]);
+      lost    = int'(trailer[91:76]);
+      lane    = error_records(0, 5, 1);
+      check(lane == sent, $sformatf("%0d error records, %0d of the lanes", sent, lane));
+      check(sent + lost == 2 * NUM_PIXELS, $sformatf(
+            "%0d lane records sent and %0d lost, one a pixel and pass expected (%0d)",
+            sent,
+            lost,
+            2 * NUM_PIXELS
+            ));
+      for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(0) - 1; i++) begin
+        logic [127:0] beat;
+        int key;
+        beat = u_sink.beats[i];
+        if (beat[123:120] != 4'd5) continue;
+        key = int'(beat[111:105]) * 2 + int'(beat[64]);
+        check(beat[104] && int'(beat[103:96]) == int'(beat[111:105]) % 8 && beat[95:65] == '0,
+              $sformatf("lane record fields 0x%032h", beat));
+        check(!seen.exists(key), $sformatf(
+              "pixel %0d pass %0d reported twice", beat[111:105], beat[64]));
+        seen[key] = 1'b1;
+      end
+    end
+`elsif MLH_TEST_EMPTY_WINDOW
+    // no ambient, targets on even pixels only: an odd pixel's window has no
+    // counts and must not report an echo
+    test_name = "top_empty_window";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      u_sensor.scene.targets[p].delete();
+      if (p % 2 == 0) u_sensor.scene.add_target(p, 300.0 + 41.0 * p, 4.0);
+    end
+    apply_reset(8);
+    run_rows(1);
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      int echoes;
+      echoes = int'(record_beat(0, p, 0) [120:118]);
+      if (p % 2 == 0) check(echoes >= 1, $sformatf("pixel %0d with a target reports no echo", p));
+      else check(echoes == 0, $sformatf("pixel %0d without counts reports %0d echoes", p, echoes));
+    end
+    begin
+      mlh_row_cfg bad;
+      logic [31:0] rules;
+      bad = cfg.copy();
+      bad.min_signal = 0;
+      program_set(bad);
+      commit(1'b1);
+      u_apb.read(REG_COMMIT_RULES, rules);
+      check(rules == 32'(1 << 12), $sformatf("COMMIT_RULES 0x%04h, MIN_SIGNAL rule expected", rules
+            ));
     end
 `elsif MLH_TEST_MEAS
     // throughput, zoom and row latency and accuracy in one run
