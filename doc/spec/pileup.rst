@@ -164,7 +164,11 @@ coarse record before it leaves the input buffer: two for ``Q(s)`` and three for
 ``Q(u_0)`` and the bins that follow. Later items of the window read at most one
 more word each, without a wait, because ``u_i`` moves by at most one coarse bin
 an item (a fine bin is at most 8 steps and a coarse bin at least 16), so the
-record word under it moves by at most one every two items.
+record word under it moves by at most one every two items. The wait at the first
+item of a window stalls all eight lanes together and adds about four cycles a
+window to the fine readout, after the three padding cycles that the peak
+detector takes at the end of the previous window (section Budgets gives the
+row latency). The coarse readout never waits.
 
 Live count and correction
 -------------------------
