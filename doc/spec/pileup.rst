@@ -166,9 +166,10 @@ more word each, without a wait, because ``u_i`` moves by at most one coarse bin
 an item (a fine bin is at most 8 steps and a coarse bin at least 16), so the
 record word under it moves by at most one every two items. The wait at the first
 item of a window stalls all eight lanes together and adds about four cycles a
-window to the fine readout, after the three padding cycles that the peak
-detector takes at the end of the previous window (section Budgets gives the
-row latency). The coarse readout never waits.
+window to the fine readout, beyond the three padding cycles that the peak
+detector takes at the end of the previous window. With four used windows a
+pixel in the large build this is about 256 cycles (0.6 us) a row. The coarse
+readout never waits, so the zoom latency is unchanged.
 
 Live count and correction
 -------------------------
