@@ -341,29 +341,29 @@ module tb_peak;
         end
         if (c[p] > af && 2 * c[i] >= c[p] + af) width++;
       end
-      ex            = '0;
-      ex.lpix       = LPIX_W'(lpix);
-      ex.window     = WIN_W'(w);
-      ex.parity     = parity;
-      ex.pix_last   = (w == nwin - 1);
+      ex = '0;
+      ex.lpix = LPIX_W'(lpix);
+      ex.window = WIN_W'(w);
+      ex.parity = parity;
+      ex.pix_last = (w == nwin - 1);
       ex.found      = z.windows[w].valid && ctx.denom != 0 && y[p] >= thr
           && den >= 256 * longint'(cfg.min_signal);
-      ex.peak_bin   = 6'(p);
-      ex.y_prev     = (FILT_W + 1)'(filt(cfg, c, p - 1) - resp);
-      ex.y_peak     = (FILT_W + 1)'(y[p] - resp);
-      ex.y_next     = (FILT_W + 1)'(filt(cfg, c, p + 1) - resp);
-      ex.cen_num    = CNUM_W'(num);
-      ex.cen_den    = CSUM_W'(den);
-      ex.width      = 7'(width);
-      ex.at_edge    = (p == 0 || p == nb - 1);
-      ex.tot_sum    = tot_sum[lpix][w];
-      ex.tot_count  = (BIN_W + 6)'(totc);
-      ex.win_start  = z.windows[w].start;
+      ex.peak_bin = 6'(p);
+      ex.y_prev = (FILT_W + 1)'(filt(cfg, c, p - 1) - resp);
+      ex.y_peak = (FILT_W + 1)'(y[p] - resp);
+      ex.y_next = (FILT_W + 1)'(filt(cfg, c, p + 1) - resp);
+      ex.cen_num = CNUM_W'(num);
+      ex.cen_den = CSUM_W'(den);
+      ex.width = 7'(width);
+      ex.at_edge = (p == 0 || p == nb - 1);
+      ex.tot_sum = tot_sum[lpix][w];
+      ex.tot_count = (BIN_W + 6)'(totc);
+      ex.win_start = z.windows[w].start;
       ex.fine_width = cfg.fine_width;
-      ex.denom      = ctx.denom;
-      ex.noise      = CBIN_W'((af * n > (1 << 28) - 1) ? (1 << 28) - 1 : af * n);
-      ex.ambient    = AMBIENT_W'((z.ambient >> 4) > 65535 ? 65535 : (z.ambient >> 4));
-      ex.flags      = z.coarse_flags;
+      ex.denom = ctx.denom;
+      ex.noise = CBIN_W'((af * n > (1 << 28) - 1) ? (1 << 28) - 1 : af * n);
+      ex.ambient = AMBIENT_W'((z.ambient >> 4) > 65535 ? 65535 : (z.ambient >> 4));
+      ex.flags = z.coarse_flags;
       ex.flags.no_denom |= (ctx.denom == 0);
       ex.flags.live_clamp |= clamp;
       ex.flags.saturated |= ctx.saturated;
@@ -395,7 +395,9 @@ module tb_peak;
     row_cfg[parity].coarse_bins = COARSE_BINS_W
         '($urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 136));
     row_cfg[parity].fine_bins = FINE_BINS_W'($urandom_range(16, 64));
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0:       row_cfg[parity].min_signal = 16'($urandom_range(0, 3000));
       1:       row_cfg[parity].min_signal = 16'($urandom);
       default: row_cfg[parity].min_signal = 16'd1;
@@ -497,7 +499,7 @@ module tb_peak;
   // The threshold is zero, so only the minimum signal keeps the empty ones out.
   task automatic empty_pixel(input int lpix);
     pix_ctx_t ctx = random_ctx();
-    longint   win_c                  [4][];
+    longint   win_c              [4][];
     ctx.denom = 200;
     row_cfg[1].fine_bins = 32;
     row_cfg[1].min_signal = 1;
@@ -513,7 +515,7 @@ module tb_peak;
       win_c[w] = new[32];
       foreach (win_c[w][i]) win_c[w][i] = 0;
     end
-    win_c[2][9] = 256;
+    win_c[2][9]  = 256;
     win_c[3][20] = 255;
     fine_pixel(1'b1, lpix, 4, 32, win_c, ctx);
     for (int w = 0; w < 4; w++) begin

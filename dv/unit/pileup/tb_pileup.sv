@@ -36,16 +36,16 @@ module tb_pileup;
       .PIX_PER_BANK(PPB),
       .BANK        (5)
   ) dut (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_row_cfg(row_cfg),
-      .i_zoom   (zoom),
-      .i_valid  (in_valid),
-      .i_item   (in_item),
-      .i_ctx    (in_ctx),
-      .o_ready  (in_ready),
-      .o_valid  (out_valid),
-      .o_item   (out_item),
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_row_cfg  (row_cfg),
+      .i_zoom     (zoom),
+      .i_valid    (in_valid),
+      .i_item     (in_item),
+      .i_ctx      (in_ctx),
+      .o_ready    (in_ready),
+      .o_valid    (out_valid),
+      .o_item     (out_item),
       .o_ctx      (out_ctx),
       .i_ready    (out_ready),
       .o_err_valid(err_valid),
@@ -72,16 +72,16 @@ module tb_pileup;
     pix_ctx_t   ctx;
   } stim_t;
 
-  stim_t      stim_q          [$];
-  cbin_item_t exp_q           [$];
-  pix_ctx_t   exp_ctx_q       [$];
-  longint     exp_live_q      [$];  // live count of the even and odd bin, for checks
+  stim_t      stim_q          [  $];
+  cbin_item_t exp_q           [  $];
+  pix_ctx_t   exp_ctx_q       [  $];
+  longint     exp_live_q      [  $];  // live count of the even and odd bin, for checks
 
   // coarse record of each local pixel: raw bins of its last coarse block
-  int         record          [PPB][512];
+  int         record          [PPB]                                                        [512];
   int         record_bins     [PPB];
   bit         record_known    [PPB];
-  int         exp_err_q       [$];  // pixel first items with D = 0, {fine, parity, lpix}
+  int         exp_err_q       [  $];  // pixel first items with D = 0, {fine, parity, lpix}
 
   int         errors = 0;
   int         checked = 0;
@@ -120,20 +120,22 @@ module tb_pileup;
       int     x = int'(cfg.fine_dead_span) << fw;
       recip(c == 0 ? 1 : c, qc, lc);
       rho = (d * qc) >> (21 - lc);
-      if (!record_known[lpix]) $error("model: fine block of pixel %0d without a coarse record", lpix);
+      if (!record_known[lpix])
+        $error("model: fine block of pixel %0d without a coarse record", lpix);
       for (int i = 0; i < 2 * words; i++) begin
         int     t = s_start + (i << fw);
         int     u;
         longint e;
         if (cfg.fine_dead_span == 0) u = 0;
         else u = (t - x < 0) ? 0 : (t - x > s_start) ? s_start : t - x;
-        e = zoom[parity][lpix].windows[window].valid ? coarse_before(lpix, s_start, cs)
-            - coarse_before(lpix, u, cs) : 0;
+        e = zoom[parity][lpix].windows[window].valid ?
+            coarse_before(lpix, s_start, cs) - coarse_before(lpix, u, cs) : 0;
         seed[i] = (e * rho + 32768) >> 16;
         if (seed[i] > (1 << 24) - 1) seed[i] = (1 << 24) - 1;
       end
     end
-    if (ctx.denom == 0 && pixel_first) exp_err_q.push_back((int'(fine) << 8) | (int'(parity) << 7) | lpix);
+    if (ctx.denom == 0 && pixel_first)
+      exp_err_q.push_back((int'(fine) << 8) | (int'(parity) << 7) | lpix);
     for (int i = 0; i < 2 * words; i++) begin
       dead[i] = 0;
       for (int j = 0; j < i; j++) begin
@@ -315,7 +317,7 @@ module tb_pileup;
   // The coarse pass put every event of the dead span in bin 5.
   task automatic dr4_pixel(input int lpix, input int seed);
     pix_ctx_t ctx = random_ctx();
-    int       coarse                  [] = new[128];
+    int       coarse             [] = new[128];
     int       h                  [] = new[32];
     foreach (coarse[i]) coarse[i] = 0;
     coarse[5] = seed;
@@ -343,7 +345,7 @@ module tb_pileup;
   int seed_leave_start;
   task automatic seed_leave_pixel(input int lpix);
     pix_ctx_t ctx = random_ctx();
-    int       coarse                  [] = new[256];
+    int       coarse             [] = new[256];
     int       h                  [] = new[64];
     foreach (coarse[i]) coarse[i] = 0;
     coarse[192] = 600;
@@ -352,16 +354,16 @@ module tb_pileup;
     row_cfg[0].coarse_spads_log2 = 3'd0;
     row_cfg[0].coarse_dead_span = 0;
     add_block(1'b0, 1'b0, lpix, 0, 256, coarse, ctx, 1'b1, 1'b1);
-    row_cfg[1].fine_spads_log2    = 3'd0;
-    row_cfg[1].fine_dead_span     = 64;
-    row_cfg[1].fine_width         = 2'd1;
-    row_cfg[1].coarse_width       = 2'd0;
-    zoom[1][lpix].coarse_denom    = 1000;
+    row_cfg[1].fine_spads_log2     = 3'd0;
+    row_cfg[1].fine_dead_span      = 64;
+    row_cfg[1].fine_width          = 2'd1;
+    row_cfg[1].coarse_width        = 2'd0;
+    zoom[1][lpix].coarse_denom     = 1000;
     zoom[1][lpix].windows[0].valid = 1'b1;
     zoom[1][lpix].windows[0].start = 3200;
     foreach (h[i]) h[i] = 0;
-    h[4]  = 8;
-    h[8]  = 4;
+    h[4] = 8;
+    h[8] = 4;
     h[20] = 10;
     seed_leave_start = exp_q.size();
     add_block(1'b1, 1'b1, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
@@ -409,9 +411,8 @@ module tb_pileup;
         if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
         // starts inside the first 127 coarse bins, which every coarse block holds
         for (int w = 0; w < 4; w++) begin
-          zoom[parity][lpix].windows[w].start = STAMP_W'($urandom_range(
-              0, 127 << (4 + int'(row_cfg[parity].coarse_width))
-          ));
+          zoom[parity][lpix].windows[w].start =
+              STAMP_W'($urandom_range(0, 127 << (4 + int'(row_cfg[parity].coarse_width))));
           if ($urandom_range(0, 3) == 0) zoom[parity][lpix].windows[w].valid = 1'b0;
         end
       end
