@@ -1,0 +1,1 @@
+-f rtl/mlh_sim.f
