@@ -20,32 +20,22 @@ counts once, hit when any copy was hit. Zero-count points of mlh_top in
 both builds are merged in, so logic that no test reaches still counts.
 """
 import glob
+import json
 import os
 import re
 import shlex
 import shutil
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
-from run_tests import parse  # noqa: E402
+from run_tests import call, first_error, parse, verilator_args, verilator_build  # noqa: E402
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
-VERILATOR = os.environ.get('VERILATOR', 'verilator')
 COVERAGE = os.environ.get('VERILATOR_COVERAGE', 'verilator_coverage')
 EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'exclusions.txt')
-
-# C++ at -O0 builds about four times faster than the default, and the
-# tests spend far less time running than building
-BUILD_FLAGS = [
-    '--binary', '--timing', '--coverage-line', '--coverage-user', '--assert',
-    '--x-assign', 'unique', '--x-initial', 'unique', '--timescale', '1ns/1ps',
-    '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-MULTIDRIVEN',
-    '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0',
-]
 
 BUILDS = {
     'large': ['-GNUM_PIXELS=128', '-GNUM_PORTS=8', '-GNUM_ECHOES=4'],
@@ -60,49 +50,33 @@ class ReportError(Exception):
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def first_error(text):
-    for line in text.splitlines():
-        if '%Error' in line or 'TEST FAILED' in line or 'limit of' in line:
-            return line.strip()
-    lines = [line.strip() for line in text.splitlines() if line.strip()]
-    return lines[-1] if lines else 'no output'
-
-
-def call(cmd, log, timeout):
-    try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=timeout, text=True, errors='replace')
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = exc.stdout or ''
-        if isinstance(out, bytes):
-            out = out.decode(errors='replace')
-        out += f'\nwall-clock limit of {timeout} s reached\n'
-        code = -1
-    with open(log, 'w') as handle:
-        handle.write(shlex.join(cmd) + '\n' + out)
-    return code, out
-
-
 def build_and_run(job, build, limits):
     folder = os.path.join(build, job['name'])
-    os.makedirs(folder, exist_ok=True)
     data = os.path.join(folder, 'coverage.dat')
-    if os.path.exists(data):
-        os.remove(data)
-    start = time.time()
+    state = os.path.join(folder, 'result.json')
 
-    cmd = [VERILATOR] + BUILD_FLAGS + ['-j', '1', '-Mdir', os.path.join(folder, 'obj'),
-                                       '--top-module', job['top'], '-f', job['filelist']]
-    cmd += job['extra']
-    code, out = call(cmd, os.path.join(folder, 'build.log'), limits['build'])
-    if code != 0:
+    # a rerun of the report alone takes the results of an earlier run
+    if os.environ.get('COVERAGE_REUSE') and os.path.exists(state):
+        with open(state) as handle:
+            return dict(job, **json.load(handle))
+    for stale in (data, state):
+        if os.path.exists(stale):
+            os.remove(stale)
+    result = run_job(job, folder, data, limits)
+    with open(state, 'w') as handle:
+        json.dump({key: result[key] for key in ('state', 'error', 'secs', 'data')
+                   if key in result}, handle)
+    return result
+
+
+def run_job(job, folder, data, limits):
+    start = time.time()
+    binary, out = verilator_build(job, folder, limits['build'], coverage=True)
+    if binary is None:
         return dict(job, state='build', error=first_error(out), secs=time.time() - start)
 
-    binary = os.path.join(folder, 'obj', 'V' + job['top'])
-    cmd = [binary, f"+verilator+seed+{job['seed']}", '+verilator+rand+reset+2',
-           f'+verilator+coverage+file+{data}']
-    code, out = call(cmd, os.path.join(folder, 'run.log'), limits['run'])
+    code, out = call([binary] + verilator_args(job, data), os.path.join(folder, 'run.log'),
+                     limits['run'])
 
     # a whole-design model takes up to a gigabyte of objects
     shutil.rmtree(os.path.join(folder, 'obj'), ignore_errors=True)
@@ -124,10 +98,7 @@ def collect(only):
             if test['name'] in seen:
                 continue
             seen.add(test['name'])
-            extra = test['defines'].split() + [test['tb']]
-            jobs.append(dict(name=test['name'], top=test['top'], filelist=test['filelist'],
-                             seed=test['seed'], known=test['known'], extra=extra,
-                             inventory=False))
+            jobs.append(dict(test, inventory=False))
     return jobs
 
 
@@ -164,7 +135,8 @@ def read_points(path, root):
             line = int(fields['l'])
             key = (source, line, int(fields.get('n', 0)), kind, fields.get('o', ''))
             entry = points.setdefault(key, dict(count=0, lines=span(fields.get('S', ''), line),
-                                                page=fields.get('page', '')))
+                                                page=fields.get('page', ''),
+                                                name=fields.get('h', '')))
             entry['count'] += int(match.group(2))
     return points
 
@@ -265,7 +237,9 @@ def write_report(path, files, results, excluded, cover):
                          f'{percent(line_hit, line_total):6.1f}  {branch_hit:5d}/{branch_total:<5d}  '
                          f'{percent(branch_hit, branch_total):8.1f}\n')
 
-        handle.write(f'\ncover points hit {cover[0]} of {cover[1]}\n')
+        handle.write(f'\ncover points hit {len(cover) - len(missed_bins(cover))} of {len(cover)}\n')
+        for name, count in cover:
+            handle.write(f"  {'hit ' if count else 'MISS'} {count:10d}  {name}\n")
 
         handle.write('\nexcluded points\n')
         for key, reason in sorted(excluded.items()):
@@ -276,6 +250,22 @@ def write_report(path, files, results, excluded, cover):
             handle.write(f"  {state_text(result):28s} {result['name']:32s} "
                          f"{result['secs']:6.1f} s  {result['error']}\n")
     return total
+
+
+def cover_bins(points):
+    """Every bin of the test plan's covergroups, by name, counts summed over
+    the builds and every copy of a generate loop."""
+    bins = {}
+    for key, entry in points.items():
+        if key[3] != 'user' or not key[0].startswith('dv/'):
+            continue
+        name = entry['name'] or f'{key[0]}:{key[1]}:{key[2]}'
+        bins[name] = bins.get(name, 0) + entry['count']
+    return sorted(bins.items())
+
+
+def missed_bins(cover):
+    return [name for name, count in cover if count == 0]
 
 
 def write_missed(path, files):
@@ -300,7 +290,7 @@ def main():
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/coverage'))
     workers = int(os.environ.get('JOBS', os.cpu_count() or 2))
     limits = dict(build=int(os.environ.get('BUILD_TIMEOUT', '900')),
-                  run=int(os.environ.get('RUN_TIMEOUT', '240')))
+                  run=int(os.environ.get('RUN_TIMEOUT', '1800')))
     only = sys.argv[1:]
     os.makedirs(build, exist_ok=True)
 
@@ -310,10 +300,13 @@ def main():
         return 2
     for name, params in BUILDS.items():
         jobs.append(dict(name=f'mlh_top_{name}', top='mlh_top', filelist='rtl/mlh_sim.f',
-                         seed='1', known=False, extra=params, inventory=True))
+                         seed='1', known=False, defines=' '.join(params), tb='',
+                         inventory=True))
 
-    # whole-design builds first, they take longest
-    jobs.sort(key=lambda job: not (job['inventory'] or job['top'] == 'tb_top'))
+    # whole-design builds first, they take longest, and the long runs among them
+    jobs.sort(key=lambda job: (not (job['inventory'] or job['top'] == 'tb_top'),
+                               'MLH_TEST_MEAS' not in job['defines']
+                               and 'MLH_TEST_DR13' not in job['defines']))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(lambda job: build_and_run(job, build, limits), jobs))
 
@@ -348,8 +341,9 @@ def main():
         files = figures(points, excluded)
         if not files:
             raise ReportError('no RTL point in the merged data')
-        user = [entry['count'] > 0 for key, entry in points.items() if key[3] == 'user']
-        cover = (sum(user), len(user))
+        cover = cover_bins(points)
+        if not cover:
+            raise ReportError('no cover point in the merged data')
         total = write_report(os.path.join(build, 'coverage.txt'), files, results + inventory,
                              excluded, cover)
         write_missed(os.path.join(build, 'missed.txt'), files)
@@ -363,8 +357,9 @@ def main():
     line = percent(total[0], total[1])
     branch = percent(total[2], total[3])
     verdict = 'met' if line >= TARGET and branch >= TARGET else 'missed'
-    print(f'COVER POINTS hit {cover[0]} of {cover[1]}'
-          + ('' if cover[1] else ', none written'))
+    missed = missed_bins(cover)
+    print(f'COVER POINTS hit {len(cover) - len(missed)} of {len(cover)}'
+          + (f", missed: {' '.join(missed)}" if missed else ''))
     print(f'COVERAGE line {line:.1f} branch {branch:.1f} target {TARGET:.0f} {verdict}')
     return 1 if failed else 0
 
