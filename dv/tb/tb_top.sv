@@ -210,6 +210,35 @@ module tb_top;
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
 
+  mlh_tb_cover #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_cover (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_ev_valid  (ev_valid),
+      .i_ev_seg    (ev_seg),
+      .i_ev_data   (ev_data),
+      .i_ev_parity (ev_parity),
+      .i_stats     (dut.stats),
+      .i_tvalid    (tvalid),
+      .i_tready    (tready),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_pready    (pready),
+      .i_pslverr   (pslverr),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_row_start (dut.row_start),
+      .i_row_parity(dut.row_parity),
+      .i_row_cfg   (dut.row_cfg),
+      .i_seq_state (dut.u_shot_seq.state_r),
+      .i_seq_fine  (dut.u_shot_seq.ctx_r.pass),
+      .i_meas_valid(dut.meas_valid),
+      .i_meas_ready(dut.meas_ready),
+      .i_meas      (dut.meas)
+  );
+
   // ===========================================================================
   // Test state
   // ===========================================================================

@@ -3,3 +3,4 @@
 // =============================================================================
 -f rtl/mlh_sim.f
 -f dv/tb/env.f
+dv/tb/mlh_tb_cover.sv
