@@ -1467,34 +1467,114 @@ module tb_top;
             ));
     end
 `elsif MLH_TEST_MEAS
-    // throughput, zoom and row latency and accuracy in one run
-    test_name =
-        $sformatf("top_meas_b%0d_w%0d_s%0d", `MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
-    quick_cfg(`MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
-    cfg.fine_bins  = 64;
-    cfg.fine_width = `MLH_MEAS_FINE_WIDTH;
-`ifdef MLH_MEAS_COARSE_DUMP
-    test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
-    cfg.dump_coarse = 1'b1;
-`else
-    cfg.dump_coarse = 1'b0;
+    // throughput, zoom and row latency and accuracy over one or more rows
+    begin
+      int    rows_run;
+      int    targets;
+      int    period;
+      int    range;
+      real   zoom_worst;
+      real   row_worst;
+      int    photon_seed;
+      string measure_name;
+      photon_seed = 0;
+      rows_run = 1;
+      targets = 1;
+      period = 1125;
+`ifdef MLH_MEAS_ROWS
+      rows_run = `MLH_MEAS_ROWS;
 `endif
-    cfg.shot_period = 1125;
-    if (cfg.retire_time > 8 * cfg.shot_period) cfg.shot_period = cfg.retire_time / 8 + 1;
-    default_scene(0.0, 6.0);
-    for (int p = 0; p < NUM_PIXELS; p++)
-    u_sensor.scene.ambient[p] = 2.0 / real'(u_sensor.scene.gate_steps);
-    u_sensor.scene.burst_pixel = 17;
-    u_sensor.scene.burst_start = cfg.coarse_range() / 2;
-    u_sensor.scene.burst_every = 4;
-    u_sink.stall_percent = 25;
-    // a 1,024-shot pass at this load needs millions of cycles, more than the
-    // run time of one test allows, so such a run ends here without a figure
-    u_watchdog.limit = 150_000;
-    apply_reset(8);
-    run_rows(1);
-    measure_latency(0);
-    measure_accuracy(0, 1'b1);
+`ifdef MLH_MEAS_TARGETS
+      targets = `MLH_MEAS_TARGETS;
+`endif
+`ifdef MLH_MEAS_PERIOD
+      period = `MLH_MEAS_PERIOD;
+`endif
+      test_name = $sformatf("top_meas_b%0d_w%0d", `MLH_MEAS_BINS, `MLH_MEAS_WIDTH);
+      if (`MLH_MEAS_FINE_WIDTH != `MLH_MEAS_WIDTH)
+        test_name = $sformatf("%s_f%0d", test_name, `MLH_MEAS_FINE_WIDTH);
+      if (period != 1125) test_name = $sformatf("%s_p%0d", test_name, period);
+      test_name = $sformatf("%s_s%0d", test_name, `MLH_MEAS_SHOTS);
+      quick_cfg(`MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
+      cfg.fine_bins  = 64;
+      cfg.fine_width = `MLH_MEAS_FINE_WIDTH;
+`ifdef MLH_MEAS_COARSE_DUMP
+      test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
+      cfg.dump_coarse = 1'b1;
+`else
+      cfg.dump_coarse = 1'b0;
+`endif
+      // 8 tags in flight bound the shot rate at one shot an eighth retire time
+      cfg.shot_period = period;
+      if (cfg.retire_time > 8 * cfg.shot_period) cfg.shot_period = cfg.retire_time / 8 + 1;
+
+      // six signal photons a shot split over the targets, two ambient a gate
+      default_scene(0.0, 6.0);
+`ifdef MLH_MEAS_RESEED
+      // photons drawn from the test seed, so seeds add independent echoes
+      photon_seed = $urandom;
+      u_sensor.reseed(longint'(photon_seed));
+`endif
+      range = cfg.coarse_range();
+      for (int p = 0; p < NUM_PIXELS && targets > 1; p++) begin
+        u_sensor.scene.targets[p].delete();
+        for (int k = 0; k < targets; k++) begin
+          int slot;
+          int offset;
+          slot   = range / targets;
+          offset = (p * 977) % (slot / 4) - slot / 8;
+          u_sensor.scene.add_target(p, real'(slot * k + slot / 2 + offset), 6.0 / real'(targets));
+        end
+      end
+      for (int p = 0; p < NUM_PIXELS; p++)
+      u_sensor.scene.ambient[p] = 2.0 / real'(u_sensor.scene.gate_steps);
+      u_sensor.scene.burst_pixel = 17;
+      u_sensor.scene.burst_start = range / 2;
+      u_sensor.scene.burst_every = 4;
+      u_sink.stall_percent = 25;
+
+      // both passes of every row, their readout and the register setup
+      u_watchdog.limit = longint'(rows_run) *
+          (longint'(cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 40_000) + 60_000;
+      apply_reset(8);
+      run_rows(rows_run);
+
+      zoom_worst = 0.0;
+      row_worst  = 0.0;
+      for (int r = 0; r < rows_run; r++) begin
+        real zoom_us;
+        real row_us;
+        int  last;
+        last = ((r + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[r + 1] :
+                u_sink.beats.size()) - 1;
+        zoom_us = real'(rows[r].first_fine_fire - rows[r].last_coarse_fire) * CLK_PERIOD_NS / 1000.0;
+        row_us = real'(u_sink.beat_cycle[last] - rows[r].last_fine_fire) * CLK_PERIOD_NS / 1000.0;
+        if (zoom_us > zoom_worst) zoom_worst = zoom_us;
+        if (row_us > row_worst) row_worst = row_us;
+      end
+      measure($sformatf("%s_zoom_latency", test_name), zoom_worst, "us", 12.0, 1'b1);
+      measure($sformatf("%s_row_latency", test_name), row_worst, "us", 15.0, 1'b1);
+
+      // each row is compared on its own, the run summary adds the rows up
+      measure_name = test_name;
+      for (int r = 0; r < rows_run; r++) begin
+        string name;
+        int    code;
+        // the file name carries the photon seed, so two seeds can run at once
+        test_name = $sformatf("%s_%08h", measure_name, photon_seed);
+        name = write_accuracy_file(rows[r], r);
+        test_name = measure_name;
+        code = $system(
+            $sformatf(
+                "python3 dv/model/accuracy.py --measure --name %s_accuracy_row%0d %s",
+                test_name,
+                r,
+                name
+            )
+        );
+        check(code == 0, $sformatf("floating-point model exit code %0d on %s", code, name));
+      end
+    end
     begin
       int dropped;
       int value;
