@@ -16,18 +16,19 @@ SIM_LIST     := rtl/mlh_sim.f
 
 VERILATOR    ?= verilator
 SLANG        ?= slang
+SIM          ?=
 
-export SIM_CMD
+export SIM_CMD SIM
 
-.PHONY: all ci lint lint-verilator lint-slang elab test synth formal mutants coverage clean print-tools
+.PHONY: all ci lint lint-verilator lint-slang elab test synth formal mutants coverage measure clean print-tools
 
 all: lint elab test
 
 # checks run on every landing
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 print-tools:
-	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby yosys python3
+	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby yosys python3 g++ make
 
 # -----------------------------------------------------------------------------
 # Lint, each shipped build
@@ -49,7 +50,7 @@ lint-slang:
 $(BUILD):
 	mkdir -p $(BUILD)
 
-lint-verilator lint-slang elab test: | $(BUILD)
+lint-verilator lint-slang elab test coverage measure: | $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis reader, no latch, loop or undriven net
@@ -61,8 +62,19 @@ elab:
 # -----------------------------------------------------------------------------
 # Self-checking tests, fixed seeds, random initial state, assertions on
 # -----------------------------------------------------------------------------
+# SIM=verilator runs the same lists in Verilator
 test:
-	BUILD_DIR=$(BUILD)/tests python3 dv/run_tests.py $(TESTS)
+	BUILD_DIR=$(BUILD)/tests$(if $(SIM),_$(SIM)) python3 dv/run_tests.py $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Targets at both ends of the bin-width and shot-count ranges
+# -----------------------------------------------------------------------------
+MEASURE_LIST := dv/tests/measure/measure.list
+
+measure:
+	TEST_LIST=$(MEASURE_LIST) BUILD_DIR=$(BUILD)/measure$(if $(SIM),_$(SIM)) \
+	  SUMMARY=$(BUILD)/measure$(if $(SIM),_$(SIM))/summary.txt TEST_TIMEOUT=7200 \
+	  python3 dv/run_tests.py $(TESTS)
 
 # -----------------------------------------------------------------------------
 # Synthesis of each build at the slow corner
@@ -100,7 +112,7 @@ mutants: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL in Verilator
 # -----------------------------------------------------------------------------
-coverage: | $(BUILD)
+coverage:
 	BUILD_DIR=$(BUILD)/coverage VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py $(TESTS)
 
 clean:
