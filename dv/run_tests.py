@@ -15,6 +15,7 @@ import glob
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -59,16 +60,17 @@ def parse(path, only):
 def call(cmd, log, timeout, header=None):
     """Runs cmd, writes its output to log and returns the exit code and output.
     A wall-clock time-out returns -1."""
-    try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=timeout, text=True, errors='replace')
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = exc.stdout or ''
-        if isinstance(out, bytes):
-            out = out.decode(errors='replace')
-        out += f'\nwall-clock limit of {timeout} s reached\n'
-        code = -1
+    # a session of its own, so a time-out also ends the compilers a build started
+    with subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          errors='replace', start_new_session=True) as proc:
+        try:
+            out, _ = proc.communicate(timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            out, _ = proc.communicate()
+            out = (out or '') + f'\nwall-clock limit of {timeout} s reached\n'
+            code = -1
     with open(log, 'w') as handle:
         handle.write((header or shlex.join(cmd)) + '\n' + out)
     return code, out
