@@ -1496,8 +1496,11 @@ module tb_top;
       if (period != 1125) test_name = $sformatf("%s_p%0d", test_name, period);
       test_name = $sformatf("%s_s%0d", test_name, `MLH_MEAS_SHOTS);
       quick_cfg(`MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
-      cfg.fine_bins  = 64;
+      cfg.fine_bins = 64;
       cfg.fine_width = `MLH_MEAS_FINE_WIDTH;
+      // pile-up correction for the 16 SPADs a pixel of the scene
+      cfg.coarse_spads_log2 = 4;
+      cfg.fine_spads_log2 = 4;
 `ifdef MLH_MEAS_COARSE_DUMP
       test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
       cfg.dump_coarse = 1'b1;
