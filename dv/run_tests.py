@@ -57,12 +57,26 @@ def parse(path, only):
     return tests
 
 
+RUNNING = set()
+
+
+def stop_running(signum, frame):
+    for group in list(RUNNING):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def call(cmd, log, timeout, header=None):
     """Runs cmd, writes its output to log and returns the exit code and output.
     A wall-clock time-out returns -1."""
-    # a session of its own, so a time-out also ends the compilers a build started
+    # a session of its own, so a time-out also ends the compilers a build
+    # started, and stop_running ends it when the run itself is stopped
     with subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                           errors='replace', start_new_session=True) as proc:
+        RUNNING.add(proc.pid)
         try:
             out, _ = proc.communicate(timeout=timeout)
             code = proc.returncode
@@ -71,6 +85,8 @@ def call(cmd, log, timeout, header=None):
             out, _ = proc.communicate()
             out = (out or '') + f'\nwall-clock limit of {timeout} s reached\n'
             code = -1
+        finally:
+            RUNNING.discard(proc.pid)
     with open(log, 'w') as handle:
         handle.write((header or shlex.join(cmd)) + '\n' + out)
     return code, out
@@ -205,6 +221,8 @@ def summarize(results, path):
 # Main
 # -----------------------------------------------------------------------------
 def main():
+    for number in (signal.SIGINT, signal.SIGTERM):
+        signal.signal(number, stop_running)
     simulator = os.environ.get('SIM', '') or 'default'
     template = os.environ.get('SIM_CMD')
     if simulator != 'verilator' and not template:

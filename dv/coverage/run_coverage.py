@@ -25,12 +25,14 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
-from run_tests import call, first_error, parse, verilator_args, verilator_build  # noqa: E402
+from run_tests import (call, first_error, parse, stop_running, verilator_args,  # noqa: E402
+                       verilator_build)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -286,6 +288,8 @@ def state_text(result):
 # Main
 # -----------------------------------------------------------------------------
 def main():
+    for number in (signal.SIGINT, signal.SIGTERM):
+        signal.signal(number, stop_running)
     root = os.getcwd()
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/coverage'))
     workers = int(os.environ.get('JOBS', os.cpu_count() or 2))
