@@ -254,15 +254,25 @@ def write_report(path, files, results, excluded, cover):
     return total
 
 
-def cover_bins(points):
+def cover_bins(paths, root):
     """Every bin of the test plan's covergroups, by name, counts summed over
-    the builds and every copy of a generate loop."""
+    the tests. A group counts in a test only where its started bin, sampled
+    once at time zero, reads exactly one, because Verilator leaves stale
+    counts in a group that a test never samples."""
     bins = {}
-    for key, entry in points.items():
-        if key[3] != 'user' or not key[0].startswith('dv/'):
-            continue
-        name = entry['name'] or f'{key[0]}:{key[1]}:{key[2]}'
-        bins[name] = bins.get(name, 0) + entry['count']
+    for path in paths:
+        groups = {}
+        for key, entry in read_points(path, root).items():
+            if key[3] != 'user' or not key[0].startswith('dv/') or not entry['name']:
+                continue
+            group = entry['name'].split('.', 1)[0]
+            groups.setdefault(group, {})[entry['name']] = entry['count']
+        for group, counts in groups.items():
+            valid = counts.get(f'{group}.cp_started.started') == 1
+            for name, count in counts.items():
+                if name.endswith('.cp_started.started'):
+                    continue
+                bins[name] = bins.get(name, 0) + (count if valid else 0)
     return sorted(bins.items())
 
 
@@ -345,7 +355,7 @@ def main():
         files = figures(points, excluded)
         if not files:
             raise ReportError('no RTL point in the merged data')
-        cover = cover_bins(points)
+        cover = cover_bins([r['data'] for r in results if r['state'] == 'pass'], root)
         if not cover:
             raise ReportError('no cover point in the merged data')
         total = write_report(os.path.join(build, 'coverage.txt'), files, results + inventory,

@@ -46,7 +46,8 @@ module mlh_tb_cover
   } pin_fault_e;
 
   covergroup pin_fault_cg with function sample (int port, int fault);
-    cp_port: coverpoint port {bins port[] = {[0 : NUM_PORTS - 1]};}
+    cp_started: coverpoint fault {bins started = {-1};}
+    cp_port: coverpoint port iff (fault >= 0) {bins port[] = {[0 : NUM_PORTS - 1]};}
     cp_fault: coverpoint fault {
       bins parity_upper = {FAULT_PARITY_UPPER};
       bins parity_lower = {FAULT_PARITY_LOWER};
@@ -81,7 +82,8 @@ module mlh_tb_cover
   // Link error classes counted by the block
   // ===========================================================================
   covergroup link_class_cg with function sample (int port, int kind);
-    cp_port: coverpoint port {bins port[] = {[0 : NUM_PORTS - 1]};}
+    cp_started: coverpoint kind {bins started = {-1};}
+    cp_port: coverpoint port iff (kind >= 0) {bins port[] = {[0 : NUM_PORTS - 1]};}
     cp_class: coverpoint kind {
       bins single = {STAT_P_SINGLE};
       bins multi = {STAT_P_MULTI};
@@ -109,6 +111,7 @@ module mlh_tb_cover
   // Stream stall pattern
   // ===========================================================================
   covergroup stall_cg with function sample (int cycles);
+    cp_started: coverpoint cycles {bins started = {-1};}
     cp_stall: coverpoint cycles {
       bins none = {0};
       bins short_stall = {[1 : 3]};
@@ -134,26 +137,27 @@ module mlh_tb_cover
   // ===========================================================================
   // Bin widths and counts of every row
   // ===========================================================================
-  covergroup row_cfg_cg with function sample (row_cfg_t cfg);
-    cp_coarse_width: coverpoint cfg.coarse_width;
-    cp_fine_width: coverpoint cfg.fine_width;
+  covergroup row_cfg_cg with function sample (row_cfg_t cfg, int mark);
+    cp_started: coverpoint mark {bins started = {-1};}
+    cp_coarse_width: coverpoint cfg.coarse_width iff (mark >= 0);
+    cp_fine_width: coverpoint cfg.fine_width iff (mark >= 0);
     cp_widths: coverpoint {
       cfg.coarse_width, cfg.fine_width
-    } {
+    } iff (mark >= 0) {
       bins coarse_1ns_fine_62ps = {4'b00_00};
       bins coarse_1ns_fine_500ps = {4'b00_11};
       bins coarse_8ns_fine_500ps = {4'b11_11};
     }
-    cp_coarse_bins: coverpoint cfg.coarse_bins {
+    cp_coarse_bins: coverpoint cfg.coarse_bins iff (mark >= 0) {
       bins lowest = {128}; bins middle = {[129 : 511]}; bins highest = {512};
     }
-    cp_fine_bins: coverpoint cfg.fine_bins {
+    cp_fine_bins: coverpoint cfg.fine_bins iff (mark >= 0) {
       bins lowest = {16}; bins middle = {[17 : 63]}; bins highest = {64};
     }
-    cp_coarse_shots: coverpoint cfg.coarse_shots {
+    cp_coarse_shots: coverpoint cfg.coarse_shots iff (mark >= 0) {
       bins lowest = {16}; bins middle = {[17 : 1023]}; bins highest = {1024};
     }
-    cp_fine_shots: coverpoint cfg.fine_shots {
+    cp_fine_shots: coverpoint cfg.fine_shots iff (mark >= 0) {
       bins lowest = {16}; bins middle = {[17 : 1023]}; bins highest = {1024};
     }
   endgroup
@@ -166,7 +170,7 @@ module mlh_tb_cover
   always @(posedge i_clk) begin
     row_loaded_r        <= i_rst_n && i_row_start;
     row_loaded_parity_r <= i_row_parity;
-    if (row_loaded_r) row_cfg_cover.sample(i_row_cfg[row_loaded_parity_r]);
+    if (row_loaded_r) row_cfg_cover.sample(i_row_cfg[row_loaded_parity_r], 0);
   end
 
   // ===========================================================================
@@ -182,6 +186,7 @@ module mlh_tb_cover
   } phase_e;
 
   covergroup commit_cg with function sample (int phase, bit refused);
+    cp_started: coverpoint phase {bins started = {-1};}
     cp_phase: coverpoint phase {
       bins idle = {PHASE_IDLE};
       bins row_wait = {PHASE_ROW_WAIT};
@@ -190,7 +195,7 @@ module mlh_tb_cover
       bins fine = {PHASE_FINE};
       bins run_end = {PHASE_RUN_END};
     }
-    cp_refused: coverpoint refused;
+    cp_refused: coverpoint refused iff (phase >= 0);
   endgroup
 
   commit_cg commit_cover = new();
@@ -221,15 +226,31 @@ module mlh_tb_cover
   } position_e;
 
   covergroup echo_cg with function sample (int position, bit at_edge);
+    cp_started: coverpoint position {bins started = {-1};}
     cp_position: coverpoint position {
       bins first_bin = {ECHO_FIRST_BIN};
       bins middle = {ECHO_INSIDE};
       bins last_bin = {ECHO_LAST_BIN};
     }
-    cp_at_edge: coverpoint at_edge;
+    cp_at_edge: coverpoint at_edge iff (position >= 0);
   endgroup
 
   echo_cg echo_cover = new();
+
+  // ===========================================================================
+  // Start marks
+  // ===========================================================================
+  // A covergroup that is never sampled reports stale counts in Verilator, so
+  // every group is sampled once at time zero into its started bin only, and
+  // the coverage report trusts a group's counts only where that bin reads one.
+  initial begin
+    pin_fault_cover.sample(0, -1);
+    link_class_cover.sample(0, -1);
+    stall_cover.sample(-1);
+    row_cfg_cover.sample('0, -1);
+    commit_cover.sample(-1, 1'b0);
+    echo_cover.sample(-1, 1'b0);
+  end
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin

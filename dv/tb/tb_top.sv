@@ -764,19 +764,23 @@ module tb_top;
   covergroup record_cg with function sample (
       int echoes, bit at_edge, bit clamped, logic [7:0] flags
   );
+    cp_started: coverpoint echoes {bins started = {-1};}
     cp_echoes: coverpoint echoes {bins count[] = {[0 : 4]};}
-    cp_edge: coverpoint at_edge;
-    cp_clamped: coverpoint clamped;
-    cp_no_denom: coverpoint flags[FLAG_NO_DENOM];
-    cp_fallback: coverpoint flags[FLAG_FALLBACK];
-    cp_saturated: coverpoint flags[FLAG_SATURATED];
-    cp_discarded: coverpoint flags[FLAG_DISCARDED];
-    cp_overrun: coverpoint flags[FLAG_OVERRUN];
-    cp_link_err: coverpoint flags[FLAG_LINK_ERR];
-    cp_truncated: coverpoint flags[FLAG_TRUNCATED];
+    cp_edge: coverpoint at_edge iff (echoes >= 0);
+    cp_clamped: coverpoint clamped iff (echoes >= 0);
+    cp_no_denom: coverpoint flags[FLAG_NO_DENOM] iff (echoes >= 0);
+    cp_fallback: coverpoint flags[FLAG_FALLBACK] iff (echoes >= 0);
+    cp_saturated: coverpoint flags[FLAG_SATURATED] iff (echoes >= 0);
+    cp_discarded: coverpoint flags[FLAG_DISCARDED] iff (echoes >= 0);
+    cp_overrun: coverpoint flags[FLAG_OVERRUN] iff (echoes >= 0);
+    cp_link_err: coverpoint flags[FLAG_LINK_ERR] iff (echoes >= 0);
+    cp_truncated: coverpoint flags[FLAG_TRUNCATED] iff (echoes >= 0);
   endgroup
 
   record_cg record_cover = new();
+
+  // sampled once into its started bin only, see mlh_tb_cover
+  initial record_cover.sample(-1, 1'b0, 1'b0, '0);
 
   function automatic void sample_records();
     for (int r = 0; r < u_sink.packets; r++) begin
