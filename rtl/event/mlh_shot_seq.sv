@@ -205,7 +205,9 @@ module mlh_shot_seq
     end
   end
 
-  assign o_fire        = fire_r;
+  // gated by the reset, so a random start value of fire_r never reaches the
+  // laser before the first reset edge clears it
+  assign o_fire        = fire_r && i_rst_n;
   assign o_fire_dither = fire_dither_r;
 
   // ---------------------------------------------------------------------------
