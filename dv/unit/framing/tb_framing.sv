@@ -146,7 +146,7 @@ module tb_framing;
         pass_end_info.ctx.pass          <= PASS_FINE;
         pass_end_info.ctx.half          <= 1'b1;
         pass_end_info.ctx.parity        <= 1'(fine_ends);
-        fine_ends = fine_ends + 1;
+        fine_ends                       <= fine_ends + 1;
       end else if (($urandom % 30) == 0) begin
         pass_end                 <= 1'b1;
         pass_end_info.ctx.pass   <= PASS_COARSE;
