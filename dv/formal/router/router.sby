@@ -1,34 +1,41 @@
 # =============================================================================
-# router.sby : bounded proof that the router loses or duplicates no event
+# router.sby : router loses, repeats and splits no event
 # =============================================================================
-# Two ports, 2-entry port FIFOs and 2-entry bank queues. A depth of 12 fills
-# the port FIFOs and the bank queue of one bank from both ports and drains
-# them again. Each task proves one group of properties.
+# deliver : watched event and drain bound, by induction
+# whole   : whole pixel-shot discards and discard counts, by induction
+# cover   : reach of the properties from reset
 # Paths are relative to the repository root, where the job is started.
 
 [tasks]
-order
-watch
-drain
+deliver
+whole
+cover
 
 [options]
-mode bmc
-depth 12
+deliver: mode prove
+deliver: depth 2
+whole: mode prove
+whole: depth 2
+cover: mode cover
+cover: depth 20
+cover: vcd off
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 plugin -i slang
-order: read_slang -DSYNTHESIS -DFORMAL -DPROVE_ORDER --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_rr_arb.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router_fv.sv
-watch: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WATCH --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_rr_arb.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router_fv.sv
-drain: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DRAIN --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_rr_arb.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router_fv.sv
+deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
 prep -top mlh_router_fv
 
 [files]
 rtl/pkg/mlh_pkg.sv
 rtl/common/mlh_fifo.sv
-rtl/common/mlh_rr_arb.sv
+rtl/common/mlh_sat_counter.sv
+rtl/router/mlh_admit.sv
 rtl/router/mlh_bank_queue.sv
 rtl/router/mlh_crossbar.sv
+rtl/router/mlh_router.sv
 dv/formal/router/mlh_router_fv.sv
