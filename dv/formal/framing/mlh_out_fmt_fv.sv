@@ -18,15 +18,15 @@ module mlh_out_fmt_fv
   input logic i_rst_n,
 
   // formatter inputs
-  input logic                             i_stats_clear,
-  input row_cfg_t   [              1:0]   i_row_cfg,
-  input logic                             i_pass_end,
-  input pass_info_t                       i_pass_end_info,
-  input logic                             i_valid,
-  input range_out_t                       i_echo,
-  input logic       [NUM_ERR_SRC-1:0]     i_err_valid,
-  input err_event_t [NUM_ERR_SRC-1:0]     i_err,
-  input logic                             i_tready,
+  input logic                         i_stats_clear,
+  input row_cfg_t   [            1:0] i_row_cfg,
+  input logic                         i_pass_end,
+  input pass_info_t                   i_pass_end_info,
+  input logic                         i_valid,
+  input range_out_t                   i_echo,
+  input logic       [NUM_ERR_SRC-1:0] i_err_valid,
+  input err_event_t [NUM_ERR_SRC-1:0] i_err,
+  input logic                         i_tready,
 
   // watch selection
   input logic                           i_watch,
@@ -47,17 +47,17 @@ module mlh_out_fmt_fv
   output logic [15:0] o_errors_checked
 );
 
-  localparam int ERR_DEPTH  = 16;
-  localparam int LEVEL_W    = $clog2(ERR_DEPTH + 1);
-  localparam int SEQ_W      = 6;
-  localparam int ROWCNT_W   = 4;
-  localparam int BEAT_W     = $clog2(2 * NUM_PIXELS + ERR_DEPTH + 3);
-  localparam int FOUND_W    = 3;
-  localparam int LAST_PIX   = 2 * NUM_PIXELS;
+  localparam int ERR_DEPTH = 16;
+  localparam int LEVEL_W = $clog2(ERR_DEPTH + 1);
+  localparam int SEQ_W = 6;
+  localparam int ROWCNT_W = 4;
+  localparam int BEAT_W = $clog2(2 * NUM_PIXELS + ERR_DEPTH + 3);
+  localparam int FOUND_W = 3;
+  localparam int LAST_PIX = 2 * NUM_PIXELS;
   localparam int PROGRESS_W = 8;
 
-  localparam logic [3:0] BEAT_HEADER  = 4'hA;
-  localparam logic [3:0] BEAT_ERROR   = 4'hE;
+  localparam logic [3:0] BEAT_HEADER = 4'hA;
+  localparam logic [3:0] BEAT_ERROR = 4'hE;
   localparam logic [3:0] BEAT_TRAILER = 4'hF;
 
   // ===========================================================================
@@ -97,19 +97,19 @@ module mlh_out_fmt_fv
   // ===========================================================================
   // Input rows
   // ===========================================================================
-  logic                               item_take;
-  logic                               fine_end;
-  logic [NUM_PIXELS-1:0]              pix_open_r;
-  logic [NUM_PIXELS-1:0]              pix_done_r;
-  logic [NUM_PIXELS-1:0]              pix_done_nxt;
-  logic [  ROWCNT_W-1:0]              in_rows_r;
-  logic [  ROWCNT_W-1:0]              fine_ends_r;
-  logic [  ROWCNT_W-1:0]              closed_r;
-  logic [           1:0][       15:0] end_row_r;
-  logic [           1:0]              end_parity_r;
-  logic                               item_pixel_ok;
-  logic                               item_order_ok;
-  logic                               pass_end_ok;
+  logic                        item_take;
+  logic                        fine_end;
+  logic [NUM_PIXELS-1:0]       pix_open_r;
+  logic [NUM_PIXELS-1:0]       pix_done_r;
+  logic [NUM_PIXELS-1:0]       pix_done_nxt;
+  logic [  ROWCNT_W-1:0]       in_rows_r;
+  logic [  ROWCNT_W-1:0]       fine_ends_r;
+  logic [  ROWCNT_W-1:0]       closed_r;
+  logic [           1:0][15:0] end_row_r;
+  logic [           1:0]       end_parity_r;
+  logic                        item_pixel_ok;
+  logic                        item_order_ok;
+  logic                        pass_end_ok;
 
   assign item_take = i_valid && o_ready;
   assign fine_end  = i_pass_end && (i_pass_end_info.ctx.pass == PASS_FINE);
@@ -154,7 +154,7 @@ module mlh_out_fmt_fv
         end
       end
       if (fine_end) begin
-        fine_ends_r                 <= fine_ends_r + 1'b1;
+        fine_ends_r                  <= fine_ends_r + 1'b1;
         end_row_r[fine_ends_r[0]]    <= i_pass_end_info.row;
         end_parity_r[fine_ends_r[0]] <= i_pass_end_info.ctx.parity;
       end
@@ -167,26 +167,26 @@ module mlh_out_fmt_fv
   // ===========================================================================
   // Beat position in the packet
   // ===========================================================================
-  logic              beat_take;
-  logic              tvalid_q;
-  logic              beat_take_q;
-  logic              new_beat;
-  logic [       3:0] beat_type;
-  logic [BEAT_W-1:0] beat_r;
+  logic                beat_take;
+  logic                tvalid_q;
+  logic                beat_take_q;
+  logic                new_beat;
+  logic [         3:0] beat_type;
+  logic [  BEAT_W-1:0] beat_r;
   logic [ROWCNT_W-1:0] out_rows_r;
-  logic [      15:0] pkt_row_r;
-  logic              pkt_parity_r;
-  logic [LEVEL_W:0]  pkt_errors_r;
-  logic [LEVEL_W:0]  exp_errors_r;
-  logic              is_header;
-  logic              is_pixel;
-  logic              is_tail;
-  logic              is_trailer;
-  logic              stall_q;
-  logic [AXIS_W-1:0] tdata_q;
-  logic              tlast_q;
-  logic              trailer_take_q;
-  logic              trailer_parity_q;
+  logic [        15:0] pkt_row_r;
+  logic                pkt_parity_r;
+  logic [   LEVEL_W:0] pkt_errors_r;
+  logic [   LEVEL_W:0] exp_errors_r;
+  logic                is_header;
+  logic                is_pixel;
+  logic                is_tail;
+  logic                is_trailer;
+  logic                stall_q;
+  logic [  AXIS_W-1:0] tdata_q;
+  logic                tlast_q;
+  logic                trailer_take_q;
+  logic                trailer_parity_q;
 
   assign beat_take  = o_tvalid && i_tready;
   assign beat_type  = o_tdata[127:124];
@@ -237,10 +237,10 @@ module mlh_out_fmt_fv
   end
 
   // expected fields of each beat class
-  logic            header_ok;
-  logic            pixel_ok;
-  logic            tail_ok;
-  logic            trailer_ok;
+  logic               header_ok;
+  logic               pixel_ok;
+  logic               tail_ok;
+  logic               trailer_ok;
   logic [PIXEL_W-1:0] beat_pixel;
 
   assign beat_pixel = PIXEL_W'((beat_r - 1'b1) >> 1);
@@ -262,15 +262,15 @@ module mlh_out_fmt_fv
   // An entry leaves the model queue when its beat enters the output register,
   // seen as a new error beat on the stream, because the formatter frees the
   // entry at that load and not at the acceptance of the beat.
-  logic [1:0][LEVEL_W-1:0]                     ref_level_r;
-  logic [1:0][LEVEL_W-1:0]                     ref_level;
-  logic [1:0][  SEQ_W-1:0]                     ref_wr_r;
-  logic [1:0][  SEQ_W-1:0]                     ref_rd_r;
-  logic [1:0]                                  ref_pop;
-  logic [1:0][LEVEL_W-1:0]                     ref_written;
-  logic [NUM_ERR_SRC-1:0]                      err_write;
-  logic [NUM_ERR_SRC-1:0][LEVEL_W-1:0]         err_rank;
-  logic                                        err_beat_new;
+  logic [            1:0][LEVEL_W-1:0] ref_level_r;
+  logic [            1:0][LEVEL_W-1:0] ref_level;
+  logic [            1:0][  SEQ_W-1:0] ref_wr_r;
+  logic [            1:0][  SEQ_W-1:0] ref_rd_r;
+  logic [            1:0]              ref_pop;
+  logic [            1:0][LEVEL_W-1:0] ref_written;
+  logic [NUM_ERR_SRC-1:0]              err_write;
+  logic [NUM_ERR_SRC-1:0][LEVEL_W-1:0] err_rank;
+  logic                                err_beat_new;
 
   assign err_beat_new = new_beat && is_tail && (beat_type == BEAT_ERROR);
 
@@ -281,7 +281,7 @@ module mlh_out_fmt_fv
       ref_written[parity] = '0;
     end
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
-      err_rank[src]  = ref_written[i_err[src].parity];
+      err_rank[src] = ref_written[i_err[src].parity];
       err_write[src] = i_err_valid[src]
                        && (ref_level[i_err[src].parity] + ref_written[i_err[src].parity]
                            < LEVEL_W'(ERR_DEPTH));
@@ -312,13 +312,13 @@ module mlh_out_fmt_fv
   // ===========================================================================
   // Watched error event
   // ===========================================================================
-  logic                 err_armed_r;
-  logic                 err_watch_parity_r;
-  logic [  SEQ_W-1:0]   err_watch_index_r;
-  err_event_t           err_watch_r;
-  logic                 err_watch_out;
-  logic                 err_watch_ok;
-  logic [15:0]          errors_checked_r;
+  logic                   err_armed_r;
+  logic                   err_watch_parity_r;
+  logic       [SEQ_W-1:0] err_watch_index_r;
+  err_event_t             err_watch_r;
+  logic                   err_watch_out;
+  logic                   err_watch_ok;
+  logic       [     15:0] errors_checked_r;
 
   assign err_watch_out = err_armed_r && ref_pop[err_watch_parity_r]
                          && (ref_rd_r[err_watch_parity_r] == err_watch_index_r);
@@ -342,34 +342,34 @@ module mlh_out_fmt_fv
       errors_checked_r <= errors_checked_r + 1'b1;
     end else if (!err_armed_r && i_err_watch && (int'(i_err_watch_src) < NUM_ERR_SRC)
                  && err_write[i_err_watch_src]) begin
-      err_armed_r        <= 1'b1;
+      err_armed_r <= 1'b1;
       err_watch_parity_r <= i_err[i_err_watch_src].parity;
       err_watch_index_r  <= ref_wr_r[i_err[i_err_watch_src].parity]
                             + SEQ_W'(err_rank[i_err_watch_src]);
-      err_watch_r        <= i_err[i_err_watch_src];
+      err_watch_r <= i_err[i_err_watch_src];
     end
   end
 
   // ===========================================================================
   // Watched pixel record
   // ===========================================================================
-  logic                                   armed_r;
-  logic                                   watch_done_r;
-  logic [    PIXEL_W-1:0]                 watch_pixel_r;
-  logic [   ROWCNT_W-1:0]                 watch_row_r;
-  logic [    FOUND_W-1:0]                 watch_found_r;
-  echo_rec_t [MAX_WINDOWS-1:0]            watch_echo_r;
-  logic [  AMBIENT_W-1:0]                 watch_ambient_r;
-  pix_flags_t                             watch_flags_r;
-  logic                                   watch_first;
-  logic                                   watch_item;
-  logic                                   watch_beat0;
-  logic                                   watch_beat1;
-  logic                                   record0_ok;
-  logic                                   record1_ok;
-  logic [    FOUND_W-1:0]                 watch_count;
-  pix_flags_t                             watch_flags;
-  logic [15:0]                            records_checked_r;
+  logic                         armed_r;
+  logic                         watch_done_r;
+  logic       [    PIXEL_W-1:0] watch_pixel_r;
+  logic       [   ROWCNT_W-1:0] watch_row_r;
+  logic       [    FOUND_W-1:0] watch_found_r;
+  echo_rec_t  [MAX_WINDOWS-1:0] watch_echo_r;
+  logic       [  AMBIENT_W-1:0] watch_ambient_r;
+  pix_flags_t                   watch_flags_r;
+  logic                         watch_first;
+  logic                         watch_item;
+  logic                         watch_beat0;
+  logic                         watch_beat1;
+  logic                         record0_ok;
+  logic                         record1_ok;
+  logic       [    FOUND_W-1:0] watch_count;
+  pix_flags_t                   watch_flags;
+  logic       [           15:0] records_checked_r;
 
   assign watch_first = !armed_r && i_watch && item_take && item_pixel_ok
                        && !pix_open_r[i_echo.pixel];
@@ -413,10 +413,10 @@ module mlh_out_fmt_fv
       watch_pixel_r   <= i_echo.pixel;
       watch_ambient_r <= i_echo.ambient;
       if (watch_first) begin
-        watch_row_r   <= in_rows_r;
+        watch_row_r <= in_rows_r;
         watch_found_r <= FOUND_W'(i_echo.found);
         watch_flags_r <= i_echo.flags;
-        watch_echo_r  <= '0;
+        watch_echo_r <= '0;
         watch_echo_r[0] <= i_echo.echo;
       end else begin
         watch_flags_r <= watch_flags_r | i_echo.flags;
@@ -461,6 +461,200 @@ module mlh_out_fmt_fv
   assign o_errors_checked  = errors_checked_r;
 
   // ===========================================================================
+  // Formatter state, for the invariants
+  // ===========================================================================
+  localparam logic [2:0] ST_HEADER = 3'd0;
+  localparam logic [2:0] ST_PIX0 = 3'd1;
+  localparam logic [2:0] ST_PIX1 = 3'd2;
+  localparam logic [2:0] ST_LAST = 3'd3;
+  localparam logic [2:0] ST_ERROR = 3'd4;
+  localparam logic [2:0] ST_CLOSE = 3'd5;
+  localparam int ROW_INFO_W = 16 + 1 + 2 * SHOTS_W;
+  localparam int TAIL_BASE = 2 * NUM_PIXELS + 1;
+
+  logic       [        2:0]                 fmt_state;
+  logic                                     fmt_tvalid;
+  logic       [PIXEL_W-1:0]                 fmt_emit;
+  logic       [LEVEL_W-1:0]                 fmt_err_left;
+  logic       [LEVEL_W-1:0]                 fmt_err_sent;
+  logic       [       15:0]                 fmt_row;
+  logic                                     fmt_parity;
+  logic       [        1:0][ROW_INFO_W-1:0] row_mem;
+  logic                                     row_rd;
+  logic                                     row_wr;
+  logic       [        1:0]                 row_level;
+  logic       [        1:0][   LEVEL_W-1:0] err_level;
+  logic       [        1:0][     SEQ_W-3:0] err_rd;
+  logic       [        1:0][     SEQ_W-3:0] err_wr;
+  err_event_t [        1:0][ ERR_DEPTH-1:0] err_mem;
+
+  assign fmt_state    = u_out_fmt.state_r;
+  assign fmt_tvalid   = u_out_fmt.tvalid_r;
+  assign fmt_emit     = u_out_fmt.emit_pix_r;
+  assign fmt_err_left = u_out_fmt.err_left_r;
+  assign fmt_err_sent = u_out_fmt.err_sent_r;
+  assign fmt_row      = u_out_fmt.cur_row_r;
+  assign fmt_parity   = u_out_fmt.cur_parity_r;
+  assign row_mem      = u_out_fmt.u_row_fifo.mem_r;
+  assign row_rd       = u_out_fmt.u_row_fifo.rd_ptr_r;
+  assign row_wr       = u_out_fmt.u_row_fifo.wr_ptr_r;
+  assign row_level    = u_out_fmt.u_row_fifo.level_r;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_err_view
+    assign err_level[parity] = u_out_fmt.g_err_queue[parity].u_err_queue.level_r;
+    assign err_rd[parity]    = u_out_fmt.g_err_queue[parity].u_err_queue.rd_ptr_r;
+    assign err_wr[parity]    = u_out_fmt.g_err_queue[parity].u_err_queue.wr_ptr_r;
+    assign err_mem[parity]   = u_out_fmt.g_err_queue[parity].u_err_queue.mem_r;
+  end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+  // inv_beat  : the output register and the beat count agree with the
+  //             formatter state, and the packet fields with the current row
+  // inv_rows  : queued rows and the packet in progress match the fine pass
+  //             ends not yet sent, in order
+  // inv_errq  : each error queue model matches its queue, the model one beat
+  //             behind the queue
+  // inv_watch : the watched error event sits unchanged at its place in the queue
+  logic inv_beat;
+  logic inv_rows;
+  logic inv_errq;
+  logic inv_err_watch;
+  logic in_packet;
+
+  assign in_packet = (fmt_state != ST_HEADER);
+
+  always_comb begin
+    int beat;
+    beat     = int'(beat_r);
+    inv_beat = (fmt_state <= ST_CLOSE) && (int'(fmt_emit) < NUM_PIXELS);
+
+    // history of the stream
+    if ((beat_take_q && !tvalid_q) || (stall_q != (tvalid_q && !beat_take_q))) begin
+      inv_beat = 1'b0;
+    end
+    if (o_tvalid && (o_tlast != (fmt_state == ST_CLOSE))) begin
+      inv_beat = 1'b0;
+    end
+
+    // register content and beat number in each state
+    case (fmt_state)
+      ST_HEADER: begin
+        if (o_tvalid || (beat != 0)) inv_beat = 1'b0;
+      end
+      ST_PIX0: begin
+        if (o_tvalid) begin
+          if (beat != 2 * int'(fmt_emit)) inv_beat = 1'b0;
+          if ((fmt_emit == '0) && ((beat_type != BEAT_HEADER) || (o_tdata[123:108] != fmt_row)
+                                   || (o_tdata[107] != fmt_parity))) begin
+            inv_beat = 1'b0;
+          end
+        end else if (beat != 2 * int'(fmt_emit) + 1) begin
+          inv_beat = 1'b0;
+        end
+      end
+      ST_PIX1: begin
+        if (!o_tvalid || (beat != 2 * int'(fmt_emit) + 1) || (o_tdata[127:121] != fmt_emit)
+            || (o_tdata[117:110] != fmt_row[7:0])) begin
+          inv_beat = 1'b0;
+        end
+      end
+      ST_LAST: begin
+        if (!o_tvalid || (beat != 2 * NUM_PIXELS) || (int'(fmt_emit) != NUM_PIXELS - 1)) begin
+          inv_beat = 1'b0;
+        end
+      end
+      ST_ERROR: begin
+        if (!o_tvalid || (beat_type != BEAT_ERROR) || (fmt_err_left >= fmt_err_sent)
+            || (int'(fmt_err_sent) > ERR_DEPTH)
+            || (beat != 2 * NUM_PIXELS + int'(fmt_err_sent) - int'(fmt_err_left))
+            || (int'(exp_errors_r) != int'(fmt_err_sent))) begin
+          inv_beat = 1'b0;
+        end
+      end
+      default: begin
+        if (!o_tvalid || (beat_type != BEAT_TRAILER) || (o_tdata[123:108] != fmt_row)
+            || (o_tdata[107:92] != 16'(fmt_err_sent)) || (int'(fmt_err_sent) > ERR_DEPTH)
+            || (beat != TAIL_BASE + int'(fmt_err_sent))
+            || (int'(exp_errors_r) != int'(fmt_err_sent))) begin
+          inv_beat = 1'b0;
+        end
+      end
+    endcase
+
+    // packet fields once the header has been accepted
+    if (beat >= 1) begin
+      if ((pkt_row_r != fmt_row) || (pkt_parity_r != fmt_parity)
+          || (int'(pkt_errors_r) != ((beat >= TAIL_BASE) ? beat - TAIL_BASE : 0))) begin
+        inv_beat = 1'b0;
+      end
+    end
+  end
+
+  // queued rows, the packet in progress first
+  always_comb begin
+    logic [ROWCNT_W-1:0] owed;
+    logic [ROWCNT_W-1:0] index;
+    owed = fine_ends_r - out_rows_r;
+    inv_rows = (int'(owed) <= 2) && (int'(row_level) <= 2)
+               && (owed == ROWCNT_W'(row_level) + ROWCNT_W'(in_packet))
+               && (row_wr == (row_rd ^ row_level[0]))
+               && (out_rows_r == ROWCNT_W'(closed_r + ROWCNT_W'(o_row_closed)));
+    if (in_packet && ((fmt_row != end_row_r[out_rows_r[0]])
+                      || (fmt_parity != end_parity_r[out_rows_r[0]]))) begin
+      inv_rows = 1'b0;
+    end
+    for (int entry = 0; entry < 2; entry++) begin
+      index = out_rows_r + ROWCNT_W'(in_packet) + ROWCNT_W'(entry);
+      if ((entry < int'(row_level))
+          && ((row_mem[row_rd^entry[0]][ROW_INFO_W-1-:16] != end_row_r[index[0]])
+              || (row_mem[row_rd^entry[0]][ROW_INFO_W-17] != end_parity_r[index[0]]))) begin
+        inv_rows = 1'b0;
+      end
+    end
+  end
+
+  // error queue models
+  always_comb begin
+    inv_errq = 1'b1;
+    for (int parity = 0; parity < 2; parity++) begin
+      if ((ref_level_r[parity] > LEVEL_W'(ERR_DEPTH)) || (ref_level[parity] != err_level[parity])
+          || (err_wr[parity] != ref_wr_r[parity][SEQ_W-3:0])
+          || (err_rd[parity] != (SEQ_W - 2)'(ref_rd_r[parity] + SEQ_W'(ref_pop[parity])))
+          || (SEQ_W'(ref_wr_r[parity] - ref_rd_r[parity]) != SEQ_W'(ref_level_r[parity]))) begin
+        inv_errq = 1'b0;
+      end
+    end
+    for (int parity = 0; parity < 2; parity++) begin
+      if (ref_pop[parity] && (ref_level_r[parity] == '0)) inv_errq = 1'b0;
+    end
+    if (ref_pop != '0) begin
+      if ((fmt_state != ST_ERROR) || (pkt_parity_r != fmt_parity)) inv_errq = 1'b0;
+    end
+    if ((fmt_state == ST_ERROR) && (fmt_err_left > err_level[fmt_parity])) begin
+      inv_errq = 1'b0;
+    end
+  end
+
+  // watched error event
+  always_comb begin
+    logic [SEQ_W-1:0] offset;
+    offset        = err_watch_index_r - ref_rd_r[err_watch_parity_r];
+    inv_err_watch = 1'b1;
+    if (err_armed_r) begin
+      if (int'(offset) >= int'(ref_level_r[err_watch_parity_r])
+          || (err_watch_r.parity != err_watch_parity_r)) begin
+        inv_err_watch = 1'b0;
+      end
+      if (((offset != '0) || !ref_pop[err_watch_parity_r])
+          && (err_mem[err_watch_parity_r][err_watch_index_r[SEQ_W-3:0]] != err_watch_r)) begin
+        inv_err_watch = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   // p_stable      : a stalled beat holds its data and TLAST, and TVALID stays
@@ -493,6 +687,25 @@ module mlh_out_fmt_fv
     end
   end
 
+  // the formatter's own framing checks count beats alike
+  logic inv_own;
+
+  assign inv_own = (u_out_fmt.formal_beat == 16'(beat_r)) && (u_out_fmt.formal_stall == stall_q)
+                   && (!stall_q || ((u_out_fmt.formal_data == tdata_q)
+                                    && (u_out_fmt.formal_last == tlast_q)));
+
+  always_ff @(posedge i_clk) begin
+    if (past_valid_r && i_rst_n && (CHECKS[0] || CHECKS[2])) begin
+      inv_beat_a : assert (inv_beat);
+      inv_rows_a : assert (inv_rows);
+      inv_errq_a : assert (inv_errq);
+      inv_own_a : assert (inv_own);
+    end
+    if (past_valid_r && i_rst_n && CHECKS[2]) begin
+      inv_err_watch_a : assert (inv_err_watch);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (past_valid_r && i_rst_n && CHECKS[0]) begin
       if (stall_q) begin
@@ -510,7 +723,8 @@ module mlh_out_fmt_fv
       if (beat_take && is_trailer) begin
         p_trailer : assert (trailer_ok);
       end
-      p_closed : assert ((o_row_closed == trailer_take_q)
+      p_closed :
+      assert ((o_row_closed == trailer_take_q)
                          && (!o_row_closed || (o_row_closed_parity == trailer_parity_q)));
     end
     if (past_valid_r && i_rst_n && CHECKS[1]) begin
@@ -532,46 +746,115 @@ module mlh_out_fmt_fv
 `else
   int fails = 0;
 
-  m_item_order : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && o_ready |-> item_order_ok)
-    else begin fails++; $error("item out of the input order"); end
-  m_pass_end : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    fine_end |-> pass_end_ok)
-    else begin fails++; $error("fine pass end with two rows open"); end
+  m_item_order :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |-> item_order_ok)
+  else begin
+    fails++;
+    $error("item out of the input order");
+  end
+  m_pass_end :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) fine_end |-> pass_end_ok)
+  else begin
+    fails++;
+    $error("fine pass end with two rows open");
+  end
 
-  p_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tlast))
-    else begin fails++; $error("stalled beat changed or withdrawn"); end
-  p_header : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && is_header |-> header_ok)
-    else begin fails++; $error("beat 0 is not the header of the next row"); end
-  p_pixel : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && is_pixel |-> pixel_ok)
-    else begin fails++; $error("pixel beat %0d out of order or with TLAST", beat_r); end
-  p_tail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && is_tail |-> tail_ok)
-    else begin fails++; $error("beat after the pixel records is no error record or trailer"); end
-  p_trailer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && is_trailer |-> trailer_ok)
-    else begin fails++; $error("trailer row or sent count wrong"); end
-  p_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  p_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid && !i_tready |=> o_tvalid && $stable(
+    o_tdata
+  ) && $stable(
+    o_tlast
+  ))
+  else begin
+    fails++;
+    $error("stalled beat changed or withdrawn");
+  end
+  p_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take && is_header |-> header_ok)
+  else begin
+    fails++;
+    $error("beat 0 is not the header of the next row");
+  end
+  p_pixel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take && is_pixel |-> pixel_ok)
+  else begin
+    fails++;
+    $error("pixel beat %0d out of order or with TLAST", beat_r);
+  end
+  p_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take && is_tail |-> tail_ok)
+  else begin
+    fails++;
+    $error("beat after the pixel records is no error record or trailer");
+  end
+  p_trailer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take && is_trailer |-> trailer_ok)
+  else begin
+    fails++;
+    $error("trailer row or sent count wrong");
+  end
+  p_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_row_closed == trailer_take_q) && (!o_row_closed || (o_row_closed_parity == trailer_parity_q)))
-    else begin fails++; $error("row closed pulse does not follow the trailer"); end
-  p_record0 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    watch_beat0 |-> record0_ok)
-    else begin fails++; $error("watched record, first beat wrong"); end
-  p_record1 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    watch_beat1 |-> record1_ok)
-    else begin fails++; $error("watched record, second beat wrong"); end
-  p_err_watch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    err_watch_out |-> err_watch_ok)
-    else begin fails++; $error("watched error event changed, out of order or in the other parity"); end
-  p_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(progress_r) < PROGRESS_BOUND)
-    else begin fails++; $error("owed packet not ended within %0d ready cycles", PROGRESS_BOUND); end
-  p_gap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(gap_r) < GAP_BOUND)
-    else begin fails++; $error("owed packet idle for %0d ready cycles", GAP_BOUND); end
+  else begin
+    fails++;
+    $error("row closed pulse does not follow the trailer");
+  end
+  p_record0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_beat0 |-> record0_ok)
+  else begin
+    fails++;
+    $error("watched record, first beat wrong");
+  end
+  p_record1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_beat1 |-> record1_ok)
+  else begin
+    fails++;
+    $error("watched record, second beat wrong");
+  end
+  p_err_watch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_watch_out |-> err_watch_ok)
+  else begin
+    fails++;
+    $error("watched error event changed, out of order or in the other parity");
+  end
+  p_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(progress_r) < PROGRESS_BOUND)
+  else begin
+    fails++;
+    $error("owed packet not ended within %0d ready cycles", PROGRESS_BOUND);
+  end
+  a_inv_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_beat)
+  else begin
+    fails++;
+    $error("output register or beat count disagrees with the formatter state");
+  end
+  a_inv_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_rows)
+  else begin
+    fails++;
+    $error("queued rows disagree with the fine pass ends");
+  end
+  a_inv_errq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_errq)
+  else begin
+    fails++;
+    $error("error queue model disagrees with the queue");
+  end
+  a_inv_err_watch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_err_watch)
+  else begin
+    fails++;
+    $error("watched error event changed in its queue");
+  end
+  p_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(gap_r) < GAP_BOUND)
+  else begin
+    fails++;
+    $error("owed packet idle for %0d ready cycles", GAP_BOUND);
+  end
 `endif
 
 endmodule

@@ -13,6 +13,14 @@ module tb_framing;
   localparam int NPIX = 128;
   localparam int NECHO = 4;
   localparam int NSRC = 13;
+`elsif FR_TWO
+  localparam int NPIX = 2;
+  localparam int NECHO = 2;
+  localparam int NSRC = 2;
+`elsif FR_FOUR
+  localparam int NPIX = 4;
+  localparam int NECHO = 2;
+  localparam int NSRC = 2;
 `elsif FR_TINY
   localparam int NPIX = 8;
   localparam int NECHO = 2;
@@ -24,6 +32,7 @@ module tb_framing;
 `endif
 
   localparam int ROWS = 12;
+  localparam int LANES = (NPIX < NUM_BANKS) ? NPIX : NUM_BANKS;
   localparam int CHECKERS = 4;
   localparam int WATCHDOG = ROWS * (NPIX * 40 + 400) + 2000;
 
@@ -177,12 +186,12 @@ module tb_framing;
       int windows;
       windows = 1 + ($urandom % NECHO);
       while (fine_ends <= row) @(posedge clk);
-      for (int group = 0; group < NPIX / NUM_BANKS; group++) begin
+      for (int group = 0; group < NPIX / LANES; group++) begin
         int left[NUM_BANKS];
         int sent[NUM_BANKS];
         int remaining;
         remaining = 0;
-        for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
           left[lane] = windows;
           sent[lane] = 0;
           remaining += windows;
@@ -190,10 +199,10 @@ module tb_framing;
         while (remaining > 0) begin
           int lane;
           range_out_t next;
-          lane = $urandom % NUM_BANKS;
+          lane = $urandom % LANES;
           if (left[lane] == 0) continue;
           next          = range_out_t'({$urandom, $urandom, $urandom, $urandom});
-          next.pixel    = PIXEL_W'(group * NUM_BANKS + lane);
+          next.pixel    = PIXEL_W'(group * LANES + lane);
           next.window   = WIN_W'(sent[lane]);
           next.parity   = 1'(row);
           next.pix_last = (left[lane] == 1);
