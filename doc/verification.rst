@@ -299,6 +299,45 @@ The items below do not exist yet.
 * The measurement tests at 1,024 shots end on the watchdog, so the targets
   are not yet measured at the upper end of the shot-count range.
 
+Formal proofs
+=============
+
+``make formal`` runs every job in ``dv/formal`` with SymbiYosys. A job fails
+on a failed, unknown or timed-out proof. Each property is also written as
+concurrent SVA in the same checker, which runs in the simulator test named
+below. The README of each job folder lists the properties, invariants and
+restrictions. The jobs are listed below.
+
+.. table:: Formal jobs
+
+   ==========================  =====================================  ==========================  =======================
+   Job                         Size                                   Method                      Simulator twin
+   ==========================  =====================================  ==========================  =======================
+   ``accum/accum.sby``         one bank, 8 words, 2-bit bins          k-induction, depth 4;       ``acc_count_sva``
+                                                                      read-back bounded to 14
+   ``router/router.sby``       whole router, 2 ports, 16 pixels,      k-induction, depth 2        ``rt_fv_sim``
+                               2-entry port FIFOs, 4-entry bank
+                               queues
+   ``framing/framing.sby``     formatter at 2 and 4 pixels, framing   k-induction, depth 2        ``fr_two``, ``fr_four``
+                               and error records
+   ``framing/framing_record``  formatter at 8 pixels, pixel records   bounded to 8                ``fr_tiny``
+   ``framing/framing_rows``    formatter at 2 pixels, progress        bounded to 13               ``fr_two``
+   ==========================  =====================================  ==========================  =======================
+
+The router proof shows that a watched event, any one presented, leaves its
+bank queue once and unchanged, or not at all when it was dropped, that no
+later event of its port overtakes it in its bank, and that every event has
+left or been dropped 13 quiet cycles after the last one. For a tracked
+pixel-shot it shows that the pixel's discard count rises at the retire exactly
+when one of its events was dropped or its port went down, and that a
+pixel-shot counted as discarded delivered nothing unless its port went down.
+
+The framing proof shows, for any number of rows and any backpressure, the
+header, the pixel records in order, exactly the error records that the queue
+of the row's parity held at the last pixel beat, and the trailer with its row
+and count. Pixel record contents and the progress bound are bounded checks
+only, and the bound of ``p_progress`` lies beyond the depth of its job.
+
 Open questions
 ==============
 
