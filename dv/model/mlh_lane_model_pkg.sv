@@ -87,6 +87,7 @@ package mlh_lane_model_pkg;
     longint       cen_den;
     int           width;
     bit           at_edge;
+    longint       tot_sum;
     longint       tot_count;
     longint       noise;
     longint       ambient;
@@ -126,28 +127,497 @@ package mlh_lane_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Integer helpers
+  // ---------------------------------------------------------------------------
+  localparam longint LM_CBIN_MAX = (64'd1 << 28) - 1;
+  localparam longint LM_SIGMA_MAX = (64'd1 << 24) - 1;
+  localparam longint LM_RANGE_MAX = (64'd1 << 19) - 1;
+  localparam longint LM_MM_K = 613974;
+
+  // reciprocal of a 16-bit x as q x 2^(l - 37), 0 taken as 1
+  function automatic void lm_recip(input longint x, output longint q, output int l);
+    longint xn;
+    if (x <= 0) x = 1;
+    l = 0;
+    while (((x << l) & 64'h8000) == 0) l++;
+    xn = x << l;
+    q  = ((64'd1 << 37) + xn - 1) / xn;
+  endfunction
+
+  function automatic longint lm_div(longint v, longint x, int s);
+    longint q;
+    int     l;
+    longint value;
+    lm_recip(x, q, l);
+    value = (v * q) >>> (37 - l + s);
+    return (value > LM_CBIN_MAX) ? LM_CBIN_MAX : value;
+  endfunction
+
+  function automatic longint lm_isqrt(longint x);
+    longint unsigned rest;
+    longint unsigned root;
+    longint unsigned bit_value;
+    rest      = x;
+    root      = 0;
+    bit_value = 64'd1 << 62;
+    while (bit_value > rest) bit_value >>= 2;
+    while (bit_value != 0) begin
+      if (rest >= root + bit_value) begin
+        rest -= root + bit_value;
+        root = (root >> 1) + bit_value;
+      end else begin
+        root >>= 1;
+      end
+      bit_value >>= 2;
+    end
+    return longint'(root);
+  endfunction
+
+  function automatic longint lm_min(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic longint lm_max(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
   class mlh_lane_model;
-    int num_echoes;
+    int     num_echoes;
+
+    // template of the row being worked
+    int     taps_n;
+    int     centre;
+    longint w1;
+    longint w2;
 
     function new(int echoes);
       num_echoes = echoes;
     endfunction
 
-    // coarse pass of one pixel: pile-up, filter, candidates, ambient, zoom
+    // -------------------------------------------------------------------------
+    // Template
+    // -------------------------------------------------------------------------
+    function void template(mlh_lane_cfg cfg);
+      taps_n = cfg.num_taps;
+      if (taps_n == 0) taps_n = 1;
+      if (taps_n > LM_TAPS) taps_n = LM_TAPS;
+      centre = (taps_n - 1) >> 1;
+      w1 = 0;
+      w2 = 0;
+      for (int k = 0; k < taps_n; k++) begin
+        w1 += cfg.taps[k];
+        w2 += longint'(cfg.taps[k]) * cfg.taps[k];
+      end
+    endfunction
+
+    // filter output of bin i, bin_count padded by replication
+    function longint filter_at(input mlh_lane_cfg cfg, input int bin_count, input int i,
+                               const ref longint c[LM_COARSE_BINS]);
+      longint y;
+      int     j;
+      y = 0;
+      for (int k = 0; k < taps_n; k++) begin
+        j = i - centre + k;
+        if (j < 0) j = 0;
+        if (j > bin_count - 1) j = bin_count - 1;
+        y += longint'(cfg.taps[k]) * c[j];
+      end
+      return y;
+    endfunction
+
+    function longint threshold_of(mlh_lane_cfg cfg, longint a);
+      longint r;
+      r = lm_isqrt(a * w2 * 256);
+      return a * w1 + ((longint'(cfg.k_thresh) * r) >>> 8);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pile-up correction of one block
+    // -------------------------------------------------------------------------
+    // Returns the live clamp of the block. dead[i] is the unscaled dead-span sum.
+    function bit correct(input int bin_count, input int denom, input int spads_log2,
+                         input int dead_span, input longint sigma, const ref int h[LM_COARSE_BINS],
+                         ref longint c[LM_COARSE_BINS], ref longint dead[LM_COARSE_BINS]);
+      longint s;
+      longint e;
+      longint live;
+      longint q;
+      int     l;
+      int     span;
+      bit     clamp;
+      clamp = 1'b0;
+      span  = (dead_span > 128) ? 128 : dead_span;
+      s     = longint'(denom) << ((spads_log2 > 4) ? 4 : spads_log2);
+      e     = 0;
+      for (int i = 0; i < LM_COARSE_BINS; i++) begin
+        c[i]    = 0;
+        dead[i] = 0;
+      end
+      for (int i = 0; i < bin_count; i++) begin
+        if (span > 0 && i - span - 1 >= 0) e -= h[i-span-1];
+        if (i > 0) e += h[i-1];
+        dead[i] = e;
+        if (denom == 0) continue;
+        live = s - e - sigma;
+        if (live < 1) begin
+          live  = 1;
+          clamp = 1'b1;
+        end
+        lm_recip(live, q, l);
+        c[i] = lm_min((longint'(h[i]) * s * q) >>> (29 - l), LM_CBIN_MAX);
+      end
+      return clamp;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Coarse pass
+    // -------------------------------------------------------------------------
     function mlh_lane_coarse coarse(mlh_lane_cfg cfg, int hist[LM_COARSE_BINS], int denom,
                                     bit [7:0] ctx_flags);
       mlh_lane_coarse result = new();
+      int             bin_count;
+      int             h              [LM_COARSE_BINS];
+      longint         dead           [LM_COARSE_BINS];
+      int             list_bin       [  LM_CANDS + 1];
+      longint         list_y         [  LM_CANDS + 1];
+      int             count;
+      int             last_bin;
+      longint         last_y;
+      bit             have_last;
+      longint         total;
+      longint         union_sum;
+      int             union_count;
+      int             outside;
+      bit             fallback;
+      bit             clamp;
+
+      template(cfg);
+      bin_count = (cfg.coarse_bins > LM_COARSE_BINS) ? LM_COARSE_BINS : cfg.coarse_bins;
+      foreach (h[i]) h[i] = (i < bin_count) ? hist[i] : 0;
+      clamp = correct(bin_count, denom, cfg.coarse_spads_log2, cfg.coarse_dead_span, 0, h,
+                      result.cbin, dead);
+      foreach (result.filt[i]) result.filt[i] = 0;
+      for (int i = 0; i < bin_count; i++)
+      result.filt[i] = filter_at(cfg, bin_count, i, result.cbin);
+
+      // local maxima into the collector
+      count     = 0;
+      have_last = 1'b0;
+      last_bin  = 0;
+      last_y    = 0;
+      for (int i = 0; i < bin_count; i++) begin
+        longint y;
+        int     at;
+        y = result.filt[i];
+        if (!((i == 0 || y > result.filt[i-1]) && (i == bin_count - 1 || y >= result.filt[i+1])))
+          continue;
+        if (have_last && i - last_bin < taps_n) begin
+          if (y <= last_y) continue;
+          // take the last kept candidate out, then insert the new one
+          at = 0;
+          while (list_bin[at] != last_bin) at++;
+          for (int j = at; j < count - 1; j++) begin
+            list_bin[j] = list_bin[j+1];
+            list_y[j]   = list_y[j+1];
+          end
+          count--;
+        end
+        at = count;
+        for (int j = 0; j < count; j++) begin
+          if (list_y[j] < y) begin
+            at = j;
+            break;
+          end
+        end
+        if (at >= LM_CANDS) continue;
+        for (int j = count; j > at; j--) begin
+          list_bin[j] = list_bin[j-1];
+          list_y[j]   = list_y[j-1];
+        end
+        list_bin[at] = i;
+        list_y[at]   = y;
+        if (count < LM_CANDS) count++;
+        have_last = 1'b1;
+        last_bin  = i;
+        last_y    = y;
+      end
+      result.held = count;
+
+      // ambient outside the exclusion spans
+      total       = 0;
+      union_sum   = 0;
+      union_count = 0;
+      for (int i = 0; i < bin_count; i++) total += result.cbin[i];
+      for (int j = 0; j < count; j++) begin
+        for (int k = 0; k < taps_n; k++) begin
+          int b;
+          b = list_bin[j] - centre + k;
+          if (b < 0 || b >= bin_count) continue;
+          union_sum += result.cbin[b];
+          union_count++;
+        end
+      end
+      outside  = bin_count - union_count;
+      fallback = outside < ((cfg.ambient_min_bins > 1) ? cfg.ambient_min_bins : 1);
+      if (fallback) result.ambient = lm_div(total, bin_count, 0);
+      else result.ambient = lm_div(lm_max(total - union_sum, 0), outside, 0);
+      result.threshold = threshold_of(cfg, result.ambient);
+
+      // kept candidates
+      for (int j = 0; j < LM_CANDS; j++) begin
+        result.cand_valid[j]    = 1'b0;
+        result.cand_bin[j]      = 0;
+        result.cand_strength[j] = 0;
+        result.cand_seed[j]     = 0;
+        if (denom == 0 || j >= count || list_y[j] < result.threshold) continue;
+        result.cand_valid[j]    = 1'b1;
+        result.cand_bin[j]      = list_bin[j];
+        result.cand_strength[j] = list_y[j];
+        result.cand_seed[j]     = dead[list_bin[j]];
+      end
+      result.denom = denom;
+      result.flags = ctx_flags & LM_CTX_FLAGS;
+      if (denom == 0) begin
+        result.ambient = 0;
+        result.flags[LM_FLAG_NO_DENOM] = 1'b1;
+      end else begin
+        result.flags[LM_FLAG_LIVE_CLAMP] = clamp;
+        result.flags[LM_FLAG_FALLBACK]   = fallback;
+      end
+
+      place(cfg, result);
       return result;
     endfunction
 
-    // fine pass of one pixel: every window to its echo, then the record
+    // -------------------------------------------------------------------------
+    // Zoom window placement
+    // -------------------------------------------------------------------------
+    function void place(mlh_lane_cfg cfg, mlh_lane_coarse result);
+      longint cw;
+      longint range;
+      longint span;
+      longint half;
+      int     windows;
+      longint centre_of[LM_WINDOWS];
+      cw      = 16 << cfg.coarse_width;
+      range   = longint'(cfg.coarse_bins) << (4 + cfg.coarse_width);
+      span    = longint'(cfg.fine_bins) << cfg.fine_width;
+      half    = span >> 1;
+      windows = (cfg.num_windows < num_echoes) ? cfg.num_windows : num_echoes;
+      for (int w = 0; w < LM_WINDOWS; w++) begin
+        longint c;
+        longint s;
+        longint lo;
+        longint hi;
+        longint lo_centre;
+        longint hi_centre;
+        bit     have_lo;
+        bit     have_hi;
+        result.win_valid[w] = 1'b0;
+        result.win_start[w] = 0;
+        result.win_seed[w]  = 0;
+        centre_of[w]        = 0;
+        if (w >= windows || w >= LM_CANDS || !result.cand_valid[w] || result.denom == 0) continue;
+        c       = result.cand_bin[w] * cw + cw / 2;
+        s       = lm_min(lm_max(c - half, 0), range - span);
+        lo      = 0;
+        hi      = range;
+        have_lo = 1'b0;
+        have_hi = 1'b0;
+        for (int j = 0; j < w; j++) begin
+          if (!result.win_valid[j]) continue;
+          if (centre_of[j] < c) begin
+            if (!have_lo || centre_of[j] > lo_centre) begin
+              have_lo   = 1'b1;
+              lo_centre = centre_of[j];
+              lo        = result.win_start[j] + span;
+            end
+          end else begin
+            if (!have_hi || centre_of[j] < hi_centre) begin
+              have_hi   = 1'b1;
+              hi_centre = centre_of[j];
+              hi        = result.win_start[j];
+            end
+          end
+        end
+        if (!(lo <= c && c < hi && hi - span >= lo)) continue;
+        result.win_valid[w] = 1'b1;
+        result.win_start[w] = int'(lm_min(lm_max(s, lo), hi - span));
+        result.win_seed[w]  = result.cand_seed[w];
+        centre_of[w]        = c;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Fine pass
+    // -------------------------------------------------------------------------
     function mlh_lane_record fine(mlh_lane_cfg cfg, mlh_lane_coarse zoom,
                                   int hist[LM_WINDOWS][LM_FINE_BINS], int tot_sum[LM_WINDOWS],
                                   int denom, bit [7:0] ctx_flags);
       mlh_lane_record record = new();
+      int             windows;
+      int             bin_count;
+      longint         coarse_denom;
+      longint         a_f;
+      longint         thr;
+      longint         rho;
+      longint         q;
+      int             l;
+      bit             clamp;
+      int             found;
+
+      template(cfg);
+      windows = (cfg.num_windows > LM_WINDOWS) ? LM_WINDOWS : cfg.num_windows;
+      bin_count = (cfg.fine_bins > LM_FINE_BINS) ? LM_FINE_BINS : cfg.fine_bins;
+      coarse_denom = (zoom.denom > 1) ? zoom.denom : 1;
+
+      // ambient and threshold scaled to fine bin_count and shots
+      if (denom == 0 || zoom.denom == 0) a_f = 0;
+      else a_f = lm_div(zoom.ambient * denom, coarse_denom, 4 + cfg.coarse_width - cfg.fine_width);
+      thr = threshold_of(cfg, a_f);
+
+      // seed ratio, UQ11.16
+      lm_recip(coarse_denom, q, l);
+      rho = (longint'(denom) * q) >>> (21 - l);
+
+      clamp = 1'b0;
+      found = 0;
+      record.echoes = 0;
+      record.flags = '0;
+      record.ambient = int'(lm_min(zoom.ambient >>> 4, 65535));
+      foreach (record.slot[n]) record.slot[n] = '0;
+      for (int w = 0; w < LM_WINDOWS; w++) begin
+        mlh_lane_echo echo;
+        echo = new();
+        record.window[w] = echo;
+        if (w >= windows) continue;
+        clamp |= window(cfg, zoom, w, hist[w], tot_sum[w], bin_count, denom, a_f, thr, rho, echo);
+        echo.flags = zoom.flags | (ctx_flags & LM_CTX_FLAGS);
+        echo.flags[LM_FLAG_NO_DENOM] = echo.flags[LM_FLAG_NO_DENOM] | (denom == 0);
+        echo.flags[LM_FLAG_LIVE_CLAMP] = echo.flags[LM_FLAG_LIVE_CLAMP] | clamp;
+        range_of(cfg, echo, zoom.win_start[w], denom);
+        record.flags |= echo.flags;
+        if (!echo.found) continue;
+        if (found < num_echoes) record.slot[found] = echo.slot();
+        found++;
+      end
+      record.echoes = (found > num_echoes) ? num_echoes : found;
+      record.flags[LM_FLAG_TRUNCATED] = found > num_echoes;
       return record;
+    endfunction
+
+    // measurement of one window, returns its live clamp
+    function bit window(mlh_lane_cfg cfg, mlh_lane_coarse zoom, int w, int hist[LM_FINE_BINS],
+                        int tot_sum, int bin_count, int denom, longint a_f, longint thr,
+                        longint rho, mlh_lane_echo echo);
+      int     h     [  LM_COARSE_BINS];
+      longint c     [  LM_COARSE_BINS];
+      longint dead  [  LM_COARSE_BINS];
+      longint sigma;
+      longint r_amb;
+      longint y_at  [LM_FINE_BINS + 2];
+      bit     clamp;
+      int     p;
+      int     reach;
+
+      foreach (h[i]) h[i] = (i < bin_count) ? hist[i] : 0;
+      sigma = lm_min((zoom.win_seed[w] * rho + 32768) >>> 16, LM_SIGMA_MAX);
+      clamp = correct(bin_count, denom, cfg.fine_spads_log2, cfg.fine_dead_span, sigma, h, c, dead);
+      foreach (echo.cbin[i]) echo.cbin[i] = (i < bin_count) ? c[i] : 0;
+
+      // filter, with the padded bin_count -1 and N at either end
+      for (int i = -1; i <= bin_count; i++) y_at[i+1] = filter_at(cfg, bin_count, i, c);
+      foreach (echo.filt[i]) echo.filt[i] = (i < bin_count) ? y_at[i+1] : 0;
+      p = 0;
+      for (int i = 1; i < bin_count; i++) if (y_at[i+1] > y_at[p+1]) p = i;
+
+      echo.ambient   = a_f;
+      echo.threshold = thr;
+      echo.peak_bin  = p;
+      r_amb          = a_f * w1;
+      echo.y_prev    = y_at[p] - r_amb;
+      echo.y_peak    = y_at[p+1] - r_amb;
+      echo.y_next    = y_at[p+2] - r_amb;
+      echo.found     = zoom.win_valid[w] && denom != 0 && y_at[p+1] >= thr;
+
+      // centroid sums over the centre span
+      reach          = taps_n >> 1;
+      echo.cen_num   = 0;
+      echo.cen_den   = 0;
+      for (int i = p - reach; i <= p + reach; i++) begin
+        longint d;
+        if (i < 0 || i >= bin_count) continue;
+        d = lm_max(c[i] - a_f, 0);
+        echo.cen_num += (i - p) * d;
+        echo.cen_den += d;
+      end
+
+      echo.width = 0;
+      if (c[p] > a_f) for (int i = 0; i < bin_count; i++) if (2 * c[i] >= c[p] + a_f) echo.width++;
+      echo.at_edge   = (p == 0) || (p == bin_count - 1);
+      echo.tot_count = 0;
+      for (int i = 0; i < bin_count; i++) echo.tot_count += h[i];
+      echo.noise   = lm_min(a_f * taps_n, LM_CBIN_MAX);
+      echo.tot_sum = tot_sum;
+      return clamp;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Range estimator
+    // -------------------------------------------------------------------------
+    function void range_of(mlh_lane_cfg cfg, mlh_lane_echo echo, int win_start, int denom);
+      longint num;
+      longint den;
+      bit     negative;
+      int     mean;
+      longint walk;
+      longint base;
+      longint t;
+      longint range;
+      longint quotient;
+      longint u;
+      longint root;
+
+      // sub-bin offset, parabola or centroid
+      den = 2 * echo.y_peak - echo.y_prev - echo.y_next;
+      if (cfg.interp_parabola && den > 0) begin
+        num      = echo.y_next - echo.y_prev;
+        negative = num < 0;
+        num      = (negative ? -num : num) * 128;
+      end else begin
+        negative = echo.cen_num < 0;
+        num      = (negative ? -echo.cen_num : echo.cen_num) * 256;
+        den      = echo.cen_den;
+      end
+      echo.offset = (den > 0) ? int'(lm_min(num / den, 128)) : 0;
+      if (negative) echo.offset = -echo.offset;
+
+      // walk and time
+      mean = 0;
+      if (echo.tot_count > 0) mean = int'(lm_min(echo.tot_sum / echo.tot_count, 63));
+      walk = cfg.walk[mean];
+      base = longint'(echo.peak_bin) * 256 + 128 + echo.offset;
+      t = longint'(win_start) * 256 + (base << cfg.fine_width) - walk * 16;
+      echo.clamped = t < 0;
+      if (t < 0) t = 0;
+      echo.time_q8 = t;
+
+      range = (t * LM_MM_K + (64'd1 << 23)) >>> 24;
+      echo.saturated = range > LM_RANGE_MAX;
+      echo.range_mm = int'(lm_min(range, LM_RANGE_MAX));
+
+      quotient = (denom > 0) ? echo.cen_den / (4 * longint'(denom)) : 0;
+      echo.saturated |= quotient > 65535;
+      echo.intensity = int'(lm_min(quotient, 65535));
+
+      echo.pulse_width = (echo.width > 63) ? 63 : echo.width;
+
+      u = (echo.cen_den + echo.noise) >>> 8;
+      root = lm_isqrt(u);
+      echo.confidence = (root > 0) ? int'(lm_min(echo.cen_den / (16 * root), 255)) : 0;
     endfunction
   endclass
 
