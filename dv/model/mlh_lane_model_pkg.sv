@@ -40,7 +40,7 @@ package mlh_lane_model_pkg;
     int coarse_dead_span = 0;
     int fine_dead_span = 0;
     int ambient_min_bins = 32;
-    int min_signal = 0;
+    int min_signal = 1;
     int num_taps = 3;
     int taps[LM_TAPS] = '{1, 2, 1, 0, 0, 0, 0, 0};
     int k_thresh = 1024;
@@ -56,22 +56,25 @@ package mlh_lane_model_pkg;
   // Coarse result of one pixel and its zoom table entry
   // ---------------------------------------------------------------------------
   class mlh_lane_coarse;
-    bit           cand_valid   [      LM_CANDS];
-    int           cand_bin     [      LM_CANDS];
-    longint       cand_strength[      LM_CANDS];
-    longint       cand_seed    [      LM_CANDS];
+    bit           cand_valid     [          LM_CANDS];
+    int           cand_bin       [          LM_CANDS];
+    longint       cand_strength  [          LM_CANDS];
+    longint       cand_seed      [          LM_CANDS];
     int           held;
     longint       ambient;
     longint       threshold;
     int           denom;
     bit     [7:0] flags;
 
-    bit           win_valid    [    LM_WINDOWS];
-    int           win_start    [    LM_WINDOWS];
-    longint       win_seed     [    LM_WINDOWS];
+    bit           win_valid      [        LM_WINDOWS];
+    int           win_start      [        LM_WINDOWS];
 
-    longint       cbin         [LM_COARSE_BINS];
-    longint       filt         [LM_COARSE_BINS];
+    int           raw            [    LM_COARSE_BINS];
+    longint       prefix         [LM_COARSE_BINS + 1];
+    bit           no_denom_event;
+
+    longint       cbin           [    LM_COARSE_BINS];
+    longint       filt           [    LM_COARSE_BINS];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -103,6 +106,7 @@ package mlh_lane_model_pkg;
     bit           clamped;
     bit           saturated;
 
+    longint       seed        [LM_FINE_BINS];
     longint       cbin        [LM_FINE_BINS];
     longint       filt        [LM_FINE_BINS];
 
@@ -120,10 +124,11 @@ package mlh_lane_model_pkg;
   // ---------------------------------------------------------------------------
   class mlh_lane_record;
     int                  echoes;
-    bit           [51:0] slot    [LM_WINDOWS];
+    bit           [51:0] slot           [LM_WINDOWS];
     int                  ambient;
+    bit                  no_denom_event;
     bit           [ 7:0] flags;
-    mlh_lane_echo        window  [LM_WINDOWS];
+    mlh_lane_echo        window         [LM_WINDOWS];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -239,8 +244,9 @@ package mlh_lane_model_pkg;
     // -------------------------------------------------------------------------
     // Returns the live clamp of the block. dead[i] is the unscaled dead-span sum.
     function bit correct(input int bin_count, input int denom, input int spads_log2,
-                         input int dead_span, input longint sigma, const ref int h[LM_COARSE_BINS],
-                         ref longint c[LM_COARSE_BINS], ref longint dead[LM_COARSE_BINS]);
+                         input int dead_span, const ref longint sigma[LM_COARSE_BINS],
+                         const ref int h[LM_COARSE_BINS], ref longint c[LM_COARSE_BINS],
+                         ref longint dead[LM_COARSE_BINS]);
       longint s;
       longint e;
       longint live;
@@ -261,7 +267,7 @@ package mlh_lane_model_pkg;
         if (i > 0) e += h[i-1];
         dead[i] = e;
         if (denom == 0) continue;
-        live = s - e - sigma;
+        live = s - e - sigma[i];
         if (live < 1) begin
           live  = 1;
           clamp = 1'b1;
@@ -281,6 +287,7 @@ package mlh_lane_model_pkg;
       int             bin_count;
       int             h              [LM_COARSE_BINS];
       longint         dead           [LM_COARSE_BINS];
+      longint         sigma          [LM_COARSE_BINS];
       int             list_bin       [  LM_CANDS + 1];
       longint         list_y         [  LM_CANDS + 1];
       int             count;
@@ -297,8 +304,16 @@ package mlh_lane_model_pkg;
       template(cfg);
       bin_count = (cfg.coarse_bins > LM_COARSE_BINS) ? LM_COARSE_BINS : cfg.coarse_bins;
       foreach (h[i]) h[i] = (i < bin_count) ? hist[i] : 0;
-      clamp = correct(bin_count, denom, cfg.coarse_spads_log2, cfg.coarse_dead_span, 0, h,
+      foreach (sigma[i]) sigma[i] = 0;
+      clamp = correct(bin_count, denom, cfg.coarse_spads_log2, cfg.coarse_dead_span, sigma, h,
                       result.cbin, dead);
+
+      // coarse record for the fine seeds
+      result.prefix[0] = 0;
+      foreach (h[i]) begin
+        result.raw[i]      = h[i];
+        result.prefix[i+1] = result.prefix[i] + h[i];
+      end
       foreach (result.filt[i]) result.filt[i] = 0;
       for (int i = 0; i < bin_count; i++)
       result.filt[i] = filter_at(cfg, bin_count, i, result.cbin);
@@ -380,6 +395,7 @@ package mlh_lane_model_pkg;
       end
       result.denom = denom;
       result.flags = ctx_flags & LM_CTX_FLAGS;
+      result.no_denom_event = denom == 0;
       if (denom == 0) begin
         result.ambient = 0;
         result.flags[LM_FLAG_NO_DENOM] = 1'b1;
@@ -418,7 +434,6 @@ package mlh_lane_model_pkg;
         bit     have_hi;
         result.win_valid[w] = 1'b0;
         result.win_start[w] = 0;
-        result.win_seed[w]  = 0;
         centre_of[w]        = 0;
         if (w >= windows || w >= LM_CANDS || !result.cand_valid[w] || result.denom == 0) continue;
         c       = result.cand_bin[w] * cw + cw / 2;
@@ -446,7 +461,6 @@ package mlh_lane_model_pkg;
         if (!(lo <= c && c < hi && hi - span >= lo)) continue;
         result.win_valid[w] = 1'b1;
         result.win_start[w] = int'(lm_min(lm_max(s, lo), hi - span));
-        result.win_seed[w]  = result.cand_seed[w];
         centre_of[w]        = c;
       end
     endfunction
@@ -486,6 +500,7 @@ package mlh_lane_model_pkg;
       clamp = 1'b0;
       found = 0;
       record.echoes = 0;
+      record.no_denom_event = denom == 0;
       record.flags = '0;
       record.ambient = int'(lm_min(zoom.ambient >>> 4, 65535));
       foreach (record.slot[n]) record.slot[n] = '0;
@@ -509,6 +524,18 @@ package mlh_lane_model_pkg;
       return record;
     endfunction
 
+    // coarse count before step t, linear inside a coarse bin
+    function longint coarse_before(mlh_lane_coarse zoom, longint t, int coarse_width);
+      int     shift;
+      longint k;
+      longint r;
+      shift = 4 + coarse_width;
+      k     = t >>> shift;
+      r     = t - (k << shift);
+      if (k >= LM_COARSE_BINS) return zoom.prefix[LM_COARSE_BINS];
+      return zoom.prefix[k] + ((longint'(zoom.raw[k]) * r) >>> shift);
+    endfunction
+
     // measurement of one window, returns its live clamp
     function bit window(mlh_lane_cfg cfg, mlh_lane_coarse zoom, int w, int hist[LM_FINE_BINS],
                         int tot_sum, int bin_count, int denom, longint a_f, longint thr,
@@ -516,7 +543,7 @@ package mlh_lane_model_pkg;
       int     h     [  LM_COARSE_BINS];
       longint c     [  LM_COARSE_BINS];
       longint dead  [  LM_COARSE_BINS];
-      longint sigma;
+      longint sigma [  LM_COARSE_BINS];
       longint r_amb;
       longint y_at  [LM_FINE_BINS + 2];
       bit     clamp;
@@ -524,7 +551,24 @@ package mlh_lane_model_pkg;
       int     reach;
 
       foreach (h[i]) h[i] = (i < bin_count) ? hist[i] : 0;
-      sigma = lm_min((zoom.win_seed[w] * rho + 32768) >>> 16, LM_SIGMA_MAX);
+
+      // coarse events before the window still in the dead span of each bin
+      foreach (sigma[i]) sigma[i] = 0;
+      foreach (echo.seed[i]) echo.seed[i] = 0;
+      for (int i = 0; i < bin_count; i++) begin
+        longint start;
+        longint t;
+        longint u;
+        if (!zoom.win_valid[w]) break;
+        start = zoom.win_start[w];
+        t = start + (longint'(i) << cfg.fine_width);
+        u = 0;
+        if (cfg.fine_dead_span != 0)
+          u = lm_min(lm_max(t - (longint'(cfg.fine_dead_span) << cfg.fine_width), 0), start);
+        echo.seed[i] = coarse_before(zoom, start, cfg.coarse_width) -
+            coarse_before(zoom, u, cfg.coarse_width);
+        sigma[i] = lm_min((echo.seed[i] * rho + 32768) >>> 16, LM_SIGMA_MAX);
+      end
       clamp = correct(bin_count, denom, cfg.fine_spads_log2, cfg.fine_dead_span, sigma, h, c, dead);
       foreach (echo.cbin[i]) echo.cbin[i] = (i < bin_count) ? c[i] : 0;
 
@@ -541,7 +585,6 @@ package mlh_lane_model_pkg;
       echo.y_prev    = y_at[p] - r_amb;
       echo.y_peak    = y_at[p+1] - r_amb;
       echo.y_next    = y_at[p+2] - r_amb;
-      echo.found     = zoom.win_valid[w] && denom != 0 && y_at[p+1] >= thr;
 
       // centroid sums over the centre span
       reach          = taps_n >> 1;
@@ -554,6 +597,9 @@ package mlh_lane_model_pkg;
         echo.cen_num += (i - p) * d;
         echo.cen_den += d;
       end
+
+      echo.found = zoom.win_valid[w] && denom != 0 && y_at[p+1] >= thr &&
+          echo.cen_den >= 256 * longint'(cfg.min_signal);
 
       echo.width = 0;
       if (c[p] > a_f) for (int i = 0; i < bin_count; i++) if (2 * c[i] >= c[p] + a_f) echo.width++;

@@ -1,0 +1,260 @@
+#!/usr/bin/env python3
+# =============================================================================
+# lane_fixed.py : integer model of the lanes for histogram files
+# =============================================================================
+"""Python twin of the lane model package, used beside the floating-point
+model to tell a difference of the integer algorithm from one of the design."""
+
+CBIN_MAX = (1 << 28) - 1
+SIGMA_MAX = (1 << 24) - 1
+RANGE_MAX = (1 << 19) - 1
+MM_K = 613974
+
+FLAG_NO_DENOM = 7
+FLAG_LIVE_CLAMP = 6
+FLAG_FALLBACK = 5
+FLAG_TRUNCATED = 0
+CTX_FLAGS = 0b0001_1110
+
+
+def recip(x):
+    """Mantissa and shift of 1/x, q x 2^(l - 37)."""
+    x = max(int(x), 1)
+    shift = 16 - x.bit_length()
+    xn = x << shift
+    return -((-(1 << 37)) // xn), shift
+
+
+def div(value, x, extra):
+    q, shift = recip(x)
+    return min((value * q) >> (37 - shift + extra), CBIN_MAX)
+
+
+def isqrt(x):
+    import math
+    return math.isqrt(int(x))
+
+
+class Template:
+    def __init__(self, cfg):
+        n = cfg['num_taps']
+        n = 1 if n == 0 else min(n, 8)
+        self.taps = [int(t) for t in cfg['taps'][:n]]
+        self.n = n
+        self.centre = (n - 1) >> 1
+        self.w1 = sum(self.taps)
+        self.w2 = sum(t * t for t in self.taps)
+
+    def at(self, c, count, i):
+        y = 0
+        for k, weight in enumerate(self.taps):
+            j = min(max(i - self.centre + k, 0), count - 1)
+            y += weight * c[j]
+        return y
+
+    def threshold(self, cfg, a):
+        return a * self.w1 + ((cfg['k_thresh'] * isqrt(a * self.w2 * 256)) >> 8)
+
+
+def correct(h, denom, spads_log2, dead_span, sigma=None):
+    """Corrected bins, dead-span sums and the live clamp of one block."""
+    sigma = sigma or [0] * len(h)
+    span = min(dead_span, 128)
+    total = denom << min(spads_log2, 4)
+    c, dead = [], []
+    clamp = False
+    e = 0
+    for i, count in enumerate(h):
+        if span > 0 and i - span - 1 >= 0:
+            e -= h[i - span - 1]
+        if i > 0:
+            e += h[i - 1]
+        dead.append(e)
+        if denom == 0:
+            c.append(0)
+            continue
+        live = total - e - sigma[i]
+        if live < 1:
+            live = 1
+            clamp = True
+        q, shift = recip(live)
+        c.append(min((count * total * q) >> (29 - shift), CBIN_MAX))
+    return c, dead, clamp
+
+
+def coarse(cfg, hist, denom, num_echoes, ctx_flags=0):
+    count = min(cfg['coarse_bins'], 512)
+    h = [int(v) for v in hist[:count]] + [0] * max(0, count - len(hist))
+    tpl = Template(cfg)
+    c, dead, clamp = correct(h, denom, cfg['coarse_spads_log2'], cfg['coarse_dead_span'])
+    y = [tpl.at(c, count, i) for i in range(count)]
+
+    held = []
+    last = None
+    for i in range(count):
+        if not ((i == 0 or y[i] > y[i - 1]) and (i == count - 1 or y[i] >= y[i + 1])):
+            continue
+        if last is not None and i - last[0] < tpl.n:
+            if y[i] <= last[1]:
+                continue
+            held.remove(last)
+        at = next((j for j, cand in enumerate(held) if cand[1] < y[i]), len(held))
+        if at >= 8:
+            continue
+        last = (i, y[i])
+        held.insert(at, last)
+        del held[8:]
+
+    total = sum(c)
+    excluded = [b for i, _ in held for b in range(i - tpl.centre, i - tpl.centre + tpl.n) if 0 <= b < count]
+    outside = count - len(excluded)
+    fallback = outside < max(cfg['ambient_min_bins'], 1)
+    if fallback:
+        ambient = div(total, count, 0)
+    else:
+        ambient = div(max(total - sum(c[b] for b in excluded), 0), outside, 0)
+    thr = tpl.threshold(cfg, ambient)
+    cands = [(i, s, dead[i]) for i, s in held if s >= thr] if denom else []
+
+    flags = ctx_flags & CTX_FLAGS
+    if denom == 0:
+        ambient = 0
+        flags |= 1 << FLAG_NO_DENOM
+    else:
+        flags |= (clamp << FLAG_LIVE_CLAMP) | (fallback << FLAG_FALLBACK)
+    prefix = [0]
+    for count_k in h:
+        prefix.append(prefix[-1] + count_k)
+    result = dict(cands=cands, ambient=ambient, threshold=thr, denom=denom, flags=flags, cbin=c, filt=y,
+                  raw=h, prefix=prefix)
+    result['windows'] = place(cfg, result, num_echoes)
+    return result
+
+
+def place(cfg, result, num_echoes):
+    """Window starts, None for a window not placed."""
+    cw = 16 << cfg['coarse_width']
+    full = cfg['coarse_bins'] << (4 + cfg['coarse_width'])
+    span = cfg['fine_bins'] << cfg['fine_width']
+    windows = []
+    placed = []
+    for w in range(4):
+        if w >= min(cfg['num_windows'], num_echoes) or w >= len(result['cands']) or result['denom'] == 0:
+            windows.append(None)
+            continue
+        b = result['cands'][w][0]
+        c = b * cw + cw // 2
+        s = min(max(c - (span >> 1), 0), full - span)
+        left = [p for p in placed if p[0] < c]
+        right = [p for p in placed if p[0] >= c]
+        lo = max(left)[1] + span if left else 0
+        hi = min(right)[1] if right else full
+        if lo <= c < hi and hi - span >= lo:
+            start = min(max(s, lo), hi - span)
+            placed.append((c, start))
+            windows.append(start)
+        else:
+            windows.append(None)
+    return windows
+
+
+def coarse_before(zoom, t, coarse_width):
+    """Coarse count before step t, linear inside a coarse bin."""
+    shift = 4 + coarse_width
+    k = t >> shift
+    if k >= len(zoom['raw']):
+        return zoom['prefix'][-1]
+    return zoom['prefix'][k] + ((zoom['raw'][k] * (t - (k << shift))) >> shift)
+
+
+def seeds(cfg, zoom, window, count):
+    start = zoom['windows'][window]
+    if start is None:
+        return [0] * count
+    span = cfg['fine_dead_span'] << cfg['fine_width']
+    out = []
+    for i in range(count):
+        t = start + (i << cfg['fine_width'])
+        u = min(max(t - span, 0), start) if cfg['fine_dead_span'] else 0
+        out.append(coarse_before(zoom, start, cfg['coarse_width']) - coarse_before(zoom, u, cfg['coarse_width']))
+    return out
+
+
+def measure(cfg, zoom, window, h, tot_sum, denom, a_f, thr, rho):
+    tpl = Template(cfg)
+    count = min(cfg['fine_bins'], 64)
+    h = [int(v) for v in h[:count]] + [0] * max(0, count - len(h))
+    start = zoom['windows'][window]
+    seed = seeds(cfg, zoom, window, count)
+    sigma = [min((e * rho + 32768) >> 16, SIGMA_MAX) for e in seed]
+    c, _, clamp = correct(h, denom, cfg['fine_spads_log2'], cfg['fine_dead_span'], sigma)
+    y = [tpl.at(c, count, i) for i in range(-1, count + 1)]
+    p = max(range(count), key=lambda i: (y[i + 1], -i))
+    ramb = a_f * tpl.w1
+    reach = tpl.n >> 1
+    d = {i: max(c[i] - a_f, 0) for i in range(max(p - reach, 0), min(p + reach + 1, count))}
+    m = dict(found=start is not None and denom != 0 and y[p + 1] >= thr
+             and sum(d.values()) >= 256 * cfg.get('min_signal', 1),
+             peak_bin=p, y_prev=y[p] - ramb, y_peak=y[p + 1] - ramb, y_next=y[p + 2] - ramb,
+             cen_num=sum((i - p) * v for i, v in d.items()), cen_den=sum(d.values()),
+             width=sum(1 for v in c if 2 * v >= c[p] + a_f) if c[p] > a_f else 0,
+             at_edge=p in (0, count - 1), tot_sum=tot_sum, tot_count=sum(h),
+             noise=min(a_f * tpl.n, CBIN_MAX), start=start or 0, seed=seed,
+             cbin=c, filt=y[1:-1], ambient=a_f)
+    return m, clamp
+
+
+def echo(cfg, m, denom):
+    """Range estimator on one measurement."""
+    den = 2 * m['y_peak'] - m['y_prev'] - m['y_next']
+    if cfg['interp_parabola'] and den > 0:
+        num = m['y_next'] - m['y_prev']
+        num, negative = abs(num) * 128, num < 0
+    else:
+        num, negative, den = abs(m['cen_num']) * 256, m['cen_num'] < 0, m['cen_den']
+    off = min(num // den, 128) if den > 0 else 0
+    off = -off if negative else off
+    mean = min(m['tot_sum'] // m['tot_count'], 63) if m['tot_count'] else 0
+    walk = cfg['walk'][mean] if 'walk' in cfg else 0
+    base = m['peak_bin'] * 256 + 128 + off
+    t = m['start'] * 256 + (base << cfg['fine_width']) - walk * 16
+    clamped = t < 0
+    t = max(t, 0)
+    rng = (t * MM_K + (1 << 23)) >> 24
+    quotient = m['cen_den'] // (4 * denom) if denom else 0
+    u = (m['cen_den'] + m['noise']) >> 8
+    r = isqrt(u)
+    return dict(offset=off, time_q8=t, range_mm=min(rng, RANGE_MAX), intensity=min(quotient, 65535),
+                pulse_width=min(m['width'], 63),
+                confidence=min(m['cen_den'] // (16 * r), 255) if r else 0,
+                at_edge=m['at_edge'], clamped=clamped, saturated=rng > RANGE_MAX or quotient > 65535)
+
+
+def fine(cfg, zoom, hists, tot_sums, denom, num_echoes, ctx_flags=0):
+    """Echoes of one pixel, hists and tot_sums indexed by window."""
+    tpl = Template(cfg)
+    coarse_denom = max(zoom['denom'], 1)
+    if denom == 0 or zoom['denom'] == 0:
+        a_f = 0
+    else:
+        a_f = div(zoom['ambient'] * denom, coarse_denom, 4 + cfg['coarse_width'] - cfg['fine_width'])
+    thr = tpl.threshold(cfg, a_f)
+    q, shift = recip(coarse_denom)
+    rho = (denom * q) >> (21 - shift)
+    clamp = False
+    flags = 0
+    items = []
+    for w in range(min(cfg['num_windows'], 4)):
+        m, window_clamp = measure(cfg, zoom, w, hists.get(w, [0] * 64), tot_sums.get(w, 0),
+                                  denom, a_f, thr, rho)
+        clamp |= window_clamp
+        m['flags'] = zoom['flags'] | (ctx_flags & CTX_FLAGS) | ((denom == 0) << FLAG_NO_DENOM) \
+            | (clamp << FLAG_LIVE_CLAMP)
+        m.update(echo(cfg, m, denom))
+        flags |= m['flags']
+        items.append(m)
+    found = [m for m in items if m['found']]
+    if len(found) > num_echoes:
+        flags |= 1 << FLAG_TRUNCATED
+    return dict(items=items, echoes=found[:num_echoes], flags=flags, a_f=a_f, threshold=thr,
+                ambient=min(zoom['ambient'] >> 4, 65535))
