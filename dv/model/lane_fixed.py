@@ -4,6 +4,7 @@
 # =============================================================================
 """Python twin of the lane model package, used beside the floating-point
 model to tell a difference of the integer algorithm from one of the design."""
+import math
 
 CBIN_MAX = (1 << 28) - 1
 SIGMA_MAX = (1 << 24) - 1
@@ -31,7 +32,6 @@ def div(value, x, extra):
 
 
 def isqrt(x):
-    import math
     return math.isqrt(int(x))
 
 
