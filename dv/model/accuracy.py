@@ -310,11 +310,12 @@ def report(name, tally, measure, min_echoes):
         print(f'{name}: no echo to compare')
         return 2
     share = tally.within / tally.compared
+    met = share >= RANGE_SHARE
+    # the target counts over 1,000 echoes or more, and a smaller run checks only
     enough = tally.compared >= min_echoes
-    met = share >= RANGE_SHARE and enough
     note = '' if enough else f' (only {tally.compared} of {min_echoes} echoes)'
     print(f'MEASURE {name} {100.0 * share:.2f} % target {100.0 * RANGE_SHARE:.0f} '
-          f'{"met" if met else "missed"}{note}')
+          f'{"met" if met and enough else "missed"}{note}')
     print(f'{name}: {tally.compared} echoes, {tally.within} within a quarter fine bin, '
           f'{tally.no_signal} with no signal in the model, {tally.clamped} clamped or saturated, '
           f'{tally.unplaced} outside every placed window, '
