@@ -218,7 +218,7 @@ package mlh_lane_model_pkg;
       end
     endfunction
 
-    // filter output of bin i, bin_count padded by replication
+    // filter output of bin i, the bins padded by replication
     function longint filter_at(input mlh_lane_cfg cfg, input int bin_count, input int i,
                                const ref longint c[LM_COARSE_BINS]);
       longint y;
@@ -572,7 +572,7 @@ package mlh_lane_model_pkg;
       clamp = correct(bin_count, denom, cfg.fine_spads_log2, cfg.fine_dead_span, sigma, h, c, dead);
       foreach (echo.cbin[i]) echo.cbin[i] = (i < bin_count) ? c[i] : 0;
 
-      // filter, with the padded bin_count -1 and N at either end
+      // filter, with the padded bins -1 and N at either end
       for (int i = -1; i <= bin_count; i++) y_at[i+1] = filter_at(cfg, bin_count, i, c);
       foreach (echo.filt[i]) echo.filt[i] = (i < bin_count) ? y_at[i+1] : 0;
       p = 0;
