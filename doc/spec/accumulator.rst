@@ -56,11 +56,13 @@ event is binned in the window that covers it.
    ``window``      ``w``
    ==============  ==============================================
 
-In both tables ``s`` is bit 1 of ``lpix``, so the two words of each pair
-swap places in pixels whose ``lpix`` has that bit set. Pixels of one bank
-whose local index differs in bit 1 are served by neighbouring ports, and
-with the swap a return at the same time on every pixel falls in both
-sub-banks instead of one.
+In both tables ``s`` is ``lpix mod 4``, and the exclusive OR acts on the two
+low bits of the word index only, so a word stays inside its pixel or window.
+The two low bits of the word address select the sub-bank (see Bank memory),
+so the same bin of local pixels 0 to 3 lies in four different sub-banks. A
+flat return, with every pixel of a bank on one bin, therefore spreads evenly
+over the four sub-banks of the half: four pixels a sub-bank in the large build
+and one in the small build.
 
 An event that is not binned is out of window. This includes every negative
 ``t``. It never reaches the bank memory. It adds one to the out-of-window total
@@ -77,8 +79,8 @@ of the bank and on its own state, never on ``i_valid``.
 Bank memory
 -----------
 
-A half of a bank is two single-port sub-banks. Word ``a`` of a half lies in
-sub-bank ``a & 1`` at row ``a >> 1``. A 24-bit word holds two 12-bit bins:
+A half of a bank is four single-port sub-banks. Word ``a`` of a half lies in
+sub-bank ``a mod 4`` at row ``a div 4``. A 24-bit word holds two 12-bit bins:
 bits 11:0 hold the even bin and bits 23:12 the odd bin. The sizes are listed
 below.
 
@@ -88,11 +90,51 @@ below.
    Quantity               Large        Small
    =====================  ===========  ===========
    Words in a half        4,096        1,024
-   Rows in a sub-bank     2,048        512
+   Sub-banks in a half    4            4
+   Rows in a sub-bank     1,024        256
    Coarse words a pixel   256          256
    Fine words a pixel     128          128
    Fine words a window    32           32
    =====================  ===========  ===========
+
+Every sub-bank sits behind the RAM wrapper ``mlh_sp_ram``. The wrapper keeps
+an array of 4,096 bits or fewer in flops. A larger array is built from the
+macro of the set below that gives the smallest total area, tiled in depth and
+in width as needed. Read data are valid in the cycle after a read and are
+undefined after a write or an idle cycle. Spare macro bits are written as zero
+and are kept for ECC.
+
+.. table:: Macros of the RAM wrapper
+
+   ====================  =====  =====  ===========  ===============
+   Macro                 Words  Bits   Area (um²)   Outline (um)
+   ====================  =====  =====  ===========  ===============
+   ``fakeram7_256x32``   256    32     343.985      8.36 x 42.00
+   ``fakeram7_2048x39``  2,048  39     3,353.857    20.33 x 166.60
+   ====================  =====  =====  ===========  ===============
+
+The platform has no 1,024-word macro. A sub-bank of the large build is four
+``fakeram7_256x32`` in depth, and a sub-bank of the small build is one. The
+alternative, one ``fakeram7_2048x39`` a sub-bank with half of its words
+unused, takes 2.4 times the area in the large build and 9.7 times in the
+small build. The 8 spare bits of a word are enough for a single-error
+correcting, double-error detecting code on 24 bits. The macro count and area
+of the accumulator are listed below (areas from the macros' timing libraries).
+
+.. table:: Accumulator macros
+
+   =========================  =================  =================
+   Quantity                   Large              Small
+   =========================  =================  =================
+   Macros a sub-bank          4                  1
+   Macros a bank              32                 8
+   Macros in the block        256                64
+   Macro area in the block    88,060 um²         22,015 um²
+   =========================  =================  =================
+
+The address bits above the macro's 8 select the tile of a read, and a 4:1
+multiplexer on the registered tile number follows the macro outputs
+(clock-to-output 0.218 ns).
 
 Update pipeline
 ---------------
@@ -103,26 +145,53 @@ the update is lost to saturation. Such an update is still counted as binned.
 It sets the saturation flag of its pixel and half (``o_saturated[half][lpix]``)
 and is counted on ``o_sat``. Counts never wrap.
 
-An update is read from its sub-bank in the cycle after it is accepted and its
-sum waits in a write buffer of six words until its sub-bank has a free cycle.
-An update to a word that is still in the pipeline or in the write buffer is
-merged into the pending value and does not read the memory. Every accepted
-update is therefore counted exactly once, and updates to one word are
-counted in acceptance order (the order is free because each adds one).
+An update accepted in cycle ``t`` passes the stages below.
 
-The bank accepts an update when the write buffer, the read stage and the sum
-stage together hold fewer than six words. Its ready depends only on its own
-state. The rates below follow from one memory access a sub-bank and cycle.
+.. table:: Update stages
+
+   ======  =========  ==============================================================
+   Cycle   Stage      Action
+   ======  =========  ==============================================================
+   t + 1   0          merged into the sum stage or the write buffer when either
+                      holds its word, else its row is read from its sub-bank
+   t + 2   1 (sum)    read data plus one, plus one more when the update in stage 0
+                      holds the same word, held at 4,095
+   t + 3   buffer     the sum waits in the write buffer until its sub-bank is free
+   ======  =========  ==============================================================
+
+The write buffer holds eight words. A sub-bank is free in a cycle when stage 0
+holds no update of it (whether or not that update reads) and the readout does
+not use it. Every free sub-bank takes the write of the lowest-numbered buffer
+entry of that sub-bank, so up to four words leave the buffer in one cycle. An
+entry that takes a merge is therefore never written in the same cycle. Because
+a word is held at most once across stage 1 and the buffer, and stage 0 merges
+instead of reading such a word, every accepted update is counted exactly once.
+Updates to one word are counted in acceptance order (the order is free because
+each adds one).
+
+The bank accepts an update when stage 0, stage 1 and the write buffer together
+hold fewer than eight words, so the sum stage always finds a free entry. The
+ready depends only on the bank's own state, never on ``i_valid``. Once the last
+update of a half has been accepted, its words have all been written within 12
+cycles. While ``i_rst_n`` is low the bank takes no update. An update offered in
+a reset cycle is discarded by the reset, together with every update in the
+stages and the buffer. The memory keeps its contents, and the readout
+sequencer clears both halves before the next pass.
+
+The update rates a bank sustains with ``i_valid`` held high are listed below.
+Each is measured over the traffic named and is checked in test ``acc_rate``.
 
 .. table:: Update rates
 
-   ========================================  ===========================
-   Traffic                                   Updates a cycle
-   ========================================  ===========================
-   Words alternating between sub-banks       1
-   Repeated hits on one word                 1
-   Distinct words of one sub-bank            at least 0.5
-   ========================================  ===========================
+   ====================================================  ====================
+   Traffic into one bank                                 Updates a cycle
+   ====================================================  ====================
+   Uniform random words of a half (100,000 updates)      at least 0.99
+   Flat return, every pixel of the bank on one bin       at least 0.99
+   Repeated hits on one word                             1
+   Two words alternating                                 1
+   Distinct words of one sub-bank                        at least 0.5
+   ====================================================  ====================
 
 In a fine pass the bank also adds the event's time-over-threshold to
 ``o_tot_sum[lpix][window]`` in the cycle after acceptance. The sums are 22-bit
@@ -170,12 +239,15 @@ kinds are listed below.
    1                 1                 read word ``i_rd_addr``, send one item, zero the
                                        word in the next cycle
    1                 0                 read word ``i_rd_addr``, send one item
-   0                 1                 zero both words of row ``i_rd_addr >> 1``
+   0                 1                 zero the four words of row ``i_rd_addr >> 2``
    0                 0                 none
    ================  ================  ===================================================
 
 The zero write of a read word is issued in the cycle after its read. The
-sequencer never reads the same sub-bank in that cycle. An item leaves two
+sequencer never reads the same sub-bank in that cycle, so readout and its clear
+run at one word a cycle. Readout commands use only the half being read out,
+and the update pipeline only the half being accumulated, so the two never
+compete for a sub-bank. An item leaves two
 cycles after its command through a four-entry buffer (``o_item_valid``,
 ``i_item_ready``). The item is ``i_rd_meta`` with ``counts`` taken from the
 word, ``counts[0]`` the even bin. The sequencer issues a read only while the
@@ -185,8 +257,8 @@ Readout sequencer
 -----------------
 
 After reset the sequencer zeroes every row of half 0 and pulses
-``o_half_clear[0]``, then does the same for half 1. This takes one cycle a row,
-``PIX_PER_BANK x 128`` cycles a half.
+``o_half_clear[0]``, then does the same for half 1. This takes one cycle a row
+of four words, ``PIX_PER_BANK x 64`` cycles a half.
 
 On ``i_pass_end`` the pass end is queued (two entries). The sequencer serves
 queued pass ends in order. It starts a readout once the previous one has
@@ -206,10 +278,13 @@ item buffer has room.
 
 ``B``, ``F`` and ``num_windows`` come from ``row_cfg[ctx.parity]`` when the
 readout starts, with ``B`` and ``F`` limited as in bin mapping and
-``num_windows`` limited to 4. One idle cycle comes before the first read of
-each pixel, while its context is formed. When two reads in a row would fall in
-the same sub-bank, one idle cycle is placed between them. A fine pass with
-``num_windows`` = 0 reads nothing.
+``num_windows`` limited to 4, and ``s`` is ``lpix mod 4`` as in bin mapping.
+One idle cycle comes before the first read of each pixel, while its context is
+formed. Consecutive words of a pixel or window lie in different sub-banks.
+When two reads in a row would still fall in the same sub-bank, one idle cycle
+is placed between them. This happens only from the last word of a fine window
+to the first word of the next, when ``ceil(F / 2) mod 4`` is 1. A fine pass
+with ``num_windows`` = 0 reads nothing.
 
 The item metadata is listed below.
 
