@@ -3,3 +3,4 @@
 // =============================================================================
 -f rtl/mlh.f
 rtl/models/fakeram7_2048x39.sv
+rtl/models/fakeram7_256x32.sv

@@ -4,7 +4,7 @@
 `verilator_config
 
 // macro model: port names are the PDK's
-lint_off -rule DECLFILENAME -file "*/rtl/models/fakeram7_2048x39.sv"
+lint_off -rule DECLFILENAME -file "*/rtl/models/fakeram7_*.sv"
 
 // router: only the half of the pass context records is used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_acc_ctx*"
@@ -29,7 +29,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*FINE_WORDS*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*ECHO_REC_W*"
 
 // RAM wrapper: the macro's spare bits are kept for ECC and not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mlh_sp_ram.sv" -match "*macro_rdata*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mlh_sp_ram.sv" -match "*tile_rdata*"
 
 // top: status outputs that no register reads yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*acc_active*"

@@ -1,43 +1,133 @@
 // =============================================================================
-// mlh_sp_ram.sv : single-port RAM wrapper, macro or flops by size
+// mlh_sp_ram.sv : single-port RAM wrapper, tiled macros or flops
 // =============================================================================
 
 module mlh_sp_ram #(
-  parameter int DEPTH = 2048,
-  parameter int WIDTH = 24,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 2048,
+    parameter  int WIDTH  = 24,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata   // one cycle after a read
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata   // one cycle after a read
 );
 
-  localparam int MACRO_DEPTH  = 2048;
-  localparam int MACRO_WIDTH  = 39;
-  localparam int MACRO_ADDR_W = 11;
-  localparam bit USE_MACRO    = (DEPTH * WIDTH) > 4096;
+  // ---------------------------------------------------------------------------
+  // Macro set
+  // ---------------------------------------------------------------------------
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam int NUM_SHAPES = 2;
+  localparam int SHAPE_256X32 = 0;
+  localparam int SHAPE_2048X39 = 1;
+
+  function automatic int shape_depth(input int shape);
+    return (shape == SHAPE_2048X39) ? 2048 : 256;
+  endfunction
+
+  function automatic int shape_width(input int shape);
+    return (shape == SHAPE_2048X39) ? 39 : 32;
+  endfunction
+
+  // macro area in thousandths of a square micron
+  function automatic longint shape_area(input int shape);
+    return (shape == SHAPE_2048X39) ? 64'd3353857 : 64'd343985;
+  endfunction
+
+  function automatic int tile_rows(input int shape);
+    return (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
+  endfunction
+
+  function automatic int tile_cols(input int shape);
+    return (WIDTH + shape_width(shape) - 1) / shape_width(shape);
+  endfunction
+
+  // smallest total area, the first shape on a tie
+  function automatic int pick_shape();
+    int     best;
+    longint best_area;
+    longint area;
+    best      = 0;
+    best_area = longint'(tile_rows(0) * tile_cols(0)) * shape_area(0);
+    for (int shape = 1; shape < NUM_SHAPES; shape++) begin
+      area = longint'(tile_rows(shape) * tile_cols(shape)) * shape_area(shape);
+      if (area < best_area) begin
+        best      = shape;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_BITS_MAX;
 
   if (USE_MACRO) begin : g_macro
-    logic [MACRO_WIDTH-1:0]  macro_wdata;
-    logic [MACRO_WIDTH-1:0]  macro_rdata;
-    logic [MACRO_ADDR_W-1:0] macro_addr;
+    localparam int SHAPE = pick_shape();
+    localparam int MACRO_DEPTH = shape_depth(SHAPE);
+    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int ROWS = tile_rows(SHAPE);
+    localparam int COLS = tile_cols(SHAPE);
+    localparam int ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PAD_W = COLS * MACRO_WIDTH;
+
+    logic [       PAD_W-1:0]            pad_wdata;
+    logic [        ROWS-1:0][PAD_W-1:0] tile_rdata;
+    logic [        ROWS-1:0]            tile_en;
+    logic [   ROW_SEL_W-1:0]            tile_row;
+    logic [   ROW_SEL_W-1:0]            rd_row_r;
+    logic [MACRO_ADDR_W-1:0]            macro_addr;
 
     // spare bits are kept for ECC and written as zero
-    assign macro_wdata = MACRO_WIDTH'(i_wdata);
-    assign macro_addr  = MACRO_ADDR_W'(i_addr);
-    assign o_rdata     = macro_rdata[WIDTH-1:0];
+    assign pad_wdata  = PAD_W'(i_wdata);
+    assign macro_addr = MACRO_ADDR_W'(i_addr);
 
-    fakeram7_2048x39 u_macro (
-      .clk     (i_clk),
-      .ce_in   (i_en),
-      .we_in   (i_we),
-      .addr_in (macro_addr),
-      .wd_in   (macro_wdata),
-      .rd_out  (macro_rdata)
-    );
+    if (ROWS > 1) begin : g_row_sel
+      assign tile_row = ROW_SEL_W'(i_addr >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign tile_row = '0;
+    end
+
+    always_comb begin
+      for (int row = 0; row < ROWS; row++) begin
+        tile_en[row] = i_en && (tile_row == ROW_SEL_W'(row));
+      end
+    end
+
+    // tile of the last read, selects the read data
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        rd_row_r <= tile_row;
+      end
+    end
+
+    assign o_rdata = tile_rdata[rd_row_r][WIDTH-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (SHAPE == SHAPE_256X32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (i_clk),
+              .ce_in  (tile_en[row]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (pad_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (tile_en[row]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (pad_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
   end else begin : g_flops
     logic [DEPTH-1:0][WIDTH-1:0] mem_r;
     logic [WIDTH-1:0]            rdata_r;
@@ -53,12 +143,5 @@ module mlh_sp_ram #(
 
     assign o_rdata = rdata_r;
   end
-
-`ifndef SYNTHESIS
-  initial begin
-    assert (DEPTH <= MACRO_DEPTH && WIDTH <= MACRO_WIDTH)
-      else $fatal(1, "array does not fit the macro");
-  end
-`endif
 
 endmodule
