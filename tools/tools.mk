@@ -6,7 +6,8 @@
 SIM_CMD      ?= poppy sim -f {filelist} {tb} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {defines}
 
 # elaboration check of the whole design by the synthesis tool's reader
-ELAB_CMD     ?= gatesyn lint --rules chip --no-latches --ours rtl/models/fakeram7_2048x39.sv
+ELAB_CMD     ?= gatesyn lint --rules chip --no-latches --ours rtl/models/fakeram7_2048x39.sv \
+                --ours rtl/models/fakeram7_256x32.sv
 
 # executables the checks call
 TOOL_EXES   := poppy gatesyn verilator slang
@@ -20,7 +21,8 @@ SYNTH_LIBS    := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                 $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
+                 $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
+                 $(ASAP7_LIB_DIR)/fakeram7_256x32.lib
 SYNTH_CMD      = gatesyn $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(shell nproc) \
                  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
                  --same-polarity
