@@ -226,7 +226,7 @@ module mlh_bin_map
       s3_update.addr   = WORD_ADDR_W'({s3_update.lpix, s3_bin[8:1]});
     end
 
-    s3_update.addr[0] = s3_update.addr[0] ^ word_swap(s3_update.lpix);
+    s3_update.addr[SUB_W-1:0] = s3_update.addr[SUB_W-1:0] ^ word_swap(s3_update.lpix);
   end
 
   always_ff @(posedge i_clk) begin

@@ -7,8 +7,8 @@ module mlh_hist_bank
   import mlh_accum_pkg::*;
 #(
     parameter int PIX_PER_BANK = 16,
-    parameter int COUNT_W      = BIN_W,                            // bits a bin
-    parameter int SUB_DEPTH    = PIX_PER_BANK * COARSE_WORDS / 2,  // rows a sub-bank
+    parameter int COUNT_W      = BIN_W,                                   // bits a bin
+    parameter int SUB_DEPTH    = PIX_PER_BANK * COARSE_WORDS / NUM_SUBS,  // rows a sub-bank
     parameter int BUF_DEPTH    = WB_DEPTH
 ) (
     input logic i_clk,
@@ -47,13 +47,13 @@ module mlh_hist_bank
   localparam int ROW_W = (SUB_DEPTH > 1) ? $clog2(SUB_DEPTH) : 1;
   localparam int DATA_W = 2 * COUNT_W;
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 3);
-  localparam int KEY_W = ROW_W + 2;  // half, row, sub-bank
+  localparam int KEY_W = 1 + ROW_W + SUB_W;  // half, row, sub-bank
   localparam int LPIX_USED_W = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   typedef logic [KEY_W-1:0] key_t;
 
-  function automatic key_t make_key(input logic half, input logic [ROW_W:0] addr);
+  function automatic key_t make_key(input logic half, input logic [ROW_W+SUB_W-1:0] addr);
     return {half, addr};
   endfunction
 
@@ -78,14 +78,14 @@ module mlh_hist_bank
   // ---------------------------------------------------------------------------
   // Sub-bank ports
   // ---------------------------------------------------------------------------
-  logic [1:0][1:0]             ram_en;
-  logic [1:0][1:0]             ram_we;
-  logic [1:0][1:0][ ROW_W-1:0] ram_row;
-  logic [1:0][1:0][DATA_W-1:0] ram_wdata;
-  logic [1:0][1:0][DATA_W-1:0] ram_rdata;
+  logic [1:0][NUM_SUBS-1:0]             ram_en;
+  logic [1:0][NUM_SUBS-1:0]             ram_we;
+  logic [1:0][NUM_SUBS-1:0][ ROW_W-1:0] ram_row;
+  logic [1:0][NUM_SUBS-1:0][DATA_W-1:0] ram_wdata;
+  logic [1:0][NUM_SUBS-1:0][DATA_W-1:0] ram_rdata;
 
   for (genvar half = 0; half < 2; half++) begin : g_half
-    for (genvar sub = 0; sub < 2; sub++) begin : g_sub
+    for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_sub
       mlh_sp_ram #(
           .DEPTH(SUB_DEPTH),
           .WIDTH(DATA_W)
@@ -120,7 +120,7 @@ module mlh_hist_bank
   logic     [  BUF_DEPTH-1:0][LPIX_USED_W-1:0] buf_lpix_r;
   logic     [  BUF_DEPTH-1:0][     DATA_W-1:0] buf_data_r;
 
-  assign r0_key = make_key(r0_upd_r.ctx.half, r0_upd_r.addr[ROW_W:0]);
+  assign r0_key = make_key(r0_upd_r.ctx.half, r0_upd_r.addr[ROW_W+SUB_W-1:0]);
 
   // ---------------------------------------------------------------------------
   // Acceptance
@@ -180,7 +180,7 @@ module mlh_hist_bank
   logic                   zero_cmd;
 
   assign clr_fire = clr_pend_r && !(i_rd_valid && (i_rd_half == clr_half_r) &&
-                                    (i_rd_addr[0] == clr_addr_r[0]));
+                                    (i_rd_addr[SUB_W-1:0] == clr_addr_r[SUB_W-1:0]));
   assign zero_cmd = !i_rd_valid && i_rd_clear;
 
   always_ff @(posedge i_clk) begin
@@ -203,60 +203,93 @@ module mlh_hist_bank
   // ---------------------------------------------------------------------------
   // Port arbitration
   // ---------------------------------------------------------------------------
-  // Readout reads, readout clears, stage 0 reads, then buffer writes. Readout
-  // and accumulation never use the same half, which the assertions check.
-  logic [          1:0][1:0]                buf_port_free;
-  logic [          1:0][1:0][BUF_DEPTH-1:0] buf_pick;
-  logic [BUF_DEPTH-1:0]                     buf_write;
+  // Readout reads, readout clears, row clears, then stage 0 reads. Readout and
+  // accumulation never use the same half, which the assertions check. A
+  // sub-bank is kept from the buffer whenever stage 0 holds an update of it,
+  // read or merged, so the drain does not wait for the forwarding compare and
+  // an entry that takes a merge is never written in the same cycle.
+  logic [          1:0][ NUM_SUBS-1:0] rd_uses;
+  logic [          1:0][ NUM_SUBS-1:0] sub_free;
+  logic [ NUM_SUBS-1:0][BUF_DEPTH-1:0] buf_pick;
+  logic [BUF_DEPTH-1:0]                buf_write;
+  logic [ NUM_SUBS-1:0]                buf_pick_half;
+  logic [ NUM_SUBS-1:0][    ROW_W-1:0] buf_pick_row;
+  logic [ NUM_SUBS-1:0][   DATA_W-1:0] buf_pick_data;
 
   always_comb begin
-    ram_en        = '0;
-    ram_we        = '0;
-    ram_row       = '0;
-    ram_wdata     = '0;
-    buf_port_free = '0;
+    for (int half = 0; half < 2; half++) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        rd_uses[half][sub] = (i_rd_valid && (i_rd_half == 1'(half)) &&
+                              (i_rd_addr[SUB_W-1:0] == SUB_W'(sub))) ||
+                             (clr_fire && (clr_half_r == 1'(half)) &&
+                              (clr_addr_r[SUB_W-1:0] == SUB_W'(sub))) ||
+                             (zero_cmd && (i_rd_half == 1'(half)));
+        sub_free[half][sub] = !rd_uses[half][sub] &&
+            !(r0_valid_r && (r0_key[KEY_W-1] == 1'(half)) && (r0_key[SUB_W-1:0] == SUB_W'(sub)));
+      end
+    end
+  end
+
+  // lowest waiting entry of each sub-bank whose half is free
+  always_comb begin
     buf_pick      = '0;
     buf_write     = '0;
+    buf_pick_half = '0;
+    buf_pick_row  = '0;
+    buf_pick_data = '0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      for (int idx = BUF_DEPTH - 1; idx >= 0; idx--) begin
+        if (buf_valid_r[idx] && (
+                buf_key_r[idx]
+            [SUB_W-1:0] == SUB_W'(sub)) && sub_free[
+                buf_key_r[idx]
+            [KEY_W-1]][sub]) begin
+          buf_pick[sub] = BUF_DEPTH'(1) << idx;
+        end
+      end
+      for (int idx = 0; idx < BUF_DEPTH; idx++) begin
+        if (buf_pick[sub][idx]) begin
+          buf_pick_half[sub] = buf_key_r[idx][KEY_W-1];
+          buf_pick_row[sub]  = buf_key_r[idx][ROW_W+SUB_W-1:SUB_W];
+          buf_pick_data[sub] = buf_data_r[idx];
+        end
+      end
+      buf_write = buf_write | buf_pick[sub];
+    end
+  end
+
+  always_comb begin
+    ram_en    = '0;
+    ram_we    = '0;
+    ram_row   = '0;
+    ram_wdata = '0;
 
     for (int half = 0; half < 2; half++) begin
-      for (int sub = 0; sub < 2; sub++) begin
-        if (i_rd_valid && (i_rd_half == 1'(half)) && (i_rd_addr[0] == 1'(sub))) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        if (i_rd_valid && (i_rd_half == 1'(half)) && (i_rd_addr[SUB_W-1:0] == SUB_W'(sub))) begin
           ram_en[half][sub]  = 1'b1;
-          ram_row[half][sub] = ROW_W'(i_rd_addr >> 1);
-        end else if (clr_fire && (clr_half_r == 1'(half)) && (clr_addr_r[0] == 1'(sub))) begin
+          ram_row[half][sub] = ROW_W'(i_rd_addr >> SUB_W);
+        end else if (clr_fire && (clr_half_r == 1'(half)) &&
+                     (clr_addr_r[SUB_W-1:0] == SUB_W'(sub))) begin
           ram_en[half][sub]  = 1'b1;
           ram_we[half][sub]  = 1'b1;
-          ram_row[half][sub] = ROW_W'(clr_addr_r >> 1);
+          ram_row[half][sub] = ROW_W'(clr_addr_r >> SUB_W);
         end else if (zero_cmd && (i_rd_half == 1'(half))) begin
           ram_en[half][sub]  = 1'b1;
           ram_we[half][sub]  = 1'b1;
-          ram_row[half][sub] = ROW_W'(i_rd_addr >> 1);
-        end else if (r0_read && (r0_upd_r.ctx.half == 1'(half)) &&
-                     (r0_upd_r.addr[0] == 1'(sub))) begin
+          ram_row[half][sub] = ROW_W'(i_rd_addr >> SUB_W);
+        end else if (r0_read && (
+                r0_key
+            [KEY_W-1] == 1'(half)) && (
+                r0_key
+            [SUB_W-1:0] == SUB_W'(sub))) begin
           ram_en[half][sub]  = 1'b1;
-          ram_row[half][sub] = ROW_W'(r0_upd_r.addr >> 1);
-        end else begin
-          buf_port_free[half][sub] = 1'b1;
-        end
-
-        // lowest buffer entry of this sub-bank
-        for (int idx = BUF_DEPTH - 1; idx >= 0; idx--) begin
-          if (buf_valid_r[idx] && (buf_key_r[idx][KEY_W-1] == 1'(half)) &&
-              (buf_key_r[idx][0] == 1'(sub))) begin
-            buf_pick[half][sub] = BUF_DEPTH'(1) << idx;
-          end
-        end
-
-        if (buf_port_free[half][sub] && (|buf_pick[half][sub])) begin
-          buf_write         = buf_write | buf_pick[half][sub];
-          ram_en[half][sub] = 1'b1;
-          ram_we[half][sub] = 1'b1;
-          for (int idx = 0; idx < BUF_DEPTH; idx++) begin
-            if (buf_pick[half][sub][idx]) begin
-              ram_row[half][sub]   = buf_key_r[idx][ROW_W:1];
-              ram_wdata[half][sub] = buf_data_r[idx];
-            end
-          end
+          ram_row[half][sub] = r0_key[ROW_W+SUB_W-1:SUB_W];
+        end else if ((|buf_pick[sub]) && (buf_pick_half[sub] == 1'(half))) begin
+          ram_en[half][sub]    = 1'b1;
+          ram_we[half][sub]    = 1'b1;
+          ram_row[half][sub]   = buf_pick_row[sub];
+          ram_wdata[half][sub] = buf_pick_data[sub];
         end
       end
     end
@@ -273,7 +306,7 @@ module mlh_hist_bank
   logic [ DATA_W-1:0] r1_new;
   logic [        2:0] r1_lost;
 
-  assign r1_old      = ram_rdata[r1_key_r[KEY_W-1]][r1_key_r[0]];
+  assign r1_old      = ram_rdata[r1_key_r[KEY_W-1]][r1_key_r[SUB_W-1:0]];
   assign r1_inc_even = 2'(!r1_odd_r) + 2'(hit_r1 && !r0_upd_r.bin_odd);
   assign r1_inc_odd  = 2'(r1_odd_r) + 2'(hit_r1 && r0_upd_r.bin_odd);
   assign r1_even_sum = add_sat(r1_old[COUNT_W-1:0], r1_inc_even);
@@ -337,8 +370,6 @@ module mlh_hist_bank
     buf_lost = (|hit_buf) && buf_hit_sum[COUNT_W];
   end
 
-  // An entry written this cycle that also takes a merge stays valid with the
-  // merged sum and is written again later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       buf_valid_r <= '0;
@@ -346,7 +377,7 @@ module mlh_hist_bank
       for (int idx = 0; idx < BUF_DEPTH; idx++) begin
         if (r1_valid_r && buf_free_pick[idx]) begin
           buf_valid_r[idx] <= 1'b1;
-        end else if (buf_write[idx] && !hit_buf[idx]) begin
+        end else if (buf_write[idx]) begin
           buf_valid_r[idx] <= 1'b0;
         end
       end
@@ -380,10 +411,11 @@ module mlh_hist_bank
         for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
           if (i_pass_start && (i_pass_start_info.ctx.half == 1'(half))) begin
             saturated_r[half][lpix] <= 1'b0;
-          end else if ((r1_valid_r && (r1_lost != '0) && (r1_key_r[KEY_W-1] == 1'(half)) &&
-                        (r1_lpix_r == LPIX_USED_W'(lpix))) ||
-                       (buf_lost && (buf_hit_key[KEY_W-1] == 1'(half)) &&
-                        (buf_hit_lpix == LPIX_USED_W'(lpix)))) begin
+          end else if ((r1_valid_r && (r1_lost != '0) && (
+                  r1_key_r
+              [KEY_W-1] == 1'(half)) && (r1_lpix_r == LPIX_USED_W'(lpix))) || (buf_lost && (
+                  buf_hit_key
+              [KEY_W-1] == 1'(half)) && (buf_hit_lpix == LPIX_USED_W'(lpix)))) begin
             saturated_r[half][lpix] <= 1'b1;
           end
         end
@@ -412,7 +444,7 @@ module mlh_hist_bank
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       o_busy[half] = (r0_valid_r && (r0_upd_r.ctx.half == 1'(half))) ||
-                     (r1_valid_r && (r1_key_r[KEY_W-1] == 1'(half)));
+          (r1_valid_r && (r1_key_r[KEY_W-1] == 1'(half)));
       for (int idx = 0; idx < BUF_DEPTH; idx++) begin
         o_busy[half] = o_busy[half] || (buf_valid_r[idx] && (buf_key_r[idx][KEY_W-1] == 1'(half)));
       end
@@ -446,7 +478,7 @@ module mlh_hist_bank
   // ---------------------------------------------------------------------------
   logic                                  rd_pend_r;
   logic                                  rd_half_r;
-  logic                                  rd_sub_r;
+  logic       [               SUB_W-1:0] rd_sub_r;
   lane_item_t                            rd_meta_r;
   lane_item_t                            rd_item;
   logic                                  item_full;
@@ -465,7 +497,7 @@ module mlh_hist_bank
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
       rd_half_r <= i_rd_half;
-      rd_sub_r  <= i_rd_addr[0];
+      rd_sub_r  <= i_rd_addr[SUB_W-1:0];
       rd_meta_r <= i_rd_meta;
     end
   end
@@ -527,6 +559,16 @@ module mlh_hist_bank
   a_key_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({hit_r1, hit_buf}))
   else $error("word held twice in the pipeline");
+  a_merge_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_buf & buf_write) == '0)
+  else $error("buffer entry written while it takes a merge");
+  a_one_write_a_sub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      buf_write
+  ) == $countones(
+      buf_pick
+  ))
+  else $error("buffer entry picked twice");
   a_buf_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> (|buf_free_pick))
   else $error("write buffer overflow");
@@ -535,7 +577,7 @@ module mlh_hist_bank
   else $error("readout item lost");
   a_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> (32'(i_update.addr) < 2 * SUB_DEPTH))
+    accept |-> (32'(i_update.addr) < NUM_SUBS * SUB_DEPTH))
   else $error("update address outside the bank");
   a_pass_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,7 +8,7 @@ module mlh_readout_seq
 #(
     parameter int NUM_PIXELS   = 128,
     parameter int PIX_PER_BANK = NUM_PIXELS / NUM_BANKS,
-    parameter int SUB_DEPTH    = PIX_PER_BANK * COARSE_WORDS / 2
+    parameter int SUB_DEPTH    = PIX_PER_BANK * COARSE_WORDS / NUM_SUBS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -180,7 +180,7 @@ module mlh_readout_seq
   logic                         word_last;
   logic                         win_last;
   logic                         pix_last;
-  logic                         parity_clash;
+  logic                         sub_clash;
   logic                         issue;
   lane_item_t                   next_meta;
 
@@ -190,29 +190,29 @@ module mlh_readout_seq
     end else begin
       next_addr = WORD_ADDR_W'({LPIX_W'(lpix_r), word_r});
     end
-    next_addr[0]        = next_addr[0] ^ word_swap(LPIX_W'(lpix_r));
-    word_last           = (WORDS_W'(word_r) == words_r - 1'b1);
-    win_last            = !fine_r || (3'(win_r) == wins_r - 1'b1);
-    pix_last            = word_last && win_last;
+    next_addr[SUB_W-1:0] = next_addr[SUB_W-1:0] ^ word_swap(LPIX_W'(lpix_r));
+    word_last            = (WORDS_W'(word_r) == words_r - 1'b1);
+    win_last             = !fine_r || (3'(win_r) == wins_r - 1'b1);
+    pix_last             = word_last && win_last;
 
-    next_meta           = '0;
-    next_meta.bin_ok[0] = (COARSE_BINS_W'({word_r, 1'b0}) < bins_r);
-    next_meta.bin_ok[1] = (COARSE_BINS_W'({word_r, 1'b1}) < bins_r);
-    next_meta.lpix      = LPIX_W'(lpix_r);
-    next_meta.window    = fine_r ? win_r : '0;
-    next_meta.word      = word_r;
-    next_meta.first     = (word_r == '0);
-    next_meta.last      = word_last;
-    next_meta.pix_last  = pix_last;
-    next_meta.ctx       = ctx_r;
+    next_meta            = '0;
+    next_meta.bin_ok[0]  = (COARSE_BINS_W'({word_r, 1'b0}) < bins_r);
+    next_meta.bin_ok[1]  = (COARSE_BINS_W'({word_r, 1'b1}) < bins_r);
+    next_meta.lpix       = LPIX_W'(lpix_r);
+    next_meta.window     = fine_r ? win_r : '0;
+    next_meta.word       = word_r;
+    next_meta.first      = (word_r == '0);
+    next_meta.last       = word_last;
+    next_meta.pix_last   = pix_last;
+    next_meta.ctx        = ctx_r;
   end
 
   // a read may not follow a read of the same sub-bank, whose clear is due now
-  assign parity_clash = o_rd_valid && (o_rd_addr[0] == next_addr[0]);
-  assign issue        = (state_r == ST_READ) && !ctx_full && !parity_clash;
-  assign ctx_push     = issue;
+  assign sub_clash = o_rd_valid && (o_rd_addr[SUB_W-1:0] == next_addr[SUB_W-1:0]);
+  assign issue     = (state_r == ST_READ) && !ctx_full && !sub_clash;
+  assign ctx_push  = issue;
 
-  assign queue_pop    = (state_r == ST_IDLE) && !queue_empty && ctx_empty;
+  assign queue_pop = (state_r == ST_IDLE) && !queue_empty && ctx_empty;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -337,7 +337,7 @@ module mlh_readout_seq
       o_rd_clear   <= issue || (state_r == ST_INIT);
       if (state_r == ST_INIT) begin
         o_rd_half <= half_r;
-        o_rd_addr <= WORD_ADDR_W'({row_r, 1'b0});
+        o_rd_addr <= WORD_ADDR_W'({row_r, SUB_W'(0)});
       end else if (issue) begin
         o_rd_half <= half_r;
         o_rd_addr <= next_addr;

@@ -6,7 +6,7 @@ module mlh_accum_fv
   import mlh_pkg::*;
 #(
     parameter int COUNT_W   = 2,
-    parameter int SUB_DEPTH = 4,
+    parameter int SUB_DEPTH = 2,
     parameter int DRAIN_MAX = 16
 ) (
     input  logic       i_clk,
@@ -22,7 +22,8 @@ module mlh_accum_fv
 );
 
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
-  localparam logic [2:0] WORD_MASK = 3'(2 * SUB_DEPTH - 1);
+  localparam int NUM_SUBS = mlh_accum_pkg::NUM_SUBS;
+  localparam logic [2:0] WORD_MASK = 3'(NUM_SUBS * SUB_DEPTH - 1);
 
   typedef enum logic [2:0] {
     PH_CLEAR,
@@ -107,7 +108,7 @@ module mlh_accum_fv
     upd_valid    = (phase_r == PH_ACCUM) && i_upd_valid && !i_stop;
     rd_valid     = (phase_r == PH_READ);
     rd_clear     = (phase_r == PH_READ) || (phase_r == PH_CLEAR);
-    rd_addr      = (phase_r == PH_CLEAR) ? WORD_ADDR_W'({row_r, 1'b0}) : WORD_ADDR_W'(target_r);
+    rd_addr      = (phase_r == PH_CLEAR) ? WORD_ADDR_W'({row_r, 2'b00}) : WORD_ADDR_W'(target_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -168,9 +169,10 @@ module mlh_accum_fv
   // the updates still in stages 0 and 1. It must equal the updates accepted
   // since the word was last cleared, held at the maximum. The internal names
   // are read by hierarchical reference.
-  localparam int NUM_WORDS = 2 * SUB_DEPTH;
+  localparam int NUM_WORDS = NUM_SUBS * SUB_DEPTH;
   localparam int ROW_W = (SUB_DEPTH > 1) ? $clog2(SUB_DEPTH) : 1;
-  localparam int KEY_W = ROW_W + 2;
+  localparam int SUB_W = mlh_accum_pkg::SUB_W;
+  localparam int KEY_W = 1 + ROW_W + SUB_W;
   localparam int DATA_W = 2 * COUNT_W;
   localparam int BUF_DEPTH = mlh_accum_pkg::WB_DEPTH;
 
@@ -181,8 +183,8 @@ module mlh_accum_fv
     return (sum > (COUNT_W + 1)'(COUNT_MAX)) ? COUNT_MAX : sum[COUNT_W-1:0];
   endfunction
 
-  logic [          1:0][SUB_DEPTH-1:0][ DATA_W-1:0] mem_view;
-  logic [          1:0][   DATA_W-1:0]              rdata_view;
+  logic [ NUM_SUBS-1:0][SUB_DEPTH-1:0][ DATA_W-1:0] mem_view;
+  logic [ NUM_SUBS-1:0][   DATA_W-1:0]              rdata_view;
   logic [NUM_WORDS-1:0][          1:0][COUNT_W-1:0] stored;
   logic [NUM_WORDS-1:0][          1:0][COUNT_W-1:0] model_r;
   logic                                             counts_match;
@@ -195,8 +197,12 @@ module mlh_accum_fv
 
   assign mem_view[0]   = u_hist_bank.g_half[0].g_sub[0].u_ram.g_flops.mem_r;
   assign mem_view[1]   = u_hist_bank.g_half[0].g_sub[1].u_ram.g_flops.mem_r;
+  assign mem_view[2]   = u_hist_bank.g_half[0].g_sub[2].u_ram.g_flops.mem_r;
+  assign mem_view[3]   = u_hist_bank.g_half[0].g_sub[3].u_ram.g_flops.mem_r;
   assign rdata_view[0] = u_hist_bank.g_half[0].g_sub[0].u_ram.g_flops.rdata_r;
   assign rdata_view[1] = u_hist_bank.g_half[0].g_sub[1].u_ram.g_flops.rdata_r;
+  assign rdata_view[2] = u_hist_bank.g_half[0].g_sub[2].u_ram.g_flops.rdata_r;
+  assign rdata_view[3] = u_hist_bank.g_half[0].g_sub[3].u_ram.g_flops.rdata_r;
 
   always_comb begin
     counts_match = 1'b1;
@@ -204,11 +210,11 @@ module mlh_accum_fv
       logic [KEY_W-1:0] key;
       logic [DATA_W-1:0] base;
       logic [1:0][1:0] inc;
-      key  = {1'b0, (ROW_W + 1)'(word)};
-      base = mem_view[word%2][word/2];
+      key  = {1'b0, (ROW_W + SUB_W)'(word)};
+      base = mem_view[word%NUM_SUBS][word/NUM_SUBS];
       inc  = '0;
       if (u_hist_bank.r1_valid_r && (u_hist_bank.r1_key_r == key)) begin
-        base = rdata_view[word%2];
+        base = rdata_view[word%NUM_SUBS];
         inc[u_hist_bank.r1_odd_r] = inc[u_hist_bank.r1_odd_r] + 1'b1;
       end
       for (int idx = 0; idx < BUF_DEPTH; idx++) begin
@@ -247,8 +253,8 @@ module mlh_accum_fv
     end
     room_ok = (held <= 4'(BUF_DEPTH));
     read_data_ok = !u_hist_bank.r1_valid_r ||
-                   (rdata_view[u_hist_bank.r1_key_r[0]] ==
-                    mem_view[u_hist_bank.r1_key_r[0]][u_hist_bank.r1_key_r[ROW_W:1]]);
+                   (rdata_view[u_hist_bank.r1_key_r[SUB_W-1:0]] ==
+                    mem_view[u_hist_bank.r1_key_r[SUB_W-1:0]][u_hist_bank.r1_key_r[ROW_W+SUB_W-1:SUB_W]]);
     quiet_ok     = ((phase_r == PH_ACCUM) || (phase_r == PH_DRAIN) || (held == '0)) &&
                    (!u_hist_bank.clr_pend_r || ((phase_r == PH_WAIT) && (held == '0)));
   end
@@ -263,10 +269,10 @@ module mlh_accum_fv
     for (int word = 0; word < NUM_WORDS; word++) begin
       logic [1:0][COUNT_W-1:0] base;
       base = settled_r ? model_r[word] : stored[word];
-      if (u_hist_bank.zero_cmd && (rd_addr[ROW_W:1] == ROW_W'(word / 2))) begin
+      if (u_hist_bank.zero_cmd && (rd_addr[ROW_W+SUB_W-1:SUB_W] == ROW_W'(word / NUM_SUBS))) begin
         base = '0;
       end else if (u_hist_bank.clr_fire &&
-                   (u_hist_bank.clr_addr_r[ROW_W:0] == (ROW_W + 1)'(word))) begin
+                   (u_hist_bank.clr_addr_r[ROW_W+SUB_W-1:0] == (ROW_W + SUB_W)'(word))) begin
         base = '0;
       end else if (upd_valid && upd_ready && (upd_word == 3'(word))) begin
         base[i_upd_odd] = add_sat(base[i_upd_odd], 2'd1);

@@ -106,10 +106,10 @@ module tb_bin_map;
     if (ev.ctx.pass == PASS_COARSE) begin
       int limit = cbins << (4 + cfg.coarse_width);
       if (t < 0 || t >= limit) return 1'b0;
-      bin       = t >> (4 + cfg.coarse_width);
-      u.addr    = WORD_ADDR_W'(lpix * 256 + bin / 2);
-      u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
-      u.bin_odd = bin[0];
+      bin         = t >> (4 + cfg.coarse_width);
+      u.addr      = WORD_ADDR_W'(lpix * 256 + bin / 2);
+      u.addr[1:0] = u.addr[1:0] ^ 2'(lpix & 3);
+      u.bin_odd   = bin[0];
       return 1'b1;
     end
     for (int win = 0; win < MAX_WINDOWS; win++) begin
@@ -117,11 +117,11 @@ module tb_bin_map;
       int           start = int'(zw.start);
       int           span = fbins << cfg.fine_width;
       if (zw.valid && win < cfg.num_windows && t >= start && t < start + span) begin
-        bin       = (t - start) >> cfg.fine_width;
-        u.window  = WIN_W'(win);
-        u.addr    = WORD_ADDR_W'(lpix * 128 + win * 32 + bin / 2);
-        u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
-        u.bin_odd = bin[0];
+        bin         = (t - start) >> cfg.fine_width;
+        u.window    = WIN_W'(win);
+        u.addr      = WORD_ADDR_W'(lpix * 128 + win * 32 + bin / 2);
+        u.addr[1:0] = u.addr[1:0] ^ 2'(lpix & 3);
+        u.bin_odd   = bin[0];
         return 1'b1;
       end
     end

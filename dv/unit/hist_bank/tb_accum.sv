@@ -375,7 +375,7 @@ module tb_accum;
           exp_t entry;
           int   addr = (pass == PASS_FINE) ? lpix * FINE_WORDS + win * WINDOW_WORDS + word :
                                              lpix * COARSE_WORDS + word;
-          addr = addr ^ ((lpix >> 1) & 1);
+          addr = addr ^ (lpix & 3);
           for (int bank = 0; bank < NUM_BANKS; bank++) begin
             lane_item_t it = '0;
             it.counts[0]      = BIN_W'(model[half][bank][addr][0]);
@@ -438,7 +438,7 @@ module tb_accum;
     u.ctx.parity = parity;
     if (pass == PASS_FINE) u.addr = WORD_ADDR_W'(lpix * FINE_WORDS + win * WINDOW_WORDS + bin / 2);
     else u.addr = WORD_ADDR_W'(lpix * COARSE_WORDS + bin / 2);
-    u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
+    u.addr[1:0] = u.addr[1:0] ^ 2'(lpix & 3);
     return u;
   endfunction
 
@@ -510,14 +510,14 @@ module tb_accum;
         upd_q[bank].push_back(make_update(2, 100 + idx % 2, 0, 0, PASS_COARSE, 0));
       end
       for (int idx = 0; idx < 40; idx++) begin
-        upd_q[bank].push_back(make_update(3, 8 + 4 * (idx % 2) + (idx / 2) % 2, 0, 0, PASS_COARSE, 0
+        upd_q[bank].push_back(make_update(3, 8 + 8 * (idx % 2) + (idx / 2) % 2, 0, 0, PASS_COARSE, 0
                               ));
       end
       for (int idx = 0; idx < 40; idx++) begin
         upd_q[bank].push_back(make_update(4, 60 + 2 * (idx % 2), 0, 0, PASS_COARSE, 0));
       end
       for (int idx = 0; idx < 40; idx++) begin
-        upd_q[bank].push_back(make_update(5, 200 + 2 * (idx % 3), 0, 0, PASS_COARSE, 0));
+        upd_q[bank].push_back(make_update(5, 200 + 8 * (idx % 3), 0, 0, PASS_COARSE, 0));
       end
     end
     end_pass(0, PASS_COARSE, 0);
@@ -600,29 +600,48 @@ module tb_accum;
   endtask
 
   task automatic run_rate();
+    int lpix;
+    int word;
     gap_pct = 0;
     start_pass(0, PASS_COARSE, 0);
-    // distinct words alternating between the sub-banks
-    for (int idx = 0; idx < 2000; idx++) begin
-      upd_q[0].push_back(make_update((idx / 256) % PPB, idx % 512, 0, 0, PASS_COARSE, 0));
-    end
-    measure("alternating sub-banks, distinct words", 0.99, 2000);
-    // distinct words of one sub-bank
-    for (int idx = 0; idx < 1000; idx++) begin
-      upd_q[0].push_back(make_update((idx / 128) % PPB, 4 * (idx % 128) + 1, 0, 0, PASS_COARSE, 0));
-    end
-    measure("one sub-bank, distinct words", 0.5, 1000);
-    // one word
-    for (int idx = 0; idx < 1000; idx++) begin
-      upd_q[0].push_back(make_update(9, 77, 0, 0, PASS_COARSE, 0));
-    end
-    measure("one word", 0.99, 1000);
-    // uniform random words, no target, reported
-    for (int idx = 0; idx < 2000; idx++) begin
+    // uniform random words of the half
+    for (int idx = 0; idx < 100000; idx++) begin
       upd_q[0].push_back(make_update(
                          $urandom_range(PPB - 1), $urandom_range(511), 0, 0, PASS_COARSE, 0));
     end
-    measure("uniform random words (no target)", 0.0, 2000);
+    measure("uniform random words", 0.99, 100000);
+    // flat return, every pixel of the bank on one bin in random order
+    for (int idx = 0; idx < 20000; idx++) begin
+      upd_q[0].push_back(make_update($urandom_range(PPB - 1), 301, 0, 0, PASS_COARSE, 0));
+    end
+    measure("flat return", 0.99, 20000);
+    // distinct words in address order
+    for (int idx = 0; idx < 2000; idx++) begin
+      upd_q[0].push_back(make_update((idx / 256) % PPB, idx % 512, 0, 0, PASS_COARSE, 0));
+    end
+    measure("words in order", 0.99, 2000);
+    // one word
+    for (int idx = 0; idx < 1000; idx++) begin
+      upd_q[0].push_back(make_update(9 % PPB, 77, 0, 0, PASS_COARSE, 0));
+    end
+    measure("one word", 1.0, 1000);
+    // two words of one sub-bank, alternating
+    for (int idx = 0; idx < 1000; idx++) begin
+      upd_q[0].push_back(make_update(2, 40 + 8 * (idx % 2), 0, 0, PASS_COARSE, 0));
+    end
+    measure("two words of one sub-bank", 1.0, 1000);
+    // two words of neighbouring sub-banks, alternating
+    for (int idx = 0; idx < 1000; idx++) begin
+      upd_q[0].push_back(make_update(3, 41 + 2 * (idx % 2), 0, 0, PASS_COARSE, 0));
+    end
+    measure("two words of two sub-banks", 1.0, 1000);
+    // distinct words, all in sub-bank 1 after the swap
+    for (int idx = 0; idx < 1000; idx++) begin
+      lpix = (idx / 64) % PPB;
+      word = 4 * (idx % 64) + (1 ^ (lpix % 4));
+      upd_q[0].push_back(make_update(lpix, 2 * word + idx % 2, 0, 0, PASS_COARSE, 0));
+    end
+    measure("distinct words of one sub-bank", 0.5, 1000);
     end_pass(0, PASS_COARSE, 0);
     wait_readout_done();
   endtask
