@@ -36,5 +36,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*acc_active*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*readout_busy*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 
-// accumulator: the word-pair swap reads one bit of the local pixel
+// accumulator: the word-pair swap reads the two low bits of the local pixel
 lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"

@@ -181,12 +181,13 @@ module tb_accum;
   // ---------------------------------------------------------------------------
   // Update drivers, one queue a bank
   // ---------------------------------------------------------------------------
-  hupdate_t upd_q              [NUM_BANKS][$];
+  hupdate_t upd_q              [NUM_BANKS] [$];
   int       gap_pct = 0;
   int       ready_pct = 100;
   longint   first_accept = -1;
   longint   last_accept = 0;
   longint   window_accepts = 0;
+  longint   sub_accepts        [        4];
 
   always @(posedge clk) begin
     cycle++;
@@ -201,6 +202,7 @@ module tb_accum;
           if (first_accept < 0) first_accept = cycle;
           last_accept = cycle;
           window_accepts++;
+          if (bank == 0) sub_accepts[upd[bank].addr[1:0]]++;
         end
         if (!upd_valid[bank] || upd_ready[bank]) begin
           if (upd_q[bank].size() > 0 && $urandom_range(99) >= gap_pct) begin
@@ -472,6 +474,7 @@ module tb_accum;
     real rate;
     first_accept   = -1;
     window_accepts = 0;
+    for (int sub = 0; sub < 4; sub++) sub_accepts[sub] = 0;
     while (upd_q[0].size() != 0 || upd_valid[0]) @(posedge clk);
     rate = real'(window_accepts) / real'(last_accept - first_accept + 1);
     $display("rate %s: %0d updates in %0d cycles, %5.3f a cycle (target %4.2f)", label,
@@ -615,6 +618,14 @@ module tb_accum;
       upd_q[0].push_back(make_update($urandom_range(PPB - 1), 301, 0, 0, PASS_COARSE, 0));
     end
     measure("flat return", 0.99, 20000);
+    // the swap spreads the one bin over all four sub-banks
+    for (int sub = 0; sub < 4; sub++) begin
+      $display("flat return: %0d updates in sub-bank %0d", sub_accepts[sub], sub);
+      if (sub_accepts[sub] < 4000) begin
+        $error("flat return: sub-bank %0d took %0d of 20000 updates", sub, sub_accepts[sub]);
+        errors++;
+      end
+    end
     // distinct words in address order
     for (int idx = 0; idx < 2000; idx++) begin
       upd_q[0].push_back(make_update((idx / 256) % PPB, idx % 512, 0, 0, PASS_COARSE, 0));
