@@ -66,15 +66,23 @@ and one in the small build.
 
 An event that is not binned is out of window. This includes every negative
 ``t``. It never reaches the bank memory. It adds one to the out-of-window total
-of its pixel and half, pulses ``o_oow`` for the statistics and raises one
-in-flight decrement with ``ctx.half``. The totals are 16-bit, saturate at
-65,535 and are read on ``o_oow_total[half][lpix]``. A pass start clears the
-totals of ``pass_start_info.ctx.half`` of every pixel at its clock edge.
+of its pixel and half, pulses ``o_oow`` for the statistics and pulses bin
+mapping's own ``o_inflight_dec`` with ``o_inflight_half`` = ``ctx.half``. Both
+pulses come in the cycle after the event leaves the last stage, which is the
+cycle in which a binned event would appear on ``o_update``. Bin mapping and the
+bank have separate decrement outputs, so a decrement of each can fall in one
+cycle. The totals are 16-bit, saturate at 65,535 and are read on
+``o_oow_total[half][lpix]``. A pass start clears the totals of
+``pass_start_info.ctx.half`` of every pixel at its clock edge.
 
-Bin mapping accepts one event per cycle while the bank accepts updates. An
-event leaves it four cycles after it was accepted, either as an update on
-``o_update`` or as an out-of-window count. Its ready depends only on the ready
-of the bank and on its own state, never on ``i_valid``.
+Bin mapping is a pipeline of four stages that advance together. They advance
+in every cycle in which the output register is empty or the bank takes the
+update it holds, and they all hold in any other cycle, out-of-window events
+included. An event is accepted (``o_ready`` high) only in an advancing cycle,
+and it appears on ``o_update``, or is counted out of window, after four
+advancing cycles. With the bank always ready that is four cycles after
+acceptance. The ready depends only on the ready of the bank and on bin
+mapping's own state, never on ``i_valid``.
 
 Bank memory
 -----------
@@ -116,7 +124,7 @@ and are kept for ECC.
 The platform has no 1,024-word macro. A sub-bank of the large build is four
 ``fakeram7_256x32`` in depth, and a sub-bank of the small build is one. The
 alternative, one ``fakeram7_2048x39`` a sub-bank with half of its words
-unused, takes 2.4 times the area in the large build and 9.7 times in the
+unused, takes 2.4 times the area in the large build and 9.8 times in the
 small build. The 8 spare bits of a word are enough for a single-error
 correcting, double-error detecting code on 24 bits. The macro count and area
 of the accumulator are listed below (areas from the macros' timing libraries).
@@ -154,29 +162,41 @@ An update accepted in cycle ``t`` passes the stages below.
    ======  =========  ==============================================================
    t + 1   0          merged into the sum stage or the write buffer when either
                       holds its word, else its row is read from its sub-bank
-   t + 2   1 (sum)    read data plus one, plus one more when the update in stage 0
-                      holds the same word, held at 4,095
+   t + 2   1 (sum)    one added to the bin of its own update and one to the bin
+                      of an update in stage 0 that merges, each bin held at
+                      4,095 on its own
    t + 3   buffer     the sum waits in the write buffer until its sub-bank is free
    ======  =========  ==============================================================
 
+A word is identified by its half and address, and a sub-bank by its half and
+index, in every match, merge and free rule below. An update in stage 0 that
+merges into a buffer entry adds one to its own bin of that entry, held at
+4,095.
+
 The write buffer holds eight words. A sub-bank is free in a cycle when stage 0
-holds no update of it (whether or not that update reads) and the readout does
-not use it. Every free sub-bank takes the write of the lowest-numbered buffer
-entry of that sub-bank, so up to four words leave the buffer in one cycle. An
-entry that takes a merge is therefore never written in the same cycle. Because
-a word is held at most once across stage 1 and the buffer, and stage 0 merges
-instead of reading such a word, every accepted update is counted exactly once.
-Updates to one word are counted in acceptance order (the order is free because
-each adds one).
+holds no update of it, whether or not that update reads. Every free sub-bank
+takes the write of the lowest-numbered buffer entry of that sub-bank, so up to
+four words leave the buffer in one cycle. An entry that takes a merge is
+therefore never written in the same cycle. Because a word is held at most once
+across stage 1 and the buffer, and stage 0 merges instead of reading such a
+word, every accepted update is counted exactly once. Updates to one word are
+counted in acceptance order (the order is free because each adds one).
 
 The bank accepts an update when stage 0, stage 1 and the write buffer together
 hold fewer than eight words, so the sum stage always finds a free entry. The
 ready depends only on the bank's own state, never on ``i_valid``. Once the last
 update of a half has been accepted, its words have all been written within 12
-cycles. While ``i_rst_n`` is low the bank takes no update. An update offered in
-a reset cycle is discarded by the reset, together with every update in the
+cycles.
+
+While ``i_rst_n`` is low the bank takes no update. An update offered in a
+reset cycle is discarded by the reset, together with every update in the
 stages and the buffer. The memory keeps its contents, and the readout
-sequencer clears both halves before the next pass.
+sequencer clears both halves after reset (see Readout sequencer). An update of
+a half may arrive only after a pass start of that half, and the pass control
+starts a pass of a half only after ``o_half_clear`` of that half, so no update
+meets the clear that follows reset or reads a word kept from before it. An
+update of a half before its first pass start since reset is a protocol error,
+caught by an assertion.
 
 The update rates a bank sustains with ``i_valid`` held high are listed below.
 Each is measured over the traffic named and is checked in test ``acc_rate``.
@@ -208,8 +228,9 @@ The bank's outputs toward the pass control are listed below.
    ``o_inflight_dec``     1      one cycle after each accepted update
    ``o_inflight_half``    1      half of that update
    ``o_binned``           1      one cycle after each accepted update
-   ``o_sat``              2      updates lost to saturation, 0 to 2 a cycle, two or
-                                 three cycles after their acceptance
+   ``o_sat``              2      updates lost to saturation, 0 to 2 a cycle, three
+                                 cycles after acceptance for an update that read
+                                 its word, two for one that merged
    ``o_busy[h]``          2      an update of half ``h`` is in the read stage, the
                                  sum stage or the write buffer
    ``o_saturated[h][l]``  2 x n  saturation flag of half ``h`` and local pixel ``l``
@@ -219,6 +240,10 @@ The bank's outputs toward the pass control are listed below.
 until the last write of the half has been issued, so the pass control never
 sees an in-flight count of zero with a write still pending. The saturation
 flags and ToT sums of a half are final once ``o_busy`` of that half is low.
+The pass control raises ``i_pass_end`` of half ``h`` only once ``o_busy[h]`` of
+every bank is low, so a readout never meets a waiting sum of its half. A
+readout command on a half whose ``o_busy`` is high is a protocol error, caught
+by an assertion.
 
 A pass start clears the saturation flags of ``pass_start_info.ctx.half`` at
 its clock edge. An update of the half being read out, or a pass start of a
@@ -247,11 +272,19 @@ The zero write of a read word is issued in the cycle after its read. The
 sequencer never reads the same sub-bank in that cycle, so readout and its clear
 run at one word a cycle. Readout commands use only the half being read out,
 and the update pipeline only the half being accumulated, so the two never
-compete for a sub-bank. An item leaves two
-cycles after its command through a four-entry buffer (``o_item_valid``,
-``i_item_ready``). The item is ``i_rd_meta`` with ``counts`` taken from the
-word, ``counts[0]`` the even bin. The sequencer issues a read only while the
-buffer has room, so no item is lost under backpressure.
+compete for a sub-bank. An item leaves two cycles after its command through a
+four-entry buffer (``o_item_valid``, ``i_item_ready``). The item is
+``i_rd_meta`` with ``counts`` taken from the word, ``counts[0]`` the even bin.
+The sequencer keeps its own four-entry buffer of pixel contexts, pushed with
+every read and popped with every item taken, and issues a read only while that
+buffer is not full. Fewer than four items are then issued and not yet taken at
+every read, reads in flight included, so no item is lost under backpressure.
+
+The commands below are protocol errors at the bank, caught by assertions:
+
+- a row zero in the cycle after a read with clear;
+- a read of the sub-bank whose zero write is due in that cycle;
+- any command on a half whose ``o_busy`` is high.
 
 Readout sequencer
 -----------------
@@ -261,10 +294,11 @@ After reset the sequencer zeroes every row of half 0 and pulses
 of four words, ``PIX_PER_BANK x 64`` cycles a half.
 
 On ``i_pass_end`` the pass end is queued (two entries). The sequencer serves
-queued pass ends in order. It starts a readout once the previous one has
-finished and its last item has been taken by the lanes. A readout reads half
-``ctx.half`` of all eight banks in the order below, one word a cycle while the
-item buffer has room.
+queued pass ends in order, and a pass end that arrives during the clear after
+reset waits in the queue until the clear is done. It starts a readout once the
+previous one has finished and its last item has been taken by the lanes. A
+readout reads half ``ctx.half`` of all eight banks in the order below, one word
+a cycle while its context buffer is not full.
 
 .. table:: Readout order
 

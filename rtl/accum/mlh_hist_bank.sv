@@ -203,12 +203,12 @@ module mlh_hist_bank
   // ---------------------------------------------------------------------------
   // Port arbitration
   // ---------------------------------------------------------------------------
-  // Readout reads, readout clears, row clears, then stage 0 reads. Readout and
-  // accumulation never use the same half, which the assertions check. A
-  // sub-bank is kept from the buffer whenever stage 0 holds an update of it,
-  // read or merged, so the drain does not wait for the forwarding compare and
-  // an entry that takes a merge is never written in the same cycle.
-  logic [          1:0][ NUM_SUBS-1:0] rd_uses;
+  // Readout reads, readout clears, row clears, stage 0 reads, then buffer
+  // writes. Readout never uses a half that holds updates, which the assertions
+  // check, so the buffer only has to avoid stage 0. A sub-bank is kept from the
+  // buffer whenever stage 0 holds an update of it, read or merged, so the drain
+  // does not wait for the forwarding compare and an entry that takes a merge is
+  // never written in the same cycle.
   logic [          1:0][ NUM_SUBS-1:0] sub_free;
   logic [ NUM_SUBS-1:0][BUF_DEPTH-1:0] buf_pick;
   logic [BUF_DEPTH-1:0]                buf_write;
@@ -219,13 +219,8 @@ module mlh_hist_bank
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       for (int sub = 0; sub < NUM_SUBS; sub++) begin
-        rd_uses[half][sub] = (i_rd_valid && (i_rd_half == 1'(half)) &&
-                              (i_rd_addr[SUB_W-1:0] == SUB_W'(sub))) ||
-                             (clr_fire && (clr_half_r == 1'(half)) &&
-                              (clr_addr_r[SUB_W-1:0] == SUB_W'(sub))) ||
-                             (zero_cmd && (i_rd_half == 1'(half)));
-        sub_free[half][sub] = !rd_uses[half][sub] &&
-            !(r0_valid_r && (r0_key[KEY_W-1] == 1'(half)) && (r0_key[SUB_W-1:0] == SUB_W'(sub)));
+        sub_free[half][sub] = !(r0_valid_r && (r0_key[KEY_W-1] == 1'(half)) &&
+                                (r0_key[SUB_W-1:0] == SUB_W'(sub)));
       end
     end
   end
@@ -559,6 +554,27 @@ module mlh_hist_bank
   a_key_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({hit_r1, hit_buf}))
   else $error("word held twice in the pipeline");
+  logic [1:0] pass_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_seen_r <= '0;
+    end else if (i_pass_start) begin
+      pass_seen_r[i_pass_start_info.ctx.half] <= 1'b1;
+    end
+  end
+
+  a_update_after_pass_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> pass_seen_r[i_update.ctx.half])
+  else $error("update of a half with no pass start since reset");
+  for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_write_check
+    a_buf_write_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (buf_pick[sub] != '0) |-> ram_we[buf_pick_half[sub]][sub] &&
+                                (ram_row[buf_pick_half[sub]][sub] == buf_pick_row[sub]) &&
+                                (ram_wdata[buf_pick_half[sub]][sub] == buf_pick_data[sub]))
+    else $error("buffer write lost to another access");
+  end
   a_merge_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_buf & buf_write) == '0)
   else $error("buffer entry written while it takes a merge");
@@ -583,6 +599,16 @@ module mlh_hist_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pass_start |-> !o_busy[i_pass_start_info.ctx.half])
   else $error("pass start on a half with pending updates");
+  c_merge_sum :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit_r1);
+  c_merge_buffer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |hit_buf);
+  c_drain_several :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(buf_write) > 1);
+  c_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready);
+  c_saturation :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sat_r != '0);
   a_item_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_item_valid && !i_item_ready |=> o_item_valid && $stable(

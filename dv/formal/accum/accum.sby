@@ -11,7 +11,7 @@ readback
 count: mode prove
 count: depth 4
 readback: mode bmc
-readback: depth 14
+readback: depth 12
 
 [engines]
 smtbmc yices

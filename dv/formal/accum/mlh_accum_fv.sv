@@ -55,6 +55,8 @@ module mlh_accum_fv
   logic                         item_valid;
   lane_item_t                   item;
   logic       [            1:0] busy;
+  logic                         pass_start;
+  pass_info_t                   pass_start_info;
 
   mlh_hist_bank #(
       .PIX_PER_BANK(1),
@@ -63,8 +65,8 @@ module mlh_accum_fv
   ) u_hist_bank (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
-      .i_pass_start     (1'b0),
-      .i_pass_start_info('0),
+      .i_pass_start     (pass_start),
+      .i_pass_start_info(pass_start_info),
       .i_valid          (upd_valid),
       .i_update         (upd),
       .o_ready          (upd_ready),
@@ -100,15 +102,18 @@ module mlh_accum_fv
   assign target_word = i_target & WORD_MASK;
 
   always_comb begin
-    upd          = '0;
-    upd.addr     = WORD_ADDR_W'(upd_word);
-    upd.bin_odd  = i_upd_odd;
-    upd.ctx.half = 1'b0;
-    upd.ctx.pass = PASS_COARSE;
-    upd_valid    = (phase_r == PH_ACCUM) && i_upd_valid && !i_stop;
-    rd_valid     = (phase_r == PH_READ);
-    rd_clear     = (phase_r == PH_READ) || (phase_r == PH_CLEAR);
-    rd_addr      = (phase_r == PH_CLEAR) ? WORD_ADDR_W'({row_r, 2'b00}) : WORD_ADDR_W'(target_r);
+    upd             = '0;
+    upd.addr        = WORD_ADDR_W'(upd_word);
+    upd.bin_odd     = i_upd_odd;
+    upd.ctx.half    = 1'b0;
+    upd.ctx.pass    = PASS_COARSE;
+    upd_valid       = (phase_r == PH_ACCUM) && i_upd_valid && !i_stop;
+    rd_valid        = (phase_r == PH_READ);
+    rd_clear        = (phase_r == PH_READ) || (phase_r == PH_CLEAR);
+    rd_addr         = (phase_r == PH_CLEAR) ? WORD_ADDR_W'({row_r, 2'b00}) : WORD_ADDR_W'(target_r);
+    // a pass of half 0 starts with the last row clear
+    pass_start      = (phase_r == PH_CLEAR) && (row_r == 2'(SUB_DEPTH - 1));
+    pass_start_info = '0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -82,6 +82,10 @@ module tb_bin_map;
   int       refused = 0;
   int       oow_seen = 0;
   int       dec_seen     [2];
+  int       refused_half [2];
+  // out-of-window timing: acceptance cycle and stalled cycles seen by then
+  longint   oow_due      [$];
+  longint   stalls = 0;
   int       oow_model    [2]      [PPB];
   hupdate_t exp_q        [$];
   bit       exp_binned   [$];
@@ -148,6 +152,8 @@ module tb_bin_map;
         if (hit) exp_q.push_back(u);
         else begin
           refused++;
+          refused_half[in_event.ctx.half]++;
+          oow_due.push_back(cycle + 4 - stalls);
           if (oow_model[in_event.ctx.half][in_event.pixel/NUM_BANKS] < 65535) begin
             oow_model[in_event.ctx.half][in_event.pixel/NUM_BANKS]++;
           end
@@ -176,8 +182,22 @@ module tb_bin_map;
           end
         end
       end
-      if (oow) oow_seen++;
+      if (oow) begin
+        // the pulse follows four advancing cycles, each stalled cycle adds one
+        oow_seen++;
+        if (oow_due.size() == 0) begin
+          $error("out-of-window pulse with none expected");
+          errors++;
+        end else begin
+          automatic longint due = oow_due.pop_front() + stalls;
+          if (cycle != due) begin
+            $error("out-of-window pulse in cycle %0d, expected %0d", cycle, due);
+            errors++;
+          end
+        end
+      end
       if (dec) dec_seen[dec_half]++;
+      if (out_valid && !out_ready) stalls++;
     end
   end
 
@@ -358,7 +378,8 @@ module tb_bin_map;
       end
     end
 
-    if (oow_seen != refused || dec_seen[0] + dec_seen[1] != refused) begin
+    if (oow_seen != refused || dec_seen[0] != refused_half[0] || dec_seen[1] != refused_half[1])
+    begin
       $error("%0d refused, %0d out-of-window pulses, %0d decrements", refused, oow_seen,
              dec_seen[0] + dec_seen[1]);
       errors++;

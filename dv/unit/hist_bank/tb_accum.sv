@@ -24,6 +24,7 @@ module tb_accum;
   localparam int SC_BURST = 4;  // 64 events on one pixel
   localparam int SC_RATE = 5;  // measured update rates
   localparam int SC_ORDER = 6;  // readout order, flags, odd sizes, second pass
+  localparam int SC_RESET = 7;  // reset under traffic, first passes after the clear
   localparam int SCENARIO = `SCENARIO;
 
   localparam int PPB = `PIXB;
@@ -178,16 +179,32 @@ module tb_accum;
     accepted++;
   endfunction
 
+  // a reset drops every update in flight, and the clear after it zeroes both halves
+  function automatic void clear_model();
+    for (int half = 0; half < 2; half++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int addr = 0; addr < HALF_WORDS; addr++) begin
+          model[half][bank][addr][0] = 0;
+          model[half][bank][addr][1] = 0;
+        end
+        for (int lpix = 0; lpix < PPB; lpix++) sat_model[half][bank][lpix] = 1'b0;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Update drivers, one queue a bank
   // ---------------------------------------------------------------------------
-  hupdate_t upd_q              [NUM_BANKS] [$];
+  hupdate_t upd_q               [NUM_BANKS] [$];
   int       gap_pct = 0;
   int       ready_pct = 100;
   longint   first_accept = -1;
   longint   last_accept = 0;
   longint   window_accepts = 0;
-  longint   sub_accepts        [        4];
+  longint   sub_accepts         [        4];
+  bit       direct_bank0 = 1'b0;
+  longint   accept_log          [        $];
+  longint   sat_log             [        $];
 
   always @(posedge clk) begin
     cycle++;
@@ -203,8 +220,11 @@ module tb_accum;
           last_accept = cycle;
           window_accepts++;
           if (bank == 0) sub_accepts[upd[bank].addr[1:0]]++;
+          if (bank == 0 && direct_bank0) accept_log.push_back(cycle);
         end
-        if (!upd_valid[bank] || upd_ready[bank]) begin
+        if (bank == 0 && direct_bank0) begin
+          // driven by the directed task
+        end else if (!upd_valid[bank] || upd_ready[bank]) begin
           if (upd_q[bank].size() > 0 && $urandom_range(99) >= gap_pct) begin
             upd_valid[bank] <= 1'b1;
             upd[bank]       <= upd_q[bank].pop_front();
@@ -214,6 +234,9 @@ module tb_accum;
         end
       end
       lanes_ready <= ($urandom_range(99) < ready_pct);
+      for (int unit = 0; unit < int'(sat[0]); unit++) begin
+        if (direct_bank0) sat_log.push_back(cycle);
+      end
       // out-of-window pulses of several banks in one cycle
       oow_sent += $countones(oow_pulse);
       oow_pulse <= (oow_on && $urandom_range(3) == 0) ? NUM_BANKS'($urandom) : '0;
@@ -232,9 +255,14 @@ module tb_accum;
   } exp_t;
 
   exp_t exp_q[$];
+  bit init_clear_done = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && item_valid[0] && lanes_ready) begin
+      if (!clear_ok[1] && !init_clear_done) begin
+        $error("item while the clear after reset runs");
+        errors++;
+      end
       if (exp_q.size() == 0) begin
         $error("item with none expected, bank 0 lpix %0d word %0d", item[0].lpix, item[0].word);
         errors++;
@@ -267,6 +295,7 @@ module tb_accum;
     if (rst_n) begin
       for (int half = 0; half < 2; half++) begin
         if (half_clear[half]) clear_ok[half] = 1'b1;
+        if (half_clear[1]) init_clear_done = 1'b1;
       end
     end
   end
@@ -535,6 +564,20 @@ module tb_accum;
     end
     end_pass(1, PASS_FINE, 0);
     wait_readout_done();
+
+    // both halves accumulate at once, on the same word address of each half:
+    // coarse lpix 2 bin 20 and fine lpix 4 window 0 bin 16 are both word 520
+    start_pass(0, PASS_COARSE, 1);
+    start_pass(1, PASS_FINE, 1);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int idx = 0; idx < 60; idx++) begin
+        if (idx % 3 != 2) upd_q[bank].push_back(make_update(2, 20, 0, 0, PASS_COARSE, 1));
+        upd_q[bank].push_back(make_update(4, 16 + (idx % 2), 0, 1, PASS_FINE, 1));
+      end
+    end
+    end_pass(0, PASS_COARSE, 1);
+    end_pass(1, PASS_FINE, 1);
+    wait_readout_done();
   endtask
 
   task automatic run_random();
@@ -570,17 +613,80 @@ module tb_accum;
         if (idx % 11 == 0) upd_q[bank].push_back(make_update(7 % PPB, 21, 0, 0, PASS_COARSE, 0));
       end
     end
+    // even bin at 4,094 and odd bin at 4,095, then the two bins of the word
+    // back to back, so merges take one bin to the limit and hold the other
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int idx = 0; idx < BIN_MAX; idx++) begin
+        if (idx > 0) upd_q[bank].push_back(make_update(10 % PPB, 40, 0, 0, PASS_COARSE, 0));
+        upd_q[bank].push_back(make_update(10 % PPB, 41, 0, 0, PASS_COARSE, 0));
+      end
+      for (int idx = 0; idx < 200; idx++) begin
+        upd_q[bank].push_back(make_update(10 % PPB, 40 + idx % 2, 0, 0, PASS_COARSE, 0));
+      end
+    end
     end_pass(0, PASS_COARSE, 0);
     wait_readout_done();
-    if (lost != NUM_BANKS * (4200 - BIN_MAX)) begin
-      $error("%0d updates lost to saturation, expected %0d", lost, NUM_BANKS * (4200 - BIN_MAX));
+    if (lost != NUM_BANKS * (4200 - BIN_MAX + 199)) begin
+      $error("%0d updates lost to saturation, expected %0d", lost,
+             NUM_BANKS * (4200 - BIN_MAX + 199));
       errors++;
     end
     // the flag belongs to its half and pass, a new pass starts clean
     start_pass(0, PASS_COARSE, 0);
     random_traffic(0, PASS_COARSE, 0, 500);
+    for (int idx = 0; idx <= BIN_MAX; idx++) begin
+      upd_q[0].push_back(make_update(12 % PPB, 70, 0, 0, PASS_COARSE, 0));
+    end
+    while (upd_q[0].size() != 0 || upd_valid[0] || busy[0][0]) @(posedge clk);
+    sat_timing();
     end_pass(0, PASS_COARSE, 0);
     wait_readout_done();
+  endtask
+
+  // Cycles of o_sat against acceptance on a saturated word of an idle bank: a
+  // lone update reads (three cycles), an update right behind it merges into the
+  // sum stage (two cycles), one two cycles behind merges into the buffer.
+  task automatic drive_one(input hupdate_t u);
+    upd_valid[0] <= 1'b1;
+    upd[0]       <= u;
+    @(posedge clk);
+    upd_valid[0] <= 1'b0;
+  endtask
+
+  localparam int SAT_OFFSETS[5] = '{0, 20, 21, 40, 42};  // acceptance cycles
+  localparam int SAT_DELAYS[5] = '{3, 3, 2, 3, 2};  // acceptance to o_sat
+
+  task automatic sat_timing();
+    hupdate_t u = make_update(12 % PPB, 70, 0, 0, PASS_COARSE, 0);
+    longint   start;
+    direct_bank0 = 1'b1;
+    accept_log.delete();
+    sat_log.delete();
+    @(posedge clk);
+    start = cycle;
+    foreach (SAT_OFFSETS[idx]) begin
+      while (cycle < start + SAT_OFFSETS[idx]) @(posedge clk);
+      drive_one(u);
+    end
+    repeat (12) @(posedge clk);
+    direct_bank0 = 1'b0;
+    if (accept_log.size() != 5 || sat_log.size() != 5) begin
+      $error("saturation timing: %0d accepted, %0d losses reported", accept_log.size(),
+             sat_log.size());
+      errors++;
+    end else begin
+      // losses arrive in acceptance order once sorted by their report cycle
+      longint reported[$];
+      foreach (accept_log[idx]) reported.push_back(accept_log[idx] + SAT_DELAYS[idx]);
+      reported.sort();
+      foreach (sat_log[idx]) begin
+        if (sat_log[idx] != reported[idx]) begin
+          $error("saturation loss reported in cycle %0d, expected %0d", sat_log[idx] - start,
+                 reported[idx] - start);
+          errors++;
+        end
+      end
+    end
   endtask
 
   task automatic run_burst();
@@ -657,6 +763,48 @@ module tb_accum;
     wait_readout_done();
   endtask
 
+  task automatic run_reset();
+    gap_pct   = 20;
+    ready_pct = 60;
+    // coarse traffic while the fine half is read out, then reset in mid traffic
+    start_pass(1, PASS_FINE, 0);
+    random_traffic(1, PASS_FINE, 0, 1500);
+    end_pass(1, PASS_FINE, 0);
+    start_pass(0, PASS_COARSE, 0);
+    random_traffic(0, PASS_COARSE, 0, 3000);
+    repeat (300) @(posedge clk);
+    if (!readout_busy || upd_q[0].size() == 0) begin
+      $error("reset did not land in mid traffic and readout");
+      errors++;
+    end
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int bank = 0; bank < NUM_BANKS; bank++) upd_q[bank].delete();
+    exp_q.delete();
+    clear_model();
+    clear_ok[0] = 1'b0;
+    clear_ok[1] = 1'b0;
+    init_clear_done = 1'b0;
+    accepted = 0;
+    lost = 0;
+    decs = 0;
+    oow_sent = 0;
+    rst_n <= 1'b1;
+    // the first coarse pass starts in the cycle after its half is cleared, and
+    // its pass end arrives while the other half is still being cleared
+    start_pass(0, PASS_COARSE, 1);
+    random_traffic(0, PASS_COARSE, 1, 400);
+    end_pass(0, PASS_COARSE, 1);
+    if (init_clear_done) begin
+      $error("pass end did not arrive during the clear after reset");
+      errors++;
+    end
+    start_pass(1, PASS_FINE, 1);
+    random_traffic(1, PASS_FINE, 1, 1500);
+    end_pass(1, PASS_FINE, 1);
+    wait_readout_done();
+  endtask
+
   task automatic run_order();
     gap_pct   = 20;
     ready_pct = 50;
@@ -667,6 +815,11 @@ module tb_accum;
     start_pass(0, PASS_COARSE, 0);
     random_traffic(0, PASS_COARSE, 0, 1500);
     end_pass(0, PASS_COARSE, 0);
+    // lanes stalled for a long stretch in mid readout, no item may be lost
+    repeat (40) @(posedge clk);
+    ready_pct = 0;
+    repeat (300) @(posedge clk);
+    ready_pct = 50;
     start_pass(1, PASS_FINE, 0);
     random_traffic(1, PASS_FINE, 0, 1500);
     end_pass(1, PASS_FINE, 0);
@@ -744,6 +897,7 @@ module tb_accum;
       SC_BURST:    run_burst();
       SC_RATE:     run_rate();
       SC_ORDER:    run_order();
+      SC_RESET:    run_reset();
       default: begin
         $error("unknown scenario %0d", SCENARIO);
         errors++;
