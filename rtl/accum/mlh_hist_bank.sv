@@ -47,11 +47,14 @@ module mlh_hist_bank
   localparam int ROW_W = (SUB_DEPTH > 1) ? $clog2(SUB_DEPTH) : 1;
   localparam int DATA_W = 2 * COUNT_W;
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 3);
-  localparam int KEY_W = 1 + ROW_W + SUB_W;  // half, row, sub-bank
   localparam int LPIX_USED_W = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
-  typedef logic [KEY_W-1:0] key_t;
+  typedef struct packed {
+    logic             half;
+    logic [ROW_W-1:0] row;
+    logic [SUB_W-1:0] sub;
+  } key_t;
 
   function automatic key_t make_key(input logic half, input logic [ROW_W+SUB_W-1:0] addr);
     return {half, addr};
@@ -219,8 +222,8 @@ module mlh_hist_bank
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       for (int sub = 0; sub < NUM_SUBS; sub++) begin
-        sub_free[half][sub] = !(r0_valid_r && (r0_key[KEY_W-1] == 1'(half)) &&
-                                (r0_key[SUB_W-1:0] == SUB_W'(sub)));
+        sub_free[half][sub] = !(r0_valid_r && (r0_key.half == 1'(half)) &&
+                                (r0_key.sub == SUB_W'(sub)));
       end
     end
   end
@@ -234,18 +237,15 @@ module mlh_hist_bank
     buf_pick_data = '0;
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       for (int idx = BUF_DEPTH - 1; idx >= 0; idx--) begin
-        if (buf_valid_r[idx] && (
-                buf_key_r[idx]
-            [SUB_W-1:0] == SUB_W'(sub)) && sub_free[
-                buf_key_r[idx]
-            [KEY_W-1]][sub]) begin
+        if (buf_valid_r[idx] && (buf_key_r[idx].sub == SUB_W'(sub)) &&
+            sub_free[buf_key_r[idx].half][sub]) begin
           buf_pick[sub] = BUF_DEPTH'(1) << idx;
         end
       end
       for (int idx = 0; idx < BUF_DEPTH; idx++) begin
         if (buf_pick[sub][idx]) begin
-          buf_pick_half[sub] = buf_key_r[idx][KEY_W-1];
-          buf_pick_row[sub]  = buf_key_r[idx][ROW_W+SUB_W-1:SUB_W];
+          buf_pick_half[sub] = buf_key_r[idx].half;
+          buf_pick_row[sub]  = buf_key_r[idx].row;
           buf_pick_data[sub] = buf_data_r[idx];
         end
       end
@@ -273,13 +273,9 @@ module mlh_hist_bank
           ram_en[half][sub]  = 1'b1;
           ram_we[half][sub]  = 1'b1;
           ram_row[half][sub] = ROW_W'(i_rd_addr >> SUB_W);
-        end else if (r0_read && (
-                r0_key
-            [KEY_W-1] == 1'(half)) && (
-                r0_key
-            [SUB_W-1:0] == SUB_W'(sub))) begin
+        end else if (r0_read && (r0_key.half == 1'(half)) && (r0_key.sub == SUB_W'(sub))) begin
           ram_en[half][sub]  = 1'b1;
-          ram_row[half][sub] = r0_key[ROW_W+SUB_W-1:SUB_W];
+          ram_row[half][sub] = r0_key.row;
         end else if ((|buf_pick[sub]) && (buf_pick_half[sub] == 1'(half))) begin
           ram_en[half][sub]    = 1'b1;
           ram_we[half][sub]    = 1'b1;
@@ -301,7 +297,7 @@ module mlh_hist_bank
   logic [ DATA_W-1:0] r1_new;
   logic [        2:0] r1_lost;
 
-  assign r1_old      = ram_rdata[r1_key_r[KEY_W-1]][r1_key_r[SUB_W-1:0]];
+  assign r1_old      = ram_rdata[r1_key_r.half][r1_key_r.sub];
   assign r1_inc_even = 2'(!r1_odd_r) + 2'(hit_r1 && !r0_upd_r.bin_odd);
   assign r1_inc_odd  = 2'(r1_odd_r) + 2'(hit_r1 && r0_upd_r.bin_odd);
   assign r1_even_sum = add_sat(r1_old[COUNT_W-1:0], r1_inc_even);
@@ -333,7 +329,7 @@ module mlh_hist_bank
   logic [    COUNT_W+1:0] buf_hit_sum;
   logic [     DATA_W-1:0] buf_hit_new;
   logic                   buf_lost;
-  key_t                   buf_hit_key;
+  logic                   buf_hit_half;
   logic [LPIX_USED_W-1:0] buf_hit_lpix;
 
   always_comb begin
@@ -345,12 +341,12 @@ module mlh_hist_bank
     end
 
     buf_hit_data = '0;
-    buf_hit_key  = '0;
+    buf_hit_half = 1'b0;
     buf_hit_lpix = '0;
     for (int idx = 0; idx < BUF_DEPTH; idx++) begin
       if (hit_buf[idx]) begin
         buf_hit_data = buf_data_r[idx];
-        buf_hit_key  = buf_key_r[idx];
+        buf_hit_half = buf_key_r[idx].half;
         buf_hit_lpix = buf_lpix_r[idx];
       end
     end
@@ -398,6 +394,20 @@ module mlh_hist_bank
   logic                                   binned_r;
   logic [SAT_CNT_W-1:0]                   sat_r;
 
+  logic [          1:0][PIX_PER_BANK-1:0] sat_read;
+  logic [          1:0][PIX_PER_BANK-1:0] sat_merge;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
+        sat_read[half][lpix] = r1_valid_r && (r1_lost != '0) && (r1_key_r.half == 1'(half)) &&
+                               (r1_lpix_r == LPIX_USED_W'(lpix));
+        sat_merge[half][lpix] = buf_lost && (buf_hit_half == 1'(half)) &&
+                                (buf_hit_lpix == LPIX_USED_W'(lpix));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       saturated_r <= '0;
@@ -406,11 +416,7 @@ module mlh_hist_bank
         for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
           if (i_pass_start && (i_pass_start_info.ctx.half == 1'(half))) begin
             saturated_r[half][lpix] <= 1'b0;
-          end else if ((r1_valid_r && (r1_lost != '0) && (
-                  r1_key_r
-              [KEY_W-1] == 1'(half)) && (r1_lpix_r == LPIX_USED_W'(lpix))) || (buf_lost && (
-                  buf_hit_key
-              [KEY_W-1] == 1'(half)) && (buf_hit_lpix == LPIX_USED_W'(lpix)))) begin
+          end else if (sat_read[half][lpix] || sat_merge[half][lpix]) begin
             saturated_r[half][lpix] <= 1'b1;
           end
         end
@@ -439,9 +445,9 @@ module mlh_hist_bank
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       o_busy[half] = (r0_valid_r && (r0_upd_r.ctx.half == 1'(half))) ||
-          (r1_valid_r && (r1_key_r[KEY_W-1] == 1'(half)));
+          (r1_valid_r && (r1_key_r.half == 1'(half)));
       for (int idx = 0; idx < BUF_DEPTH; idx++) begin
-        o_busy[half] = o_busy[half] || (buf_valid_r[idx] && (buf_key_r[idx][KEY_W-1] == 1'(half)));
+        o_busy[half] = o_busy[half] || (buf_valid_r[idx] && (buf_key_r[idx].half == 1'(half)));
       end
     end
   end
@@ -565,7 +571,8 @@ module mlh_hist_bank
   end
 
   a_update_after_pass_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> pass_seen_r[i_update.ctx.half])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> pass_seen_r[i_update.ctx.half])
   else $error("update of a half with no pass start since reset");
   for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_write_check
     a_buf_write_issued :

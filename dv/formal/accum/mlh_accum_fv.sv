@@ -239,12 +239,12 @@ module mlh_accum_fv
     keys_unique = 1'b1;
     held = 4'(u_hist_bank.r0_valid_r) + 4'(u_hist_bank.r1_valid_r);
     half_ok     = !(u_hist_bank.r0_valid_r && u_hist_bank.r0_upd_r.ctx.half) &&
-                  !(u_hist_bank.r1_valid_r && u_hist_bank.r1_key_r[KEY_W-1]) &&
+                  !(u_hist_bank.r1_valid_r && u_hist_bank.r1_key_r.half) &&
                   !(u_hist_bank.clr_pend_r && u_hist_bank.clr_half_r);
     for (int idx = 0; idx < BUF_DEPTH; idx++) begin
       held = held + 4'(u_hist_bank.buf_valid_r[idx]);
       if (u_hist_bank.buf_valid_r[idx]) begin
-        half_ok = half_ok && !u_hist_bank.buf_key_r[idx][KEY_W-1];
+        half_ok = half_ok && !u_hist_bank.buf_key_r[idx].half;
         if (u_hist_bank.r1_valid_r && (u_hist_bank.r1_key_r == u_hist_bank.buf_key_r[idx])) begin
           keys_unique = 1'b0;
         end
@@ -258,8 +258,8 @@ module mlh_accum_fv
     end
     room_ok = (held <= 4'(BUF_DEPTH));
     read_data_ok = !u_hist_bank.r1_valid_r ||
-                   (rdata_view[u_hist_bank.r1_key_r[SUB_W-1:0]] ==
-                    mem_view[u_hist_bank.r1_key_r[SUB_W-1:0]][u_hist_bank.r1_key_r[ROW_W+SUB_W-1:SUB_W]]);
+                   (rdata_view[u_hist_bank.r1_key_r.sub] ==
+                    mem_view[u_hist_bank.r1_key_r.sub][u_hist_bank.r1_key_r.row]);
     quiet_ok     = ((phase_r == PH_ACCUM) || (phase_r == PH_DRAIN) || (held == '0)) &&
                    (!u_hist_bank.clr_pend_r || ((phase_r == PH_WAIT) && (held == '0)));
   end
