@@ -256,6 +256,7 @@ module tb_accum;
 
   exp_t exp_q[$];
   bit init_clear_done = 1'b0;
+  bit clear_ok[2];
 
   always @(posedge clk) begin
     if (rst_n && item_valid[0] && lanes_ready) begin
@@ -289,7 +290,6 @@ module tb_accum;
   // ---------------------------------------------------------------------------
   // Pass control
   // ---------------------------------------------------------------------------
-  bit clear_ok[2];
 
   always @(posedge clk) begin
     if (rst_n) begin

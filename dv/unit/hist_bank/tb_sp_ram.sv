@@ -86,9 +86,7 @@ module tb_sp_ram;
         2: addr <= ADDR_W'(($urandom_range(7) * 256) % DEPTH);
         default: addr <= ADDR_W'($urandom_range(DEPTH - 1));
       endcase
-      for (int bit_idx = 0; bit_idx < WIDTH; bit_idx += 32) begin
-        wdata[bit_idx+:32] <= $urandom;
-      end
+      wdata <= WIDTH'({$urandom, $urandom, $urandom});
     end
   end
 
