@@ -7,7 +7,7 @@ module mlh_accum_fv
 #(
     parameter int COUNT_W   = 2,
     parameter int SUB_DEPTH = 2,
-    parameter int DRAIN_MAX = 16
+    parameter int DRAIN_MAX = 12
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
