@@ -140,9 +140,9 @@ of the accumulator are listed below (areas from the macros' timing libraries).
    Macro area in the block    88,060 um²         22,015 um²
    =========================  =================  =================
 
-The address bits above the macro's 8 select the tile of a read, and a 4:1
-multiplexer on the registered tile number follows the macro outputs
-(clock-to-output 0.218 ns).
+In the large build the two row bits above the macro's eight select the tile,
+and a 4:1 multiplexer on the registered tile number of the last read follows
+the macro outputs (clock-to-output 0.218 ns).
 
 Update pipeline
 ---------------
@@ -199,7 +199,8 @@ update of a half before its first pass start since reset is a protocol error,
 caught by an assertion.
 
 The update rates a bank sustains with ``i_valid`` held high are listed below.
-Each is measured over the traffic named and is checked in test ``acc_rate``.
+Each is measured over the traffic named and is checked in tests ``acc_rate``
+(large build) and ``acc_rate_small`` (small build).
 
 .. table:: Update rates
 
