@@ -14,7 +14,8 @@ readback: mode bmc
 readback: depth 12
 
 [engines]
-smtbmc yices
+count: smtbmc yices
+readback: smtbmc boolector
 
 [script]
 plugin -i slang
