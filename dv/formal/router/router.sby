@@ -1,9 +1,10 @@
 # =============================================================================
 # router.sby : router loses, repeats and splits no event
 # =============================================================================
-# deliver : watched event and drain bound, by induction
-# whole   : whole pixel-shot discards and discard counts, by induction
-# cover   : reach of the properties from reset
+# deliver : watched event and drain bound, by induction, banks 0 and 1
+# whole   : whole pixel-shot discards and discard counts, by induction, every
+#           pixel and tag
+# cover   : reach of the properties from reset, banks 0 and 1, tags 0 and 1
 # Paths are relative to the repository root, where the job is started.
 
 [tasks]
@@ -25,8 +26,8 @@ smtbmc bitwuzla
 
 [script]
 plugin -i slang
-deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE -G USED_BANKS=8 -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
 cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
 prep -top mlh_router_fv
 
