@@ -51,7 +51,6 @@ rtl/lane/mlh_peak.sv
 // zoom and range
 rtl/zoom/mlh_zoom.sv
 rtl/range/mlh_div.sv
-rtl/range/mlh_range_sqrt.sv
 rtl/range/mlh_range_delay.sv
 rtl/range/mlh_range.sv
 

@@ -213,5 +213,10 @@ pixel up to the end of this window had it, and ``saturated``, ``discarded``,
 Integer square root
 -------------------
 
-``mlh_isqrt`` gives ``floor(sqrt(x))`` of an unsigned input exactly, one result
-a cycle. It resolves two result bits a stage.
+``mlh_isqrt`` gives ``floor(sqrt(x))`` of an unsigned ``2 x ROOT_W``-bit input
+exactly, one result a cycle. It resolves two root bits a stage by trying the
+three nonzero digits in parallel, so each stage holds one subtract of at most
+``ROOT_W + 4`` bits and a select. The result leaves ``(ROOT_W + 1) / 2``
+cycles after the operand, or after a longer latency set by the user, which
+adds register stages at the output. The threshold uses ``ROOT_W`` = 28 and
+the latency of 14 cycles, and the range estimator uses the same module.

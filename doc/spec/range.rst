@@ -159,6 +159,7 @@ quotient width ``Q`` it gives::
    quotient  = 2^Q - 1, o_sat and o_zero set when y = 0
 
 The result leaves ``Q + 1`` cycles after the operands are presented. The
-square root of the confidence uses the matching restoring pipeline,
-``mlh_range_sqrt``, which gives ``floor(sqrt(x))`` of an unsigned ``2B``-bit
-input ``B + 1`` cycles later.
+square root of the confidence comes from ``mlh_isqrt``, the integer square
+root of section Peak Detector, with a root of 13 bits set to a latency of 14
+cycles. Its seven digit stages are followed by seven balance registers so
+that the confidence keeps its place in the pipeline.

@@ -155,13 +155,21 @@ module mlh_peak_thr
   logic [  SQRT_LAT-1:0][FILT_W-1:0] response_pipe_r;
   logic [  SQRT_LAT-1:0][CBIN_W-1:0] ambient_pipe_r;
 
+  logic                              root_valid_unused;
+  logic                              root_tag_unused;
+
   mlh_isqrt #(
-      .IN_W(SQRT_IN_W)
+      .ROOT_W(SQRT_OUT_W),
+      .TAG_W (1)
   ) u_isqrt (
-      .i_clk (i_clk),
-      .i_en  (1'b1),
-      .i_x   ({variance_r, 8'd0}),
-      .o_root(root)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r[ST_VAR]),
+      .i_value({variance_r, 8'd0}),
+      .i_tag  (1'b0),
+      .o_valid(root_valid_unused),
+      .o_root (root),
+      .o_tag  (root_tag_unused)
   );
 
   always_ff @(posedge i_clk) begin

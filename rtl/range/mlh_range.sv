@@ -447,9 +447,10 @@ module mlh_range
   logic [CONF_W-1:0] confidence;
 
   // the signal rides along with the root as its tag
-  mlh_range_sqrt #(
+  mlh_isqrt #(
     .ROOT_W (ROOT_W),
-    .TAG_W  (CSUM_W)
+    .TAG_W  (CSUM_W),
+    .LATENCY(ROOT_W + 1)
   ) u_sqrt (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),

@@ -6,7 +6,13 @@ module tb_sqrt;
 
   timeunit 1ns; timeprecision 1ps;
 
+`ifdef SQRT_WIDE
+  localparam int ROOT_W = 28;
+  localparam int LATENCY = 14;
+`else
   localparam int ROOT_W = 13;
+  localparam int LATENCY = 14;
+`endif
   localparam int IN_W = 2 * ROOT_W;
   localparam int TAG_W = 8;
   localparam int COUNT = 5000;
@@ -22,9 +28,10 @@ module tb_sqrt;
 
   always #1 clk = ~clk;
 
-  mlh_range_sqrt #(
+  mlh_isqrt #(
     .ROOT_W (ROOT_W),
-    .TAG_W  (TAG_W)
+    .TAG_W  (TAG_W),
+    .LATENCY(LATENCY)
   ) dut (
     .i_clk   (clk),
     .i_rst_n (rst_n),
@@ -53,7 +60,7 @@ module tb_sqrt;
     longint high;
     longint mid;
     low  = 0;
-    high = 1 << ROOT_W;
+    high = longint'(1) << ROOT_W;
     while (high - low > 1) begin
       mid = (low + high) / 2;
       if (mid * mid <= x) low = mid;
@@ -64,7 +71,7 @@ module tb_sqrt;
 
   function automatic logic [IN_W-1:0] pick();
     longint root_pick;
-    root_pick = longint'($urandom_range(0, (1 << ROOT_W) - 1));
+    root_pick = {$urandom, $urandom} & ((longint'(1) << ROOT_W) - 1);
     case ($urandom_range(
       0, 6
     ))
@@ -72,7 +79,7 @@ module tb_sqrt;
       1: return (root_pick == 0) ? '0 : IN_W'(root_pick * root_pick - 1);
       2: return '1;
       3: return '0;
-      default: return IN_W'($urandom) >> $urandom_range(0, IN_W);
+      default: return IN_W'({$urandom, $urandom}) >> $urandom_range(0, IN_W);
     endcase
   endfunction
 
@@ -93,13 +100,13 @@ module tb_sqrt;
       value = pick();
       tag   = TAG_W'($urandom);
       if (valid) begin
-        expected.push_back('{root: model(longint'(value)), tag: tag, due: cycle + ROOT_W + 1});
+        expected.push_back('{root: model(longint'(value)), tag: tag, due: cycle + LATENCY});
       end
     end
     @(posedge clk);
     #0.1;
     valid = 1'b0;
-    repeat (ROOT_W + 4) @(posedge clk);
+    repeat (LATENCY + 4) @(posedge clk);
     if (expected.size() != 0) begin
       $error("%0d results missing", expected.size());
       errors++;
