@@ -41,6 +41,7 @@ rtl/accum/mlh_bank_stats.sv
 
 // lanes
 rtl/lane/mlh_recip_seed.sv
+rtl/lane/mlh_recip_step.sv
 rtl/lane/mlh_recip.sv
 rtl/lane/mlh_isqrt.sv
 rtl/lane/mlh_pileup.sv

@@ -2,7 +2,7 @@
 # =============================================================================
 # gen_recip_seed.py : writes the reciprocal seed table
 # =============================================================================
-"""Entry i is round(1024 / (1 + (i + 0.5) / 64)), the reciprocal of the middle
+"""Entry i is round(2^10 / (1 + (i + 0.5) / 64)), the reciprocal of the middle
 of the interval of normalized inputs that share the six bits below the leading
 one, in UQ0.10.
 
@@ -12,12 +12,14 @@ Run from the repository root:
 from fractions import Fraction
 import sys
 
-ENTRIES = 64
+INDEX_BITS = 6
+SEED_BITS = 10
+ENTRIES = 1 << INDEX_BITS
 
 
 def entry(index):
     middle = 1 + Fraction(2 * index + 1, 2 * ENTRIES)
-    return round(Fraction(1024) / middle)
+    return round(Fraction(1 << SEED_BITS) / middle)
 
 
 def main():
@@ -27,16 +29,16 @@ def main():
         '// =============================================================================',
         '',
         'module mlh_recip_seed (',
-        '    input  logic [5:0] i_index,',
-        '    output logic [9:0] o_seed',
+        f'    input  logic [{INDEX_BITS - 1}:0] i_index,',
+        f'    output logic [{SEED_BITS - 1}:0] o_seed',
         ');',
         '',
         '  always_comb begin',
         '    case (i_index)',
     ]
     for index in range(ENTRIES):
-        label = f"6'd{index}:"
-        lines.append(f"      {label:<7s}o_seed = 10'd{entry(index)};")
+        label = f"{INDEX_BITS}'d{index}:"
+        lines.append(f"      {label:<7s}o_seed = {SEED_BITS}'d{entry(index)};")
     lines += [
         '    endcase',
         '  end',

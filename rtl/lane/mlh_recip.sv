@@ -13,6 +13,23 @@ module mlh_recip
 );
 
   // ---------------------------------------------------------------------------
+  // Fixed-point formats
+  // ---------------------------------------------------------------------------
+  localparam int XN_FRAC = RECIP_X_W - 1;  // normalized input, UQ1.15
+  localparam int SEED_W = 10;  // seed, UQ0.10
+  localparam int SEED_INDEX_W = 6;  // fraction bits that index the table
+  localparam int E1_W = 18;  // first error term, UQ1.17
+  localparam int Y1_W = 18;  // first estimate, UQ0.18
+  localparam int E2_W = RECIP_X_W + Y1_W;  // second error term, exact, UQ1.33
+  localparam int Q_FRAC = RECIP_Q_W - 1;  // second estimate and result, UQ1.22
+  localparam int SPLIT_W = E2_W / 2;  // factor split of the last product
+  localparam int BACK_W = RECIP_Q_W + RECIP_X_W;
+  localparam int RESIDUE_W = BACK_W + 2;
+
+  // numerator of the result, q = ceil(2^37 / xn)
+  localparam logic [RESIDUE_W-1:0] RECIP_NUM = RESIDUE_W'(1) << (XN_FRAC + Q_FRAC);
+
+  // ---------------------------------------------------------------------------
   // Normalize
   // ---------------------------------------------------------------------------
   logic [RECIP_X_W-1:0] x_safe;
@@ -29,171 +46,122 @@ module mlh_recip
     end
   end
 
-  logic [RECIP_X_W-1:0] s1_xn_r;
-  logic [RECIP_L_W-1:0] s1_shift_r;
+  logic [RECIP_X_W-1:0] norm_xn_r;
+  logic [RECIP_L_W-1:0] norm_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s1_xn_r    <= x_safe << lead_zeros;
-      s1_shift_r <= lead_zeros;
+      norm_xn_r    <= x_safe << lead_zeros;
+      norm_shift_r <= lead_zeros;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Seed, UQ0.10
+  // Seed
   // ---------------------------------------------------------------------------
-  logic [9:0] seed;
+  logic [   SEED_W-1:0] seed;
+  logic [RECIP_X_W-1:0] seed_xn_r;
+  logic [RECIP_L_W-1:0] seed_shift_r;
+  logic [   SEED_W-1:0] seed_r;
 
   mlh_recip_seed u_seed (
-      .i_index(s1_xn_r[14:9]),
+      .i_index(norm_xn_r[XN_FRAC-1-:SEED_INDEX_W]),
       .o_seed (seed)
   );
 
-  logic [RECIP_X_W-1:0] s2_xn_r;
-  logic [RECIP_L_W-1:0] s2_shift_r;
-  logic [          9:0] s2_y0_r;
-
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s2_xn_r    <= s1_xn_r;
-      s2_shift_r <= s1_shift_r;
-      s2_y0_r    <= seed;
+      seed_xn_r    <= norm_xn_r;
+      seed_shift_r <= norm_shift_r;
+      seed_r       <= seed;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // First step, y1 = y0 x (2 - xn x y0)
+  // Newton-Raphson steps
   // ---------------------------------------------------------------------------
-  logic [RECIP_X_W-1:0] s3_xn_r;
-  logic [RECIP_L_W-1:0] s3_shift_r;
-  logic [          9:0] s3_y0_r;
-  logic [         17:0] s3_e1_r;
+  logic [RECIP_X_W-1:0] step1_xn;
+  logic [     Y1_W-1:0] step1_y;
+  logic [RECIP_L_W-1:0] step1_shift;
+  logic [RECIP_X_W-1:0] step2_xn;
+  logic [RECIP_Q_W-1:0] step2_y;
+  logic [RECIP_L_W-1:0] step2_shift;
 
-  logic [RECIP_X_W-1:0] s4_xn_r;
-  logic [RECIP_L_W-1:0] s4_shift_r;
-  logic [          9:0] s4_y0_r;
-  logic [         17:0] s4_t1_r;
+  mlh_recip_step #(
+      .XN_W     (RECIP_X_W),
+      .Y_IN_W   (SEED_W),
+      .E_W      (E1_W),
+      .Y_OUT_W  (Y1_W),
+      .Y_OUT_INT(0),
+      .SPLIT_W  (0),
+      .SIDE_W   (RECIP_L_W)
+  ) u_step1 (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_xn  (seed_xn_r),
+      .i_y   (seed_r),
+      .i_side(seed_shift_r),
+      .o_xn  (step1_xn),
+      .o_y   (step1_y),
+      .o_side(step1_shift)
+  );
 
-  logic [RECIP_X_W-1:0] s5_xn_r;
-  logic [RECIP_L_W-1:0] s5_shift_r;
-  logic [         17:0] s5_y1_r;
-  logic [         25:0] e1_full;
-  logic [         27:0] y1_full;
-  logic [         17:0] y1_top;
-
-  assign e1_full = s2_xn_r * s2_y0_r;
-  assign y1_full = s4_y0_r * s4_t1_r;
-  assign y1_top  = y1_full[26:9];
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      s3_xn_r    <= s2_xn_r;
-      s3_shift_r <= s2_shift_r;
-      s3_y0_r    <= s2_y0_r;
-      s3_e1_r    <= e1_full[25:8];
-
-      s4_xn_r    <= s3_xn_r;
-      s4_shift_r <= s3_shift_r;
-      s4_y0_r    <= s3_y0_r;
-      s4_t1_r    <= 18'(19'h40000 - 19'(s3_e1_r));
-
-      s5_xn_r    <= s4_xn_r;
-      s5_shift_r <= s4_shift_r;
-      s5_y1_r    <= y1_top;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Second step, y2 = y1 x (2 - xn x y1)
-  // ---------------------------------------------------------------------------
-  logic [RECIP_X_W-1:0] s6_xn_r;
-  logic [RECIP_L_W-1:0] s6_shift_r;
-  logic [         17:0] s6_y1_r;
-  logic [         33:0] s6_e2_r;
-
-  logic [RECIP_X_W-1:0] s7_xn_r;
-  logic [RECIP_L_W-1:0] s7_shift_r;
-  logic [         17:0] s7_y1_r;
-  logic [         33:0] s7_t2_r;
-
-  logic [RECIP_X_W-1:0] s8_xn_r;
-  logic [RECIP_L_W-1:0] s8_shift_r;
-  logic [         34:0] s8_low_r;
-  logic [         34:0] s8_high_r;
-
-  logic [RECIP_X_W-1:0] s9_xn_r;
-  logic [RECIP_L_W-1:0] s9_shift_r;
-  logic [RECIP_Q_W-1:0] s9_q_r;
-  logic [         51:0] y2_full;
-  logic [RECIP_Q_W-1:0] y2_top;
-
-  assign y2_full = 52'(s8_low_r) + {s8_high_r, 17'd0};
-  assign y2_top  = y2_full[51:29];
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      s6_xn_r    <= s5_xn_r;
-      s6_shift_r <= s5_shift_r;
-      s6_y1_r    <= s5_y1_r;
-      s6_e2_r    <= s5_xn_r * s5_y1_r;
-
-      s7_xn_r    <= s6_xn_r;
-      s7_shift_r <= s6_shift_r;
-      s7_y1_r    <= s6_y1_r;
-      s7_t2_r    <= 34'(35'h4_0000_0000 - 35'(s6_e2_r));
-
-      s8_xn_r    <= s7_xn_r;
-      s8_shift_r <= s7_shift_r;
-      s8_low_r   <= s7_y1_r * s7_t2_r[16:0];
-      s8_high_r  <= s7_y1_r * s7_t2_r[33:17];
-
-      s9_xn_r    <= s8_xn_r;
-      s9_shift_r <= s8_shift_r;
-      s9_q_r     <= y2_top;
-    end
-  end
+  mlh_recip_step #(
+      .XN_W     (RECIP_X_W),
+      .Y_IN_W   (Y1_W),
+      .E_W      (E2_W),
+      .Y_OUT_W  (RECIP_Q_W),
+      .Y_OUT_INT(RECIP_Q_W - Q_FRAC),
+      .SPLIT_W  (SPLIT_W),
+      .SIDE_W   (RECIP_L_W)
+  ) u_step2 (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_xn  (step1_xn),
+      .i_y   (step1_y),
+      .i_side(step1_shift),
+      .o_xn  (step2_xn),
+      .o_y   (step2_y),
+      .o_side(step2_shift)
+  );
 
   // ---------------------------------------------------------------------------
   // Correction, the estimate is zero to two units low
   // ---------------------------------------------------------------------------
-  logic        [RECIP_X_W-1:0] s10_xn_r;
-  logic        [RECIP_L_W-1:0] s10_shift_r;
-  logic        [RECIP_Q_W-1:0] s10_q_r;
-  logic        [         38:0] s10_back_r;
+  logic [RECIP_X_W-1:0] back_xn_r;
+  logic [RECIP_L_W-1:0] back_shift_r;
+  logic [RECIP_Q_W-1:0] back_q_r;
+  logic [   BACK_W-1:0] back_r;
 
-  logic signed [         40:0] residue;
-  logic                        one_low;
+  logic [RESIDUE_W-1:0] residue;
+  logic [RESIDUE_W-1:0] residue_one;
 
-  assign residue = $signed({2'b00, s10_back_r}) - $signed(41'h20_0000_0000);
-  assign one_low = (residue + $signed({25'd0, s10_xn_r})) >= 0;
+  // two's complement residues, sign in the top bit
+  assign residue     = RESIDUE_W'(back_r) - RECIP_NUM;
+  assign residue_one = residue + RESIDUE_W'(back_xn_r);
 
-  logic [RECIP_L_W-1:0] s11_shift_r;
-  logic [RECIP_Q_W-1:0] s11_q_r;
+  logic [RECIP_L_W-1:0] out_shift_r;
+  logic [RECIP_Q_W-1:0] out_q_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      s10_xn_r    <= s9_xn_r;
-      s10_shift_r <= s9_shift_r;
-      s10_q_r     <= s9_q_r;
-      s10_back_r  <= s9_q_r * s9_xn_r;
+      back_xn_r    <= step2_xn;
+      back_shift_r <= step2_shift;
+      back_q_r     <= step2_y;
+      back_r       <= step2_y * step2_xn;
 
-      s11_shift_r <= s10_shift_r;
-      if (residue >= 0) begin
-        s11_q_r <= s10_q_r;
-      end else if (one_low) begin
-        s11_q_r <= s10_q_r + RECIP_Q_W'(1);
+      out_shift_r  <= back_shift_r;
+      if (!residue[RESIDUE_W-1]) begin
+        out_q_r <= back_q_r;
+      end else if (!residue_one[RESIDUE_W-1]) begin
+        out_q_r <= back_q_r + RECIP_Q_W'(1);
       end else begin
-        s11_q_r <= s10_q_r + RECIP_Q_W'(2);
+        out_q_r <= back_q_r + RECIP_Q_W'(2);
       end
     end
   end
 
-  // dropped product bits
-  logic unused_bits;
-
-  assign unused_bits = ^{e1_full[7:0], y1_full[27], y1_full[8:0], y2_full[28:0]};
-
-  assign o_q         = s11_q_r;
-  assign o_shift     = s11_shift_r;
+  assign o_q     = out_q_r;
+  assign o_shift = out_shift_r;
 
 endmodule

@@ -1,6 +1,7 @@
 -f rtl/mlh_sim.f
 rtl/lane/mlh_lane_pkg.sv
 rtl/lane/mlh_recip_seed.sv
+rtl/lane/mlh_recip_step.sv
 rtl/lane/mlh_recip.sv
 rtl/lane/mlh_isqrt.sv
 rtl/lane/mlh_peak_thr.sv
