@@ -67,7 +67,8 @@ module mlh_shot_seq
   output logic              o_irq_row_done,
   output logic              o_irq_run_done,
   output logic              o_err_valid,
-  output err_event_t        o_err
+  output err_event_t        o_err,
+  output logic [1:0][ERR_LOST_W-1:0] o_err_lost
 );
 
   localparam int INFLIGHT_W = 16;
@@ -244,7 +245,8 @@ module mlh_shot_seq
     .o_invalid_inc      (invalid_inc),
     .o_stray            (stray),
     .o_err_valid        (o_err_valid),
-    .o_err              (o_err)
+    .o_err              (o_err),
+    .o_err_lost         (o_err_lost)
   );
 
   assign o_retire            = retire;

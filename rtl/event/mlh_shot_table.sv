@@ -6,45 +6,46 @@ module mlh_shot_table
   import mlh_pkg::*;
   import mlh_event_pkg::*;
 #(
-  parameter int NUM_PORTS = 8
+    parameter int NUM_PORTS = 8,
+    parameter int STRAY_W   = 4   // strays waiting per parity, 2^STRAY_W - 1 at most
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // fire
-  input  logic                     i_fire,
-  input  pass_ctx_t                i_fire_ctx,
-  input  logic      [DITHER_W-1:0] i_fire_dither,
-  output logic                     o_next_free,
+    // fire
+    input  logic                     i_fire,
+    input  pass_ctx_t                i_fire_ctx,
+    input  logic      [DITHER_W-1:0] i_fire_dither,
+    output logic                     o_next_free,
 
-  // pass settings
-  input logic [CYCLES_W-1:0] i_retire_time,
-  input logic [CYCLES_W-1:0] i_ref_timeout,
-  input logic [ STAMP_W-1:0] i_ref_limit,
-  input logic                i_row_parity,
+    // pass settings
+    input logic [CYCLES_W-1:0] i_retire_time,
+    input logic [CYCLES_W-1:0] i_ref_timeout,
+    input logic [ STAMP_W-1:0] i_ref_limit,
+    input logic                i_row_parity,
 
-  // reference strobe and early events
-  input logic                            i_ref_valid,
-  input logic [  STAMP_W-1:0]            i_ref_time,
-  input logic [NUM_PORTS-1:0]            i_early,
-  input logic [NUM_PORTS-1:0][TAG_W-1:0] i_early_tag,
+    // reference strobe and early events
+    input logic                            i_ref_valid,
+    input logic [  STAMP_W-1:0]            i_ref_time,
+    input logic [NUM_PORTS-1:0]            i_early,
+    input logic [NUM_PORTS-1:0][TAG_W-1:0] i_early_tag,
 
-  // table and retire
-  output shot_entry_t [NUM_TAGS-1:0] o_shot_table,
-  output logic                       o_any_live,
-  output logic                       o_retire,
-  output logic        [   TAG_W-1:0] o_retire_tag,
-  output logic                       o_retire_valid_shot,
-  output pass_ctx_t                  o_retire_ctx,
+    // table and retire
+    output shot_entry_t [NUM_TAGS-1:0] o_shot_table,
+    output logic                       o_any_live,
+    output logic                       o_retire,
+    output logic        [   TAG_W-1:0] o_retire_tag,
+    output logic                       o_retire_valid_shot,
+    output pass_ctx_t                  o_retire_ctx,
 
-  // statistics and error events
-  output logic       [TAG_W:0] o_invalid_inc,
-  output logic                 o_stray,
-  output logic                 o_err_valid,
-  output err_event_t           o_err
+    // statistics and error events
+    output logic       [TAG_W:0]                 o_invalid_inc,
+    output logic                                 o_stray,
+    output logic                                 o_err_valid,
+    output err_event_t                           o_err,
+    output logic       [    1:0][ERR_LOST_W-1:0] o_err_lost
 );
 
-  localparam int STRAY_W = 3;
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -241,16 +242,31 @@ module mlh_shot_table
   // ---------------------------------------------------------------------------
   // Error events, one a cycle
   // ---------------------------------------------------------------------------
-  logic       [NUM_TAGS-1:0]      pend_r;
-  logic       [NUM_TAGS-1:0][1:0] pend_reason_r;
-  logic       [NUM_TAGS-1:0]      pend_parity_r;
-  logic       [ STRAY_W-1:0]      stray_pend_r;
-  logic                           stray_parity_r;
-  logic       [NUM_TAGS-1:0]      pick;
-  logic       [   TAG_W-1:0]      pick_tag;
-  logic                           pick_stray;
-  logic                           err_valid_r;
-  err_event_t                     err_r;
+  // Invalid shots wait one per tag and stray strobes as a count per parity.
+  // The two kinds take turns, so neither waits behind a stream of the other,
+  // and an event that finds its place taken is reported as lost.
+  logic       [NUM_TAGS-1:0]                 pend_r;
+  logic       [NUM_TAGS-1:0][           1:0] pend_reason_r;
+  logic       [NUM_TAGS-1:0]                 pend_parity_r;
+  logic       [         1:0][   STRAY_W-1:0] stray_pend_r;
+  logic                                      stray_first_r;
+  logic                                      stray_turn_r;
+  logic       [NUM_TAGS-1:0]                 pick;
+  logic       [   TAG_W-1:0]                 pick_tag;
+  logic                                      any_invalid;
+  logic                                      any_stray;
+  logic                                      send_stray;
+  logic                                      send_invalid;
+  logic                                      stray_parity;
+  logic       [NUM_TAGS-1:0]                 pick_sent;
+  logic       [NUM_TAGS-1:0]                 merge;
+  logic       [         1:0]                 stray_arrive;
+  logic       [         1:0]                 stray_leave;
+  logic       [         1:0]                 stray_lost;
+  logic       [         1:0][ERR_LOST_W-1:0] lost;
+  logic                                      err_valid_r;
+  err_event_t                                err_r;
+  logic       [         1:0][ERR_LOST_W-1:0] lost_r;
 
   always_comb begin
     pick     = '0;
@@ -264,55 +280,92 @@ module mlh_shot_table
     end
   end
 
-  assign pick_stray = !(|pend_r) && (stray_pend_r != '0);
+  // turns between the two kinds and between the stray parities
+  assign any_invalid  = |pend_r;
+  assign any_stray    = (stray_pend_r[0] != '0) || (stray_pend_r[1] != '0);
+  assign send_stray   = any_stray && (!any_invalid || stray_first_r);
+  assign send_invalid = any_invalid && !send_stray;
+  assign stray_parity = (stray_pend_r[1] != '0) && ((stray_pend_r[0] == '0) || stray_turn_r);
+  assign pick_sent    = send_invalid ? pick : '0;
+
+  // an invalid shot whose tag still waits to be reported merges and is lost
+  assign merge = turn_invalid & pend_r & ~pick_sent;
+
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      stray_arrive[parity] = o_stray && (i_row_parity == 1'(parity));
+      stray_leave[parity] = send_stray && (stray_parity == 1'(parity));
+      stray_lost[parity]   = stray_arrive[parity] && !stray_leave[parity]
+                           && (stray_pend_r[parity] == '1);
+      lost[parity] = ERR_LOST_W'(stray_lost[parity]);
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        lost[parity] = lost[parity] + ERR_LOST_W'(merge[t] && (ctx_r[t].parity == 1'(parity)));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r       <= '0;
-      stray_pend_r <= '0;
+      pend_r        <= '0;
+      stray_pend_r  <= '0;
+      stray_first_r <= 1'b0;
+      stray_turn_r  <= 1'b0;
     end else begin
-      pend_r <= (pend_r & ~pick) | turn_invalid;
-      if (o_stray && !pick_stray) begin
-        if (stray_pend_r != '1) stray_pend_r <= stray_pend_r + 1'b1;
-      end else if (!o_stray && pick_stray) begin
-        stray_pend_r <= stray_pend_r - 1'b1;
+      pend_r <= (pend_r & ~pick_sent) | turn_invalid;
+      for (int parity = 0; parity < 2; parity++) begin
+        if (stray_arrive[parity] && !stray_leave[parity] && !stray_lost[parity]) begin
+          stray_pend_r[parity] <= stray_pend_r[parity] + 1'b1;
+        end else if (!stray_arrive[parity] && stray_leave[parity]) begin
+          stray_pend_r[parity] <= stray_pend_r[parity] - 1'b1;
+        end
+      end
+      if (send_stray || send_invalid) begin
+        stray_first_r <= send_invalid;
+      end
+      if (send_stray) begin
+        stray_turn_r <= !stray_parity;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_TAGS; t++) begin
-      if (turn_invalid[t]) begin
+      if (turn_invalid[t] && !merge[t]) begin
         pend_parity_r[t] <= ctx_r[t].parity;
         if (timeout[t]) pend_reason_r[t] <= INVALID_TIMEOUT;
         else if (early[t]) pend_reason_r[t] <= INVALID_EARLY;
         else pend_reason_r[t] <= INVALID_REF_LIMIT;
       end
     end
-    if (o_stray) stray_parity_r <= i_row_parity;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) err_valid_r <= 1'b0;
-    else err_valid_r <= (|pend_r) || pick_stray;
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      lost_r      <= '0;
+    end else begin
+      err_valid_r <= send_invalid || send_stray;
+      lost_r      <= lost;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     err_r        <= '0;
     err_r.source <= ERR_SRC_SEQ;
-    if (|pend_r) begin
+    if (send_invalid) begin
       err_r.code      <= SEQ_ERR_INVALID;
       err_r.parity    <= pend_parity_r[pick_tag];
       err_r.info[2:0] <= pick_tag;
       err_r.info[5:4] <= pend_reason_r[pick_tag];
     end else begin
       err_r.code   <= SEQ_ERR_STRAY;
-      err_r.parity <= stray_parity_r;
+      err_r.parity <= stray_parity;
     end
   end
 
   assign o_err_valid = err_valid_r;
   assign o_err       = err_r;
+  assign o_err_lost  = lost_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -330,6 +383,17 @@ module mlh_shot_table
 
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
+
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_stray && send_invalid));
+
+  a_event_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (any_invalid || any_stray) |-> (send_invalid || send_stray));
+
+  a_stray_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_invalid && any_stray |=> send_stray || !any_stray);
 `endif
 
 endmodule

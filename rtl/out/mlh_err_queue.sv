@@ -5,27 +5,29 @@
 module mlh_err_queue
   import mlh_pkg::*;
 #(
-  parameter  int   NUM_SRC = 13,
-  parameter  int   DEPTH   = 16,
-  parameter  logic PARITY  = 1'b0,
-  localparam int   LEVEL_W = $clog2(DEPTH + 1),
-  localparam int   INC_W   = $clog2(NUM_SRC + 1),
-  localparam int   LOST_W  = 16
+    parameter  int   NUM_SRC = 13,
+    parameter  int   DEPTH   = 16,
+    parameter  logic PARITY  = 1'b0,
+    localparam int   LEVEL_W = $clog2(DEPTH + 1),
+    localparam int   INC_W   = $clog2(NUM_SRC + 1),
+    localparam int   NOW_W   = $clog2(NUM_SRC + (1 << ERR_LOST_W)),
+    localparam int   LOST_W  = 16
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input logic       [NUM_SRC-1:0] i_err_valid,
-  input err_event_t [NUM_SRC-1:0] i_err,
+    input logic       [   NUM_SRC-1:0] i_err_valid,
+    input err_event_t [   NUM_SRC-1:0] i_err,
+    input logic       [ERR_LOST_W-1:0] i_lost,       // lost before the queue
 
-  input  logic                     i_pop,
-  output err_event_t               o_head,
-  output logic       [LEVEL_W-1:0] o_level,
+    input  logic                     i_pop,
+    output err_event_t               o_head,
+    output logic       [LEVEL_W-1:0] o_level,
 
-  // lost count restarts at the snapshot edge
-  input  logic              i_snapshot,
-  output logic [LOST_W-1:0] o_lost,
-  output logic [ INC_W-1:0] o_lost_now
+    // lost count restarts at the snapshot edge
+    input  logic              i_snapshot,
+    output logic [LOST_W-1:0] o_lost,
+    output logic [ NOW_W-1:0] o_lost_now
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -103,12 +105,14 @@ module mlh_err_queue
   // Pointers, level and lost count
   // ---------------------------------------------------------------------------
   logic              do_pop;
+  logic [ NOW_W-1:0] lost_now;
   logic [  LOST_W:0] lost_sum;
   logic [LOST_W-1:0] lost_base;
 
   assign do_pop    = i_pop && (level_r != '0);
+  assign lost_now  = NOW_W'(num_lost) + NOW_W'(i_lost);
   assign lost_base = i_snapshot ? '0 : lost_r;
-  assign lost_sum  = {1'b0, lost_base} + (LOST_W + 1)'(num_lost);
+  assign lost_sum  = {1'b0, lost_base} + (LOST_W + 1)'(lost_now);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,7 +133,7 @@ module mlh_err_queue
   assign o_head     = mem_r[rd_ptr_r];
   assign o_level    = level_r;
   assign o_lost     = lost_r;
-  assign o_lost_now = num_lost;
+  assign o_lost_now = lost_now;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -150,7 +154,7 @@ module mlh_err_queue
   end
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-    write_ok
+      write_ok
   ) == int'(num_written))
   else $error("error queue write count mismatch");
 `endif

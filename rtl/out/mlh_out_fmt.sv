@@ -24,8 +24,9 @@ module mlh_out_fmt
   output logic       o_ready,
 
   // error events
-  input logic       [NUM_ERR_SRC-1:0] i_err_valid,
-  input err_event_t [NUM_ERR_SRC-1:0] i_err,
+  input logic       [NUM_ERR_SRC-1:0]                 i_err_valid,
+  input err_event_t [NUM_ERR_SRC-1:0]                 i_err,
+  input logic       [            1:0][ERR_LOST_W-1:0] i_err_lost,
 
   // AXI4-Stream
   output logic              o_tvalid,
@@ -42,7 +43,7 @@ module mlh_out_fmt
 
   localparam int ERR_DEPTH = 16;
   localparam int ERR_LEVEL_W = $clog2(ERR_DEPTH + 1);
-  localparam int ERR_INC_W = $clog2(NUM_ERR_SRC + 1);
+  localparam int ERR_NOW_W = $clog2(NUM_ERR_SRC + (1 << ERR_LOST_W));
   localparam int LOST_W = 16;
   localparam int COUNT_W = 3;
   localparam int SLOT_W = $clog2(NUM_BANKS);
@@ -225,7 +226,7 @@ module mlh_out_fmt
   err_event_t [1:0]                  err_head;
   logic       [1:0][ERR_LEVEL_W-1:0] err_level;
   logic       [1:0][     LOST_W-1:0] err_lost;
-  logic       [1:0][  ERR_INC_W-1:0] err_lost_now;
+  logic       [1:0][  ERR_NOW_W-1:0] err_lost_now;
   logic       [1:0]                  err_pop;
   logic       [1:0]                  err_snapshot;
 
@@ -239,6 +240,7 @@ module mlh_out_fmt
       .i_rst_n    (i_rst_n),
       .i_err_valid(i_err_valid),
       .i_err      (i_err),
+      .i_lost     (i_err_lost[parity]),
       .i_pop      (err_pop[parity]),
       .o_head     (err_head[parity]),
       .o_level    (err_level[parity]),
@@ -491,9 +493,9 @@ module mlh_out_fmt
   logic               row_closed_r;
   logic               row_closed_parity_r;
   logic               irq_overflow_r;
-  logic [ERR_INC_W:0] lost_now;
+  logic [ERR_NOW_W:0] lost_now;
 
-  assign lost_now = (ERR_INC_W + 1)'(err_lost_now[0]) + (ERR_INC_W + 1)'(err_lost_now[1]);
+  assign lost_now = (ERR_NOW_W + 1)'(err_lost_now[0]) + (ERR_NOW_W + 1)'(err_lost_now[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -526,7 +528,7 @@ module mlh_out_fmt
 
   mlh_sat_counter #(
     .WIDTH(32),
-    .INC_W(ERR_INC_W + 1)
+    .INC_W(ERR_NOW_W + 1)
   ) u_stat_lost (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),

@@ -241,6 +241,9 @@ package mlh_pkg;
     logic [31:0]        info;
   } err_event_t;
 
+  // error events a unit lost before the queues, per row parity and cycle
+  localparam int ERR_LOST_W = 4;
+
 
 
   // ---------------------------------------------------------------------------

@@ -181,6 +181,7 @@ module mlh_top
 
   logic [NUM_ERR_SRC-1:0]                       err_valid;
   err_event_t [NUM_ERR_SRC-1:0]                 err;
+  logic [1:0][ERR_LOST_W-1:0]                   err_lost;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -270,7 +271,8 @@ module mlh_top
     .o_irq_row_done      (irq_pulse[IRQ_ROW_DONE]),
     .o_irq_run_done      (irq_pulse[IRQ_RUN_DONE]),
     .o_err_valid         (err_valid[NUM_PORTS]),
-    .o_err               (err[NUM_PORTS])
+    .o_err               (err[NUM_PORTS]),
+    .o_err_lost          (err_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -609,6 +611,7 @@ module mlh_top
     .o_ready             (echo_ready),
     .i_err_valid         (err_valid),
     .i_err               (err),
+    .i_err_lost          (err_lost),
     .o_tvalid            (o_tvalid),
     .i_tready            (i_tready),
     .o_tdata             (o_tdata),

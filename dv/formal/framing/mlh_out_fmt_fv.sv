@@ -26,6 +26,7 @@ module mlh_out_fmt_fv
   input range_out_t                       i_echo,
   input logic       [NUM_ERR_SRC-1:0]     i_err_valid,
   input err_event_t [NUM_ERR_SRC-1:0]     i_err,
+  input logic       [1:0][ERR_LOST_W-1:0] i_err_lost,
   input logic                             i_tready,
 
   // watch selection
@@ -83,6 +84,7 @@ module mlh_out_fmt_fv
     .o_ready            (o_ready),
     .i_err_valid        (i_err_valid),
     .i_err              (i_err),
+    .i_err_lost         (i_err_lost),
     .o_tvalid           (o_tvalid),
     .i_tready           (i_tready),
     .o_tdata            (o_tdata),

@@ -36,6 +36,7 @@ module tb_framing;
   logic                   item_valid;
   range_out_t             item;
   logic       [ NSRC-1:0] err_valid;
+  logic       [1:0][ERR_LOST_W-1:0] err_lost;
   err_event_t [ NSRC-1:0] err;
   logic                   tready;
 
@@ -80,6 +81,7 @@ module tb_framing;
       .i_echo             (item),
       .i_err_valid        (err_valid),
       .i_err              (err),
+      .i_err_lost         (err_lost),
       .i_tready           (tready),
       .i_watch            (watch[copy]),
       .i_err_watch        (err_watch[copy]),
@@ -121,6 +123,9 @@ module tb_framing;
     for (int src = 0; src < NSRC; src++) begin
       err_valid[src] <= ($urandom % 100) < err_pct;
       err[src]       <= err_event_t'({$urandom, $urandom, $urandom});
+    end
+    for (int parity = 0; parity < 2; parity++) begin
+      err_lost[parity] <= (($urandom % 100) < err_pct) ? ERR_LOST_W'($urandom) : '0;
     end
     for (int copy = 0; copy < CHECKERS; copy++) begin
       watch[copy]         <= ($urandom % 8) == 0;
@@ -217,6 +222,7 @@ module tb_framing;
     stats_clear = 1'b0;
     tready      = 1'b0;
     err_valid   = '0;
+    err_lost    = '0;
     err         = '0;
     watch       = '0;
     err_watch   = '0;

@@ -49,6 +49,7 @@ module tb_out_fmt;
   logic                         in_ready;
   logic       [NUM_ERR_SRC-1:0] err_valid;
   err_event_t [NUM_ERR_SRC-1:0] err;
+  logic       [1:0][ERR_LOST_W-1:0] err_lost;
   logic                         tvalid;
   logic                         tready;
   logic       [     AXIS_W-1:0] tdata;
@@ -77,6 +78,7 @@ module tb_out_fmt;
     .o_ready            (in_ready),
     .i_err_valid        (err_valid),
     .i_err              (err),
+    .i_err_lost         (err_lost),
     .o_tvalid           (tvalid),
     .i_tready           (tready),
     .o_tdata            (tdata),
@@ -372,9 +374,17 @@ module tb_out_fmt;
     logic was_low;
     err_valid = '0;
     err       = '0;
+    err_lost  = '0;
     was_low   = 1'b1;
     forever begin
       @(negedge clk);
+      // events that a source reports lost before the queues
+      for (int parity = 0; parity < 2; parity++) begin
+        err_lost[parity] = '0;
+        if ($urandom_range(0, 9999) < err_permille * 2 && (out_row < num_rows)) begin
+          err_lost[parity] = ERR_LOST_W'($urandom_range(1, (1 << ERR_LOST_W) - 1));
+        end
+      end
       for (int src = 0; src < NUM_ERR_SRC; src++) begin
         err_event_t entry;
         logic       parity;
@@ -576,6 +586,11 @@ module tb_out_fmt;
             loss_now++;
           end
         end
+      end
+      for (int parity = 0; parity < 2; parity++) begin
+        lost[parity] += int'(err_lost[parity]);
+        total_lost += int'(err_lost[parity]);
+        loss_now += int'(err_lost[parity]);
       end
       prev_loss = (loss_now > 0);
       loss_cycles += (loss_now > 0);

@@ -110,6 +110,7 @@ module tb_shot_seq;
   logic                                     irq_run_done;
   logic                                     err_valid;
   err_event_t                               err;
+  logic        [          1:0][ERR_LOST_W-1:0] err_lost;
 
   logic        [NUM_PORTS-1:0]              ev_valid;
   event_t      [NUM_PORTS-1:0]              ev;
@@ -168,7 +169,8 @@ module tb_shot_seq;
     .o_irq_row_done     (irq_row_done),
     .o_irq_run_done     (irq_run_done),
     .o_err_valid        (err_valid),
-    .o_err              (err)
+    .o_err              (err),
+    .o_err_lost         (err_lost)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
