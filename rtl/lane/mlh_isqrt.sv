@@ -168,9 +168,11 @@ module mlh_isqrt #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     g_stage[STAGES].valid_r |->
       g_stage[STAGES].rem_r <= {g_stage[STAGES].root_r, 1'b0});
-  a_odd_top :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    g_stage[STAGES].valid_r |-> (g_stage[STAGES].root_r >> ROOT_W) == '0);
+  if (2 * STAGES > ROOT_W) begin : g_odd
+    a_odd_top :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_stage[STAGES].valid_r |-> !g_stage[STAGES].root_r[2*STAGES-1]);
+  end
 `endif
 
 endmodule
