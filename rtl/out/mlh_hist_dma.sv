@@ -5,43 +5,48 @@
 module mlh_hist_dma
   import mlh_pkg::*;
 #(
-  parameter int PIX_PER_BANK = 16
+    parameter  int PIX_PER_BANK = 16,
+    localparam int ROW_NUM_W    = 16
 ) (
-  input logic           i_clk,
-  input logic           i_rst_n,
-  input row_cfg_t [1:0] i_row_cfg,
-  input glb_cfg_t       i_glb_cfg,
-  input logic           i_stats_clear,
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input row_cfg_t [1:0] i_row_cfg,
+    input glb_cfg_t       i_glb_cfg,
+    input logic           i_stats_clear,
 
-  // lane tap, valid only on transfers
-  input  logic       [NUM_BANKS-1:0] i_item_valid,
-  input  lane_item_t [NUM_BANKS-1:0] i_item,
-  output logic                       o_ready,
+    // row start from the sequencer
+    input logic                 i_row_start,
+    input logic [ROW_NUM_W-1:0] i_row_number,
 
-  // AXI4 write master
-  output logic [    AXI_ID_W-1:0] o_awid,
-  output logic [  AXI_ADDR_W-1:0] o_awaddr,
-  output logic [             7:0] o_awlen,
-  output logic [             2:0] o_awsize,
-  output logic [             1:0] o_awburst,
-  output logic [             3:0] o_awcache,
-  output logic [             2:0] o_awprot,
-  output logic                    o_awvalid,
-  input  logic                    i_awready,
-  output logic [  AXI_DATA_W-1:0] o_wdata,
-  output logic [AXI_DATA_W/8-1:0] o_wstrb,
-  output logic                    o_wlast,
-  output logic                    o_wvalid,
-  input  logic                    i_wready,
-  input  logic [    AXI_ID_W-1:0] i_bid,
-  input  logic [             1:0] i_bresp,
-  input  logic                    i_bvalid,
-  output logic                    o_bready,
+    // lane tap, valid only on transfers
+    input  logic       [NUM_BANKS-1:0] i_item_valid,
+    input  lane_item_t [NUM_BANKS-1:0] i_item,
+    output logic                       o_ready,
 
-  output logic       [31:0] o_stat_errors,
-  output logic              o_irq_error,
-  output logic              o_err_valid,
-  output err_event_t        o_err
+    // AXI4 write master
+    output logic [    AXI_ID_W-1:0] o_awid,
+    output logic [  AXI_ADDR_W-1:0] o_awaddr,
+    output logic [             7:0] o_awlen,
+    output logic [             2:0] o_awsize,
+    output logic [             1:0] o_awburst,
+    output logic [             3:0] o_awcache,
+    output logic [             2:0] o_awprot,
+    output logic                    o_awvalid,
+    input  logic                    i_awready,
+    output logic [  AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_DATA_W/8-1:0] o_wstrb,
+    output logic                    o_wlast,
+    output logic                    o_wvalid,
+    input  logic                    i_wready,
+    input  logic [    AXI_ID_W-1:0] i_bid,
+    input  logic [             1:0] i_bresp,
+    input  logic                    i_bvalid,
+    output logic                    o_bready,
+
+    output logic       [31:0] o_stat_errors,
+    output logic              o_irq_error,
+    output logic              o_err_valid,
+    output err_event_t        o_err
 );
 
   localparam int BUF_DEPTH = 32;
@@ -57,6 +62,8 @@ module mlh_hist_dma
   localparam int OFFSET_W = 19;  // 512 KB image
   localparam int BLOCK_LSB = 4;  // beat bits of a 256-byte block
   localparam int BLOCK_MSB = 7;
+  localparam int SLOTS = 4;  // rows told apart by the write ID, row number mod 4
+  localparam int SLOT_W = 2;
 
   localparam logic [2:0] AXSIZE_16B = 3'd4;
   localparam logic [1:0] AXBURST_INC = 2'b01;
@@ -71,26 +78,36 @@ module mlh_hist_dma
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [LEN_W-1:0]      len;
-    logic                  parity;
+    logic [ROW_NUM_W-1:0]  row;
     logic                  pass;
   } desc_t;
 
   typedef struct packed {
-    logic [LEN_W-1:0] len;
-    logic             parity;
-    logic             drop;
+    logic [LEN_W-1:0]     len;
+    logic [ROW_NUM_W-1:0] row;
+    logic                 drop;
   } sched_t;
 
   // ===========================================================================
   // Item intake
   // ===========================================================================
-  lane_item_t                   item;
-  logic                         take;
-  logic                         item_dumps;
-  logic                         coarse_start;
-  logic       [            1:0] stopped_r;
-  logic                         recover_r;
-  logic       [BUF_LEVEL_W-1:0] buf_level;
+  lane_item_t                                  item;
+  logic                                        take;
+  logic                                        item_dumps;
+  logic       [  ROW_NUM_W-1:0]                item_row;
+  logic       [            1:0][ROW_NUM_W-1:0] cur_row_r;
+  logic                                        recover_r;
+  logic       [BUF_LEVEL_W-1:0]                buf_level;
+
+  // stop state, one stopped row for each ID slot
+  logic       [      SLOTS-1:0]                stop_r;
+  logic       [      SLOTS-1:0][ROW_NUM_W-1:0] stop_row_r;
+
+  function automatic logic row_stopped(input logic [SLOTS-1:0] stop,
+                                       input logic [SLOTS-1:0][ROW_NUM_W-1:0] stop_row,
+                                       input logic [ROW_NUM_W-1:0] row);
+    return stop[row[SLOT_W-1:0]] && (stop_row[row[SLOT_W-1:0]] == row);
+  endfunction
 
   assign item = i_item[0];
   assign take = i_item_valid[0];
@@ -98,18 +115,25 @@ module mlh_hist_dma
   // bins come from every lane, and the base is the only global setting used
   logic     item_fields_unused;
   glb_cfg_t glb_cfg_unused;
-  assign item_fields_unused = ^{item.counts, item.bin_ok, item.pix_last};
+  assign item_fields_unused = ^{item.counts, item.bin_ok, item.pix_last, item.first};
   assign glb_cfg_unused = i_glb_cfg;
 
-  // the first coarse item of a row ends the stop of its parity
-  assign coarse_start = take && (item.ctx.pass == PASS_COARSE) && (item.lpix == '0) &&
-                        (item.word == '0) && item.first;
+  // an item belongs to the latest row started with its parity
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_row_r <= '0;
+    end else if (i_row_start) begin
+      cur_row_r[i_row_number[0]] <= i_row_number;
+    end
+  end
+
+  assign item_row = cur_row_r[item.ctx.parity];
 
   always_comb begin
     logic enabled;
     enabled = (item.ctx.pass == PASS_COARSE) ? i_row_cfg[item.ctx.parity].dump_coarse
                                              : i_row_cfg[item.ctx.parity].dump_fine;
-    item_dumps = take && enabled && (coarse_start || !stopped_r[item.ctx.parity]);
+    item_dumps = take && enabled && !row_stopped(stop_r, stop_row_r, item_row);
   end
 
   // beat images and address of beat 0
@@ -149,7 +173,7 @@ module mlh_hist_dma
   stage_e                                  stage_r;
   logic   [           1:0][AXI_DATA_W-1:0] stage_beats_r;
   logic   [AXI_ADDR_W-1:5]                 stage_addr_r;
-  logic                                    stage_parity_r;
+  logic   [ ROW_NUM_W-1:0]                 stage_row_r;
   logic                                    stage_pass_r;
   logic                                    stage_last_r;
 
@@ -178,11 +202,11 @@ module mlh_hist_dma
   // stage data is not reset, it is loaded with the stage state
   always_ff @(posedge i_clk) begin
     if (item_dumps) begin
-      stage_beats_r  <= item_beats;
-      stage_addr_r   <= item_addr;
-      stage_parity_r <= item.ctx.parity;
-      stage_pass_r   <= item.ctx.pass;
-      stage_last_r   <= item.last;
+      stage_beats_r <= item_beats;
+      stage_addr_r  <= item_addr;
+      stage_row_r   <= item_row;
+      stage_pass_r  <= item.ctx.pass;
+      stage_last_r  <= item.last;
     end
   end
 
@@ -196,18 +220,18 @@ module mlh_hist_dma
   logic                  buf_empty;
 
   mlh_fifo #(
-    .WIDTH(AXI_DATA_W),
-    .DEPTH(BUF_DEPTH)
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(BUF_DEPTH)
   ) u_beat_buf (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (push),
-    .i_data (push_data),
-    .o_full (buf_full),
-    .i_pop  (buf_pop),
-    .o_data (buf_head),
-    .o_empty(buf_empty),
-    .o_level(buf_level)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (push),
+      .i_data (push_data),
+      .o_full (buf_full),
+      .i_pop  (buf_pop),
+      .o_data (buf_head),
+      .o_empty(buf_empty),
+      .o_level(buf_level)
   );
 
   // registered ready, because it stalls every lane at the top level
@@ -233,7 +257,7 @@ module mlh_hist_dma
   logic                   open_r;
   logic  [AXI_ADDR_W-1:0] open_addr_r;
   logic  [     LEN_W-1:0] open_len_r;
-  logic                   open_parity_r;
+  logic  [ ROW_NUM_W-1:0] open_row_r;
   logic                   open_pass_r;
   logic  [     LEN_W-1:0] len_nxt;
   logic                   close;
@@ -245,29 +269,29 @@ module mlh_hist_dma
 
   // A burst left open by an error stop is closed here and dropped later. A
   // closing beat always follows the opening beat of its item, so open_r is set.
-  assign flush   = open_r && !push && stopped_r[open_parity_r];
+  assign flush   = open_r && !push && row_stopped(stop_r, stop_row_r, open_row_r);
 
   always_comb begin
-    desc_push.addr   = open_addr_r;
-    desc_push.len    = flush ? open_len_r : len_nxt;
-    desc_push.parity = open_parity_r;
-    desc_push.pass   = open_pass_r;
+    desc_push.addr = open_addr_r;
+    desc_push.len  = flush ? open_len_r : len_nxt;
+    desc_push.row  = open_row_r;
+    desc_push.pass = open_pass_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r        <= 1'b0;
-      open_addr_r   <= '0;
-      open_len_r    <= '0;
-      open_parity_r <= 1'b0;
-      open_pass_r   <= 1'b0;
+      open_r      <= 1'b0;
+      open_addr_r <= '0;
+      open_len_r  <= '0;
+      open_row_r  <= '0;
+      open_pass_r <= 1'b0;
     end else if (push) begin
       open_r     <= !close;
       open_len_r <= len_nxt;
       if (!open_r) begin
-        open_addr_r   <= push_addr;
-        open_parity_r <= stage_parity_r;
-        open_pass_r   <= stage_pass_r;
+        open_addr_r <= push_addr;
+        open_row_r  <= stage_row_r;
+        open_pass_r <= stage_pass_r;
       end
     end else if (flush) begin
       open_r <= 1'b0;
@@ -291,52 +315,65 @@ module mlh_hist_dma
   logic [DESC_LEVEL_W-1:0] sched_level_unused;
 
   mlh_fifo #(
-    .WIDTH($bits(desc_t)),
-    .DEPTH(DESC_DEPTH)
+      .WIDTH($bits(desc_t)),
+      .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (close || flush),
-    .i_data (desc_push),
-    .o_full (desc_full),
-    .i_pop  (desc_pop),
-    .o_data (desc_head),
-    .o_empty(desc_empty),
-    .o_level(desc_level_unused)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (close || flush),
+      .i_data (desc_push),
+      .o_full (desc_full),
+      .i_pop  (desc_pop),
+      .o_data (desc_head),
+      .o_empty(desc_empty),
+      .o_level(desc_level_unused)
   );
 
   // ===========================================================================
   // Write address
   // ===========================================================================
-  logic                  awvalid_r;
-  logic [  AXI_ID_W-1:0] awid_r;
-  logic [AXI_ADDR_W-1:0] awaddr_r;
-  logic [           7:0] awlen_r;
-  logic [           2:0] awsize_r;
-  logic [           1:0] awburst_r;
-  logic [           3:0] awcache_r;
-  logic [     OUT_W-1:0] outstanding_r;
-  logic                  head_ready;
-  logic                  issue;
-  logic                  drop;
-  logic                  b_take;
-  logic                  bready_r;
-  logic                  b_error;
-  logic                  b_parity;
-  logic                  new_stop;
-  logic [           1:0] stop_now;
+  logic                                 awvalid_r;
+  logic [  AXI_ID_W-1:0]                awid_r;
+  logic [AXI_ADDR_W-1:0]                awaddr_r;
+  logic [           7:0]                awlen_r;
+  logic [           2:0]                awsize_r;
+  logic [           1:0]                awburst_r;
+  logic [           3:0]                awcache_r;
+  logic [     OUT_W-1:0]                outstanding_r;
+  logic                                 head_ready;
+  logic                                 issue;
+  logic                                 drop;
+  logic                                 b_take;
+  logic                                 bready_r;
+  logic                                 b_error;
+  logic                                 new_stop;
+  logic [     SLOTS-1:0]                stop_now;
+  logic [     SLOTS-1:0][ROW_NUM_W-1:0] stop_row_nxt;
+  logic [ ROW_NUM_W-1:0]                b_row;
+  logic [    SLOT_W-1:0]                b_slot;
+  logic [    SLOT_W-1:0]                head_slot;
+  logic                                 slot_free;
+
+  // per ID slot, the bursts outstanding and the row they belong to
+  logic [     SLOTS-1:0][    OUT_W-1:0] slot_out_r;
+  logic [     SLOTS-1:0][ROW_NUM_W-1:0] slot_row_r;
+
+  // A burst waits while its ID still has bursts of an older row outstanding,
+  // so every response names exactly one row.
+  assign head_slot = desc_head.row[SLOT_W-1:0];
+  assign slot_free = (slot_out_r[head_slot] == '0) || (slot_row_r[head_slot] == desc_head.row);
 
   // an error response blocks new addresses from its own cycle on
   assign head_ready = !desc_empty && !recover_r && !b_error && !sched_full;
-  assign drop = head_ready && stopped_r[desc_head.parity];
-  assign issue      = head_ready && !stopped_r[desc_head.parity] &&
-                      (!awvalid_r || i_awready) &&
-                      (outstanding_r < OUT_W'(MAX_OUTSTANDING));
+  assign drop = head_ready && row_stopped(stop_r, stop_row_r, desc_head.row);
+  assign issue = head_ready && !row_stopped(
+      stop_r, stop_row_r, desc_head.row
+  ) && slot_free && (!awvalid_r || i_awready) && (outstanding_r < OUT_W'(MAX_OUTSTANDING));
   assign desc_pop = issue || drop;
 
   assign sched_push_valid = issue || drop;
   assign sched_push.len = desc_head.len;
-  assign sched_push.parity = desc_head.parity;
+  assign sched_push.row = desc_head.row;
   assign sched_push.drop = drop;
 
   always_ff @(posedge i_clk) begin
@@ -350,7 +387,7 @@ module mlh_hist_dma
       awcache_r <= '0;
     end else if (issue) begin
       awvalid_r <= 1'b1;
-      awid_r    <= {2'b00, desc_head.pass, desc_head.parity};
+      awid_r    <= {1'b0, desc_head.row[1], desc_head.pass, desc_head.row[0]};
       awaddr_r  <= desc_head.addr;
       awlen_r   <= 8'(desc_head.len);
       awsize_r  <= AXSIZE_16B;
@@ -371,18 +408,18 @@ module mlh_hist_dma
   assign o_awprot  = 3'b000;
 
   mlh_fifo #(
-    .WIDTH($bits(sched_t)),
-    .DEPTH(DESC_DEPTH)
+      .WIDTH($bits(sched_t)),
+      .DEPTH(DESC_DEPTH)
   ) u_sched_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (sched_push_valid),
-    .i_data (sched_push),
-    .o_full (sched_full),
-    .i_pop  (sched_pop),
-    .o_data (sched_head),
-    .o_empty(sched_empty),
-    .o_level(sched_level_unused)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (sched_push_valid),
+      .i_data (sched_push),
+      .o_full (sched_full),
+      .i_pop  (sched_pop),
+      .o_data (sched_head),
+      .o_empty(sched_empty),
+      .o_level(sched_level_unused)
   );
 
   // ===========================================================================
@@ -414,7 +451,7 @@ module mlh_hist_dma
       if (send) begin
         wvalid_r <= 1'b1;
         wdata_r  <= buf_head;
-        wstrb_r  <= stop_now[sched_head.parity] ? '0 : '1;
+        wstrb_r  <= row_stopped(stop_now, stop_row_nxt, sched_head.row) ? '0 : '1;
         wlast_r  <= wbeat_last;
       end else if (i_wready) begin
         wvalid_r <= 1'b0;
@@ -438,31 +475,55 @@ module mlh_hist_dma
   err_event_t             err_r;
   logic                   bid_unused;
 
+  // the response's row is the row of its ID slot
   assign b_take          = i_bvalid && bready_r;
-  assign stop_now[0]     = stopped_r[0] || (b_error && !b_parity);
-  assign stop_now[1]     = stopped_r[1] || (b_error && b_parity);
   assign b_error         = b_take && i_bresp[1];
-  assign b_parity        = i_bid[0];
-  assign bid_unused      = ^i_bid[AXI_ID_W-1:1];
-  assign new_stop        = b_error && !stopped_r[b_parity];
+  assign b_slot          = {i_bid[2], i_bid[0]};
+  assign b_row           = slot_row_r[b_slot];
+  assign bid_unused      = ^{i_bid[AXI_ID_W-1], i_bid[1]};
+  assign new_stop        = b_error && !row_stopped(stop_r, stop_row_r, b_row);
   assign outstanding_nxt = outstanding_r + OUT_W'(issue) - OUT_W'(b_take);
   assign recover_nxt     = (recover_r || b_error) && (outstanding_nxt != '0);
+
+  always_comb begin
+    stop_now     = stop_r;
+    stop_row_nxt = stop_row_r;
+    if (b_error) begin
+      stop_now[b_slot]     = 1'b1;
+      stop_row_nxt[b_slot] = b_row;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bready_r      <= 1'b0;
       outstanding_r <= '0;
       recover_r     <= 1'b0;
-      stopped_r     <= '0;
+      stop_r        <= '0;
+      stop_row_r    <= '0;
     end else begin
       bready_r      <= 1'b1;
       outstanding_r <= outstanding_nxt;
       recover_r     <= recover_nxt;
-      for (int parity = 0; parity < 2; parity++) begin
-        if (b_error && (b_parity == 1'(parity))) begin
-          stopped_r[parity] <= 1'b1;
-        end else if (coarse_start && (item.ctx.parity == 1'(parity))) begin
-          stopped_r[parity] <= 1'b0;
+      stop_r        <= stop_now;
+      stop_row_r    <= stop_row_nxt;
+    end
+  end
+
+  // outstanding bursts of each ID slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_out_r <= '0;
+      slot_row_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic add;
+        logic sub;
+        add = issue && (head_slot == SLOT_W'(slot));
+        sub = b_take && (b_slot == SLOT_W'(slot));
+        slot_out_r[slot] <= slot_out_r[slot] + OUT_W'(add) - OUT_W'(sub);
+        if (add) begin
+          slot_row_r[slot] <= desc_head.row;
         end
       end
     end
@@ -479,11 +540,11 @@ module mlh_hist_dma
       if (new_stop) begin
         err_r.source   <= ERR_SRC_DMA;
         err_r.code     <= 8'(i_bresp);
-        err_r.parity   <= b_parity;
+        err_r.parity   <= b_row[0];
         err_r.pixel_ok <= 1'b0;
         err_r.pixel    <= '0;
         err_r.unit     <= 8'(i_bid);
-        err_r.info     <= '0;
+        err_r.info     <= 32'(b_row);
       end
     end
   end
@@ -493,14 +554,14 @@ module mlh_hist_dma
   assign o_irq_error = err_valid_r;
 
   mlh_sat_counter #(
-    .WIDTH(32),
-    .INC_W(1)
+      .WIDTH(32),
+      .INC_W(1)
   ) u_stat_errors (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_stats_clear),
-    .i_inc  (b_error),
-    .o_count(o_stat_errors)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_stats_clear),
+      .i_inc  (b_error),
+      .o_count(o_stat_errors)
   );
 
   // ===========================================================================
@@ -549,30 +610,37 @@ module mlh_hist_dma
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     awvalid_r && !i_awready |=> awvalid_r && $stable(
-    awaddr_r
+      awaddr_r
   ) && $stable(
-    awlen_r
+      awlen_r
   ) && $stable(
-    awid_r
+      awid_r
   ))
   else $error("write address changed before it was accepted");
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wvalid_r && !i_wready |=> wvalid_r && $stable(
-    wdata_r
+      wdata_r
   ) && $stable(
-    wstrb_r
+      wstrb_r
   ) && $stable(
-    wlast_r
+      wlast_r
   ))
   else $error("write data changed before it was accepted");
   a_ready_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ready == ((stage_r != STAGE_BEAT0) && !recover_r &&
                 (buf_level <= BUF_LEVEL_W'(BUF_DEPTH - 3))) || $past(
-    !i_rst_n
+      !i_rst_n
   ))
   else $error("registered ready out of step with the buffer");
+  a_slot_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> slot_out_r[b_slot] != '0)
+  else $error("write response for an ID slot with no burst outstanding");
+  a_slot_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> (slot_out_r[head_slot] == '0) || (slot_row_r[head_slot] == desc_head.row))
+  else $error("burst issued while its ID has bursts of another row outstanding");
   a_recover_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recover_r |-> !issue && !take)
   else $error("address issued or item taken during recovery");

@@ -634,6 +634,8 @@ module mlh_top
     .i_row_cfg      (row_cfg),
     .i_glb_cfg      (glb_cfg),
     .i_stats_clear  (stats_clear),
+    .i_row_start    (row_start),
+    .i_row_number   (row_number),
     .i_item_valid   (item_valid & {NUM_BANKS{lanes_ready}}),
     .i_item         (item),
     .o_ready        (dma_ready),

@@ -26,6 +26,7 @@ module tb_hist_dma;
   localparam int SC_ERR_MID = 3;
   localparam int SC_ERR_LATE = 4;
   localparam int SC_RESET = 5;
+  localparam int SC_ERR_NEXT = 6;
   localparam int SCENARIO = `SCEN;
   localparam logic [1:0] ERR_RESP = 2'(`ERR_RESP);
 
@@ -39,6 +40,8 @@ module tb_hist_dma;
   logic                          src_valid;
   logic                          pileup_ready;
   logic                          dma_ready;
+  logic                          row_start;
+  logic       [            15:0] row_number;
   logic       [   NUM_BANKS-1:0] item_valid;
   lane_item_t [   NUM_BANKS-1:0] item;
   logic       [    AXI_ID_W-1:0] awid;
@@ -77,6 +80,8 @@ module tb_hist_dma;
     .i_row_cfg    (row_cfg),
     .i_glb_cfg    (glb_cfg),
     .i_stats_clear(1'b0),
+    .i_row_start  (row_start),
+    .i_row_number (row_number),
     .i_item_valid (item_valid),
     .i_item       (item),
     .o_ready      (dma_ready),
@@ -141,6 +146,9 @@ module tb_hist_dma;
       SC_ERR_LATE: begin
         err_burst = 207;  // last burst of the first pass
       end
+      SC_ERR_NEXT: begin
+        err_burst = 335;  // last burst of the first row's fine pass
+      end
       default: begin
       end
     endcase
@@ -167,7 +175,7 @@ module tb_hist_dma;
   logic   [AXI_DATA_W/8-1:0] mem_mask                  [logic [AXI_ADDR_W-1:4]];
   burst_t                    aw_queue                  [ $];
   resp_t                     resp_queue                [16]                     [$];
-  int                        issued_at_error           [ 2];
+  int                        issued_at_error           [ 4];
   bit                        mid_burst_at_error = 1'b0;
   bit                        recovering = 1'b0;
   int                        errors = 0;
@@ -177,7 +185,10 @@ module tb_hist_dma;
   int                        max_outstanding = 0;
   int                        w_beat = 0;
   int                        beats_written = 0;
-  int                        error_cycle               [ 2];
+  int                        error_cycle               [ 4];
+  int                        error_row = -1;
+  int                        next_row_bursts = 0;
+  int                        next_row_pass = -1;
   int                        error_responses = 0;
   int                        full_since = 0;
   int                        late_strobes = 0;
@@ -192,11 +203,16 @@ module tb_hist_dma;
   logic   [  AXI_DATA_W-1:0] prev_wdata;
   logic   [AXI_DATA_W/8-1:0] prev_wstrb;
 
+  // rows are told apart by their write ID slot, row number mod 4
+  function automatic int id_slot(input logic [AXI_ID_W-1:0] id);
+    return int'({id[2], id[0]});
+  endfunction
+
   initial begin
-    error_cycle[0]     = -1;
-    error_cycle[1]     = -1;
-    issued_at_error[0] = 0;
-    issued_at_error[1] = 0;
+    for (int slot = 0; slot < 4; slot++) begin
+      error_cycle[slot]     = -1;
+      issued_at_error[slot] = 0;
+    end
   end
 
   always @(posedge clk) begin
@@ -264,6 +280,7 @@ module tb_hist_dma;
         burst.addr  = awaddr;
         burst.len   = int'(awlen);
         burst.index = bursts;
+        if (next_row_pass >= 0 && id_slot(awid) == 2) next_row_bursts++;
         aw_queue.push_back(burst);
         bursts++;
         outstanding++;
@@ -282,8 +299,8 @@ module tb_hist_dma;
         burst     = aw_queue[0];
         beat_addr = (burst.addr >> 4) + (AXI_ADDR_W - 4)'(w_beat);
         if (wstrb == '0) low_strobe_beats++;
-        if (error_cycle[burst.id[0]] >= 0 && w_first_cycle > error_cycle[burst.id[0]] &&
-            burst.index < issued_at_error[burst.id[0]] && wstrb != '0) begin
+        if (error_cycle[id_slot(burst.id)] >= 0 && w_first_cycle > error_cycle[id_slot(burst.id)] &&
+            burst.index < issued_at_error[id_slot(burst.id)] && wstrb != '0) begin
           late_strobes++;
           $error("beat of burst %0d presented after its error response with strobes %h",
                  burst.index, wstrb);
@@ -328,11 +345,12 @@ module tb_hist_dma;
         outstanding--;
         if (bresp[1]) begin
           error_responses++;
-          if (error_cycle[bid[0]] < 0) begin
-            error_cycle[bid[0]]     = cycle;
-            mid_burst_at_error      = (w_beat > 0);
-            recovering              = (outstanding > 0);
-            issued_at_error[bid[0]] = bursts + int'(awvalid && !awready);
+          if (error_cycle[id_slot(bid)] < 0) begin
+            error_cycle[id_slot(bid)]     = cycle;
+            mid_burst_at_error            = (w_beat > 0);
+            recovering                    = (outstanding > 0);
+            issued_at_error[id_slot(bid)] = bursts + int'(awvalid && !awready);
+            error_row                     = id_slot(bid);
           end
         end
         bvalid <= 1'b0;
@@ -345,8 +363,14 @@ module tb_hist_dma;
         for (int id = 0; id < 16; id++) begin
           if (resp_queue[id].size() > 0 && resp_queue[id][0].due <= cycle) begin
             // the erring response waits until eight bursts are outstanding
+            // in the next-row case it waits until the next row of its parity dumps,
+            // and in the mid-burst case until a burst is half sent
             if (!(err_hold && resp_queue[id][0].index == err_burst &&
-                  (outstanding < MAX_OUTSTANDING || cycle < full_since + 30))) begin
+                  (outstanding < MAX_OUTSTANDING || cycle < full_since + 30)) &&
+                !(SCENARIO == SC_ERR_NEXT && resp_queue[id][0].index == err_burst &&
+                  next_row_bursts < 3) &&
+                !(SCENARIO == SC_ERR_MID && resp_queue[id][0].index == err_burst &&
+                  w_beat == 0)) begin
               ids.push_back(id);
             end
           end
@@ -380,6 +404,7 @@ module tb_hist_dma;
   // Readout source and expected image
   // ===========================================================================
   typedef struct {
+    int                    row;
     logic                  parity;
     pass_e                 pass;
     int                    bin_count;
@@ -417,6 +442,14 @@ module tb_hist_dma;
     words    = (pass_cfg.bin_count + 1) / 2;
     windows  = (pass_cfg.pass == PASS_COARSE) ? 1 : pass_cfg.windows;
     @(negedge clk);
+    // a row starts before its coarse pass
+    if (pass_cfg.pass == PASS_COARSE) begin
+      row_start  = 1'b1;
+      row_number = 16'(pass_cfg.row);
+      @(negedge clk);
+      row_start = 1'b0;
+      if (SCENARIO == SC_ERR_NEXT && pass_cfg.row == 2) next_row_pass = index;
+    end
     glb_cfg.dma_base = pass_cfg.base;
     if (pass_cfg.pass == PASS_COARSE) row_cfg[pass_cfg.parity].dump_coarse = pass_cfg.dump;
     else row_cfg[pass_cfg.parity].dump_fine = pass_cfg.dump;
@@ -472,10 +505,11 @@ module tb_hist_dma;
     pass_beats[index]  = pass_cfg.dump ? 2 * PIX_PER_BANK * windows * words : 0;
   endtask
 
-  function automatic pass_t make_pass(input logic parity, input pass_e pass, input int bin_count,
+  function automatic pass_t make_pass(input int row, input pass_e pass, input int bin_count,
                                       input int windows, input bit dump, input int index);
     pass_t pass_cfg;
-    pass_cfg.parity      = parity;
+    pass_cfg.row         = row;
+    pass_cfg.parity      = 1'(row);
     pass_cfg.pass        = pass;
     pass_cfg.bin_count   = bin_count;
     pass_cfg.windows     = windows;
@@ -505,6 +539,12 @@ module tb_hist_dma;
         err_events++;
         if (err.source != ERR_SRC_DMA || err.code != 8'(ERR_RESP) || err.pixel_ok) begin
           $error("error event source %0d code %0d", err.source, err.code);
+          errors++;
+        end
+        // the event names the row of the erring burst, here below four
+        if (err.info != 32'(error_row) || err.parity != 1'(error_row)) begin
+          $error("error event of row %0d parity %0d, the burst was of row %0d", err.info,
+                 err.parity, error_row);
           errors++;
         end
       end
@@ -576,9 +616,11 @@ module tb_hist_dma;
   endtask
 
   initial begin
-    rst_n     = 1'b0;
-    src_valid = 1'b0;
-    item      = '0;
+    rst_n      = 1'b0;
+    src_valid  = 1'b0;
+    row_start  = 1'b0;
+    row_number = '0;
+    item       = '0;
     row_cfg   = '0;
     glb_cfg   = '0;
     repeat (5) @(posedge clk);
@@ -589,36 +631,45 @@ module tb_hist_dma;
       begin
         case (SCENARIO)
           SC_RATE: begin
-            passes.push_back(make_pass(1'b0, PASS_FINE, 64, 4, 1'b1, 0));
-            passes.push_back(make_pass(1'b1, PASS_COARSE, 512, 1, 1'b1, 1));
+            passes.push_back(make_pass(0, PASS_FINE, 64, 4, 1'b1, 0));
+            passes.push_back(make_pass(1, PASS_COARSE, 512, 1, 1'b1, 1));
           end
           SC_ERR_FIRST, SC_ERR_MID: begin
-            passes.push_back(make_pass(1'b0, PASS_COARSE, 200, 1, 1'b1, 0));
-            passes.push_back(make_pass(1'b0, PASS_FINE, 32, 4, 1'b1, 1));
-            passes.push_back(make_pass(1'b1, PASS_COARSE, 150, 1, 1'b1, 2));
-            passes.push_back(make_pass(1'b1, PASS_FINE, 64, 2, 1'b1, 3));
-            passes.push_back(make_pass(1'b0, PASS_COARSE, 129, 1, 1'b1, 4));
-            passes.push_back(make_pass(1'b0, PASS_FINE, 17, 3, 1'b1, 5));
+            passes.push_back(make_pass(0, PASS_COARSE, 200, 1, 1'b1, 0));
+            passes.push_back(make_pass(0, PASS_FINE, 32, 4, 1'b1, 1));
+            passes.push_back(make_pass(1, PASS_COARSE, 150, 1, 1'b1, 2));
+            passes.push_back(make_pass(1, PASS_FINE, 64, 2, 1'b1, 3));
+            passes.push_back(make_pass(2, PASS_COARSE, 129, 1, 1'b1, 4));
+            passes.push_back(make_pass(2, PASS_FINE, 17, 3, 1'b1, 5));
             passes[0].expect_stop = 1'b1;
             passes[1].expect_stop = 1'b1;
           end
+          SC_ERR_NEXT: begin
+            // the erring response of row 0 returns while row 2 dumps, which completes
+            passes.push_back(make_pass(0, PASS_COARSE, 200, 1, 1'b1, 0));
+            passes.push_back(make_pass(0, PASS_FINE, 32, 4, 1'b1, 1));
+            passes.push_back(make_pass(1, PASS_COARSE, 150, 1, 1'b1, 2));
+            passes.push_back(make_pass(1, PASS_FINE, 16, 2, 1'b1, 3));
+            passes.push_back(make_pass(2, PASS_COARSE, 129, 1, 1'b1, 4));
+            passes.push_back(make_pass(2, PASS_FINE, 17, 3, 1'b1, 5));
+          end
           SC_ERR_LATE: begin
-            passes.push_back(make_pass(1'b0, PASS_COARSE, 200, 1, 1'b1, 0));
-            passes.push_back(make_pass(1'b1, PASS_COARSE, 150, 1, 1'b1, 1));
-            passes.push_back(make_pass(1'b0, PASS_FINE, 32, 4, 1'b1, 2));
-            passes.push_back(make_pass(1'b1, PASS_FINE, 64, 2, 1'b1, 3));
-            passes.push_back(make_pass(1'b0, PASS_COARSE, 129, 1, 1'b1, 4));
+            passes.push_back(make_pass(0, PASS_COARSE, 200, 1, 1'b1, 0));
+            passes.push_back(make_pass(1, PASS_COARSE, 150, 1, 1'b1, 1));
+            passes.push_back(make_pass(0, PASS_FINE, 32, 4, 1'b1, 2));
+            passes.push_back(make_pass(1, PASS_FINE, 64, 2, 1'b1, 3));
+            passes.push_back(make_pass(2, PASS_COARSE, 129, 1, 1'b1, 4));
             passes[0].expect_stop = 1'b1;
             passes[2].expect_stop = 1'b1;
           end
           default: begin
-            passes.push_back(make_pass(1'b0, PASS_COARSE, 300, 1, 1'b1, 0));
-            passes.push_back(make_pass(1'b0, PASS_FINE, 64, 4, 1'b1, 1));
-            passes.push_back(make_pass(1'b1, PASS_COARSE, 128, 1, 1'b0, 2));
-            passes.push_back(make_pass(1'b1, PASS_FINE, 16, 2, 1'b1, 3));
-            passes.push_back(make_pass(1'b0, PASS_COARSE, 255, 1, 1'b1, 4));
-            passes.push_back(make_pass(1'b0, PASS_FINE, 33, 3, 1'b0, 5));
-            passes.push_back(make_pass(1'b1, PASS_COARSE, 511, 1, 1'b1, 6));
+            passes.push_back(make_pass(0, PASS_COARSE, 300, 1, 1'b1, 0));
+            passes.push_back(make_pass(0, PASS_FINE, 64, 4, 1'b1, 1));
+            passes.push_back(make_pass(1, PASS_COARSE, 128, 1, 1'b0, 2));
+            passes.push_back(make_pass(1, PASS_FINE, 16, 2, 1'b1, 3));
+            passes.push_back(make_pass(2, PASS_COARSE, 255, 1, 1'b1, 4));
+            passes.push_back(make_pass(2, PASS_FINE, 33, 3, 1'b0, 5));
+            passes.push_back(make_pass(3, PASS_COARSE, 511, 1, 1'b1, 6));
           end
         endcase
         if (SCENARIO == SC_RESET) passes[0].expect_stop = 1'b1;
@@ -684,12 +735,17 @@ module tb_hist_dma;
                error_responses, err_events, irq_pulses, stat_errors);
         errors++;
       end
-      if (SCENARIO != SC_ERR_LATE && low_strobe_beats == 0) begin
+      if (SCENARIO != SC_ERR_LATE && SCENARIO != SC_ERR_NEXT && low_strobe_beats == 0) begin
         $error("no beat went out with strobes low after the error");
         errors++;
       end
     end else if (err_events != 0 || irq_pulses != 0 || stat_errors != 0) begin
       $error("error event without an error response");
+      errors++;
+    end
+    if (SCENARIO == SC_ERR_NEXT && (next_row_bursts < 3 || error_row != 0)) begin
+      $error("error response of row %0d came after %0d bursts of row 2", error_row,
+             next_row_bursts);
       errors++;
     end
     if (SCENARIO == SC_ERR_MID && !mid_burst_at_error) begin
