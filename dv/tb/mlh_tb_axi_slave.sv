@@ -54,6 +54,12 @@ module mlh_tb_axi_slave
   int                            max_outstanding = 8;
   int                            max_beats = 16;
   logic      [              1:0] error_of_burst                 [int];
+  // the response of burst hold_index waits until release_count bursts of ID
+  // release_id have been accepted, and responses of other IDs pass it
+  int                            hold_index = -1;
+  int                            release_id = -1;
+  int                            release_count = 0;
+  int                            release_seen = 0;
   longint                        seed = 64'hae15_0000_0000_0005;
   mlh_tb_rng                     rng = new(seed);
 
@@ -73,6 +79,7 @@ module mlh_tb_axi_slave
   int                            data_burst = 0;
   int                            b_wait = 0;
   int                            b_queue                        [$];
+  int                            b_pick = 0;
   logic                          aw_held = 1'b0;
   logic                          w_held = 1'b0;
   logic                          b_held = 1'b0;
@@ -106,6 +113,19 @@ module mlh_tb_axi_slave
     error_of_burst[burst_index] = resp;
   endfunction
 
+  // first waiting response that is not held and has no held one of its ID ahead
+  function automatic int response_pick();
+    logic [15:0] blocked;
+    blocked = '0;
+    foreach (b_queue[k]) begin
+      burst_t b;
+      b = bursts[b_queue[k]];
+      if (b.index == hold_index && release_seen < release_count) blocked[b.id] = 1'b1;
+      else if (!blocked[b.id]) return k;
+    end
+    return -1;
+  endfunction
+
   function automatic longint word_of(longint addr);
     return addr & ~longint'(15);
   endfunction
@@ -122,6 +142,7 @@ module mlh_tb_axi_slave
       b_queue.delete();
       aw_count    = 0;
       b_count     = 0;
+      release_seen = 0;
       data_burst  = 0;
       outstanding = 0;
       aw_held     = 1'b0;
@@ -155,6 +176,7 @@ module mlh_tb_axi_slave
         if ((i_awaddr & 32'hfff) + b.beats * 16 > 4096)
           protocol($sformatf("burst at 0x%08h of %0d beats crosses 4 KB", i_awaddr, b.beats));
         bursts.push_back(b);
+        if (int'(i_awid) == release_id) release_seen++;
         aw_count++;
         outstanding++;
         if (outstanding > peak_outstanding) peak_outstanding = outstanding;
@@ -200,10 +222,10 @@ module mlh_tb_axi_slave
       w_held     = i_wvalid && !o_wready;
       held_wdata = i_wdata;
 
-      // response, in order
+      // response, in order within an ID
       if (o_bvalid && i_bready) begin
-        bursts[b_queue[0]].b_cycle = cycle;
-        void'(b_queue.pop_front());
+        bursts[b_queue[b_pick]].b_cycle = cycle;
+        b_queue.delete(b_pick);
         b_count++;
         outstanding--;
         b_wait = rng.range(0, b_delay_max);
@@ -211,9 +233,12 @@ module mlh_tb_axi_slave
       end else if (!o_bvalid && b_queue.size() > 0) begin
         if (b_wait > 0) b_wait--;
         else begin
-          o_bvalid <= 1'b1;
-          o_bid    <= bursts[b_queue[0]].id;
-          o_bresp  <= bursts[b_queue[0]].resp;
+          b_pick = response_pick();
+          if (b_pick >= 0) begin
+            o_bvalid <= 1'b1;
+            o_bid    <= bursts[b_queue[b_pick]].id;
+            o_bresp  <= bursts[b_queue[b_pick]].resp;
+          end
         end
       end
 

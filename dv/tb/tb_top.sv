@@ -1113,6 +1113,91 @@ module tb_top;
       check(status[6], "DMA_ERROR interrupt status not set");
     end
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
+`elsif MLH_TEST_DR08_NEXT_ROW
+    // The error response of row 0's last fine burst is held until row 2, the
+    // next row of parity 0, has three coarse bursts issued. Only row 0 stops,
+    // so row 2's dump completes, and its record names row 0.
+    test_name = "top_dr08_next_row";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0004, 3.0);
+    begin
+      int row_bursts;
+      int coarse_bursts;
+      int fine_bursts;
+      int last_fine;
+      int dma_errors;
+      int first;
+      int found;
+      // bursts of 16 beats, two beats a word, words of every local pixel
+      coarse_bursts = (NUM_PIXELS / 8) * ((cfg.coarse_bins / 2) * 2 / 16);
+      fine_bursts   = (NUM_PIXELS / 8) * cfg.num_windows * ((cfg.fine_bins / 2) * 2 / 16);
+      row_bursts    = coarse_bursts + fine_bursts;
+      last_fine     = row_bursts - 1;
+      u_axi.inject(last_fine, 2'b10);
+      u_axi.hold_index    = last_fine;
+      u_axi.release_id    = 4'b0100;  // row 2 coarse: row bit 1 set, coarse, parity 0
+      u_axi.release_count = 3;
+      apply_reset(8);
+      num_rows = 3;
+      start_run(3);
+      wait_packets(3);
+      check(u_axi.bursts[last_fine].id == 4'b0010, $sformatf(
+            "held burst %0d has ID %0d, row 0 fine expected", last_fine, u_axi.bursts[last_fine].id));
+      found = -1;
+      foreach (u_axi.bursts[i]) if (found < 0 && u_axi.bursts[i].id == 4'b0100) found = i;
+      check(found >= 0 && u_axi.bursts[last_fine].b_cycle > u_axi.bursts[found].aw_cycle,
+            "the error response did not return after row 2 started its dump");
+      build_rows();
+      for (int r = 0; r < 3; r++)
+      board.check_packet(rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
+                         packet_beats(r));
+      check_coarse_dump(rows[2]);
+      check_fine_dump(rows[2]);
+      check(error_records(0, 8, -1) == 0 && error_records(1, 8, -1) == 0,
+            "DMA error record in row 0 or row 1");
+      check(error_records(2, 8, 2) == 1, $sformatf(
+            "%0d SLVERR records in row 2, one expected", error_records(2, 8, 2)));
+      first = u_sink.packet_start[2];
+      for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(2) - 1; i++)
+      if (u_sink.beats[i][123:120] == 4'd8)
+        check(u_sink.beats[i][95:64] == 32'd0 && u_sink.beats[i][103:96] == 8'h02, $sformatf(
+              "DMA record names row %0d ID %0d, row 0 ID 2 expected", u_sink.beats[i][95:64],
+              u_sink.beats[i][103:96]));
+      read_stat(STAT_DMA_ERRORS, dma_errors);
+      check(dma_errors == 1, $sformatf("DMA_ERRORS %0d", dma_errors));
+    end
+    check(u_axi.protocol_errors == 0, "AXI protocol errors");
+`elsif MLH_TEST_STRAYS
+    // Twenty stray strobes back to back before the run wait for row 0's packet.
+    // The queue of parity 0 holds 16, and every other one is counted lost.
+    test_name = "top_err_strays";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0004, 3.0);
+    expect_clean = 1'b1;
+    u_monitor.check_contract = 1'b0;
+    apply_reset(8);
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 20; k++) u_laser.stray_cycle.push_back(u_laser.cycle + 4 + k);
+    repeat (60) @(posedge clk);
+    run_rows(1);
+    begin
+      int          strays;
+      int          dropped;
+      logic [127:0] trailer;
+      logic [31:0] status;
+      read_stat(STAT_STRAY_STROBES, strays);
+      read_stat(74, dropped);  // ERR_DROPPED
+      trailer = u_sink.beats[u_sink.packet_start[0]+packet_beats(0)-1];
+      check(strays == 20, $sformatf("STRAY_STROBES %0d, 20 sent", strays));
+      check(error_records(0, 2, 2) == 16, $sformatf(
+            "%0d stray records in row 0, 16 expected", error_records(0, 2, 2)));
+      check(int'(trailer[91:76]) == 4 && dropped == 4, $sformatf(
+            "trailer lost count %0d and ERR_DROPPED %0d, 4 expected", trailer[91:76], dropped));
+      check(error_records(0, 2, 2) + int'(trailer[91:76]) == strays,
+            "stray strobes neither sent nor counted lost");
+      u_apb.read(REG_IRQ_STATUS, status);
+      check(status[5], "ERR_OVERFLOW interrupt status not set");
+    end
 `elsif MLH_TEST_DR09
     // one fault of each class on each half, counted once in its class
     test_name = "top_dr09_link_classes";
