@@ -53,16 +53,24 @@ Bursts are INCR with ``o_awsize`` = 4 (16 bytes), ``o_awcache`` = 0011 and
 beat at the top of its block or after beat 1 of the last word of a pixel or
 window, so a burst has an even length of 2 to 16 beats and never crosses a
 4 KB boundary. The ID carries the row the burst belongs to, as shown below.
+An item belongs to the latest row of its parity started by ``i_row_start``,
+whose number comes with it on ``i_row_number``. The two low bits of the row
+number form the slot of the burst.
 
 .. table:: Write ID
 
    =======  ====================================
    Bit      Value
    =======  ====================================
-   3:2      0
+   3        0
+   2        Row number, bit 1
    1        Pass, 1 for fine
-   0        Row parity
+   0        Row number, bit 0 (row parity)
    =======  ====================================
+
+A burst is not presented while bursts of another row with the same slot are
+outstanding, so every response names exactly one row. This wait can only
+occur when a response is four rows late.
 
 Beats wait in a buffer of 32 beats. The address of a burst is presented only
 once all its beats are in the buffer. Write data follow the order of the
@@ -116,29 +124,32 @@ about 0.7 beats a cycle.
 Error responses
 ---------------
 
-A response of SLVERR or DECERR stops the dump of the row whose parity is in
-bit 0 of ``i_bid``. The DMA then recovers as follows:
+A response of SLVERR or DECERR stops the dump of the row that its ID names,
+and of no other row. The DMA then recovers as follows:
 
-1. After the cycle of the response it presents no new address, for either
-   parity. An address already presented stays until it is accepted.
+1. After the cycle of the response it presents no new address, for any row.
+   An address already presented stays until it is accepted.
 2. It completes the data of every burst whose address was presented. Every
-   beat of a burst of the stopped parity that is first presented after the
-   cycle of the response goes out with ``o_wstrb`` all low. Bursts of the other
-   parity complete normally.
+   beat of a burst of the stopped row that is first presented after the
+   cycle of the response goes out with ``o_wstrb`` all low. Bursts of other
+   rows complete normally.
 3. It accepts every outstanding response.
 4. It then releases readout. ``o_ready`` is low from the cycle after the error
    response until the last outstanding response is accepted.
 
-Buffered bursts of the stopped parity whose address was never presented are
-discarded, and later items of that parity are taken and dropped at full
-speed. The stop covers the rest of the row, including its fine pass when the
-error came in the coarse pass. It ends at the first coarse item of the next
-row of that parity (``lpix`` 0, ``word`` 0, ``first``), so the next dump works.
-A response that returns after that item stops the new row instead.
+Buffered bursts of the stopped row whose address was never presented are
+discarded, and later items of that row are taken and dropped at full speed.
+The stop covers the rest of the row, including its fine pass when the error
+came in the coarse pass. Items of the next row of the same parity are dumped
+as usual, even when the response of the stopped row returns after that row
+has started its dump. Such a late response still recovers as above, so
+readout pauses until every outstanding response is in.
 
-The first error response of a stop raises one error event and one cycle of
+The first error response of a row raises one error event and one cycle of
 ``o_irq_error``. Every error response adds one to the DMA error statistic.
-The event is laid out as shown below.
+The event is laid out as shown below. It goes to the error queue of the row's
+parity, so a response that returns after the trailer of its row is reported
+in the next packet of that parity, where the information word names the row.
 
 .. table:: DMA error event
 
@@ -147,15 +158,15 @@ The event is laid out as shown below.
    ============  ==========================================
    ``source``    8 (DMA)
    ``code``      ``i_bresp``, 2 for SLVERR and 3 for DECERR
-   ``parity``    ``i_bid[0]``
+   ``parity``    ``i_bid[0]``, the parity of the burst's row
    ``pixel_ok``  0
    ``pixel``     0
    ``unit``      ``i_bid``
-   ``info``      0
+   ``info``      row number of the burst, bits 15:0
    ============  ==========================================
 
-After reset ``o_awvalid`` and ``o_wvalid`` are low, the buffer is empty and no
-parity is stopped. ``o_bready`` is low while ``i_rst_n`` is low.
+After reset ``o_awvalid`` and ``o_wvalid`` are low, the buffer is empty, no
+row is stopped and both rows of the latest row starts are taken as row 0. ``o_bready`` is low while ``i_rst_n`` is low.
 
 Unit interface
 --------------
@@ -170,12 +181,14 @@ the clock and the reset.
    ==================  ===  ==========================================================
    ``i_row_cfg``       in   Active sets, ``dump_coarse`` and ``dump_fine`` are used
    ``i_glb_cfg``       in   ``dma_base`` is used
+   ``i_row_start``     in   Row start pulse from the sequencer
+   ``i_row_number``    in   Number of the row that starts
    ``i_item_valid``    in   One bit a lane, high only when the lanes take an item
    ``i_item``          in   Readout item of each lane
    ``o_ready``         out  Readout may advance, part of the lanes' ready
-   ``o_err_valid``     out  One cycle with ``o_err`` at the start of a stop
+   ``o_err_valid``     out  One cycle with ``o_err`` at the first error of a row
    ``o_err``           out  DMA error event
-   ``o_irq_error``     out  One cycle at the start of a stop
+   ``o_irq_error``     out  One cycle at the first error of a row
    ``o_stat_errors``   out  Error responses, saturating
    ``i_stats_clear``   in   Clears the statistic
    ==================  ===  ==========================================================

@@ -29,7 +29,7 @@ detecting unit defines each case exactly.
    Time outside the window     bin mapping      event added to the out-of-window total                   ``OUT_OF_WINDOW``
    Bin saturation              accumulator      count held at 4,095, pixel flagged                       ``SATURATIONS``
    Zero denominator            pile-up          pixel flagged, no echoes
-   Error queue full            formatter        record lost, counted in the trailer                      ``ERR_DROPPED``
+   Error event lost            any source       event lost, counted in the trailer                       ``ERR_DROPPED``
    AXI error response          DMA              dump stopped for the row, interrupt                      ``DMA_ERRORS``
    Bad configuration           registers        commit refused, interrupt                                ``STATUS``, ``COMMIT_RULES``
    APB access error            registers        PSLVERR, transfer has no effect
@@ -78,6 +78,56 @@ those sources are not listed.
    ``ERR_SRC_DMA``      3     DECERR write response
    ===================  ====  =================================================
 
+Lost error events
+-----------------
+
+Every error event is either written to the error queue of its row parity or
+counted as lost in the lost count of that parity. No other outcome exists.
+A lost event adds one to the lost field of the trailer of the next packet of
+its parity (bits 91:76, saturating at 65,535), one to ``ERR_DROPPED``
+(saturating at 2^32 - 1) and raises ``ERR_OVERFLOW``. Section Output Stream
+gives the cycle in which a loss counts and the packet it counts for.
+
+Error events wait in the places listed below before they reach the queues.
+Each place, what happens when it is full and where a loss shows are given
+there.
+
+.. table:: Places where error events wait
+
+   ======================  ==========================  =====================================================  =====================
+   Place                   Capacity                    When full                                              Loss shown in
+   ======================  ==========================  =====================================================  =====================
+   Receiver, per port      none, presented next cycle  cannot fill, one event a cycle at most                 (none possible)
+   Sequencer, invalid      one place a tag             an invalid shot whose tag still waits is lost          trailer, ``ERR_DROPPED``
+   Sequencer, strays       15 a row parity             a stray strobe beyond 15 is lost                       trailer, ``ERR_DROPPED``
+   Router, overruns        one place a port and half   cannot fill, see below                                 (none possible)
+   DMA                     none, presented next cycle  cannot fill, one event a cycle at most                 (none possible)
+   Error queue             16 a row parity             the event is lost                                      trailer, ``ERR_DROPPED``
+   Formatter drain         the queue snapshot          events after the snapshot wait for the next packet     (nothing is dropped)
+                                                       of the parity
+   ======================  ==========================  =====================================================  =====================
+
+The sequencer sends one event a cycle. Invalid shots and stray strobes take
+turns whenever both wait, so neither kind waits behind a stream of the other.
+A stray strobe can only arrive in a cycle in which no shot waits for its
+reference, while a shot that turns invalid waits for its reference or has
+just taken it, so the two kinds rarely meet. The unit test ``seq_errors``
+drives settings outside the commit rules, with up to eight shots waiting and
+early events on eight ports at once. It saw no loss, and no more than three
+events of one parity between their arrival and their error event, counting
+the two cycles of pipeline. The sequencer reports a loss to the formatter in
+the cycle after it happens, which is the cycle in which the lost event would
+have been presented.
+
+The router raises at most one event for each port and half in a pass (the
+first overrun) and sends one a cycle, lowest port first, so an event waits
+no more than ``2 x NUM_PORTS`` cycles. The next event of the same port and
+half needs the next pass of that half, so its place is always free.
+
+A DMA error response that returns after the trailer of its row is reported in
+the next packet of the same parity, and the information word of its record
+gives the row number of the burst.
+
 Reset
 -----
 
@@ -106,7 +156,7 @@ The sources are summarized below, and section Registers gives their timing.
    2    ``COMMIT_REFUSED``      a commit broke a rule
    3    ``COMMIT_DONE``         a commit was loaded at a row start
    4    ``PORT_DOWN``           an event port went down
-   5    ``ERR_OVERFLOW``        an error record was lost to a full queue
+   5    ``ERR_OVERFLOW``        an error event was lost
    6    ``DMA_ERROR``           the DMA received an error response
    7    ``OVERRUN``             a port FIFO overran
    ===  ======================  ================================================

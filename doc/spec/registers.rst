@@ -383,7 +383,7 @@ to port ``p``, and the slots of ports the build lacks read zero, as do slots
    71          ``SATURATIONS``            bin saturations
    72          ``BINNED``                 events binned
    73          ``ROWS``                   rows closed
-   74          ``ERR_DROPPED``            error records lost to a full queue
+   74          ``ERR_DROPPED``            error events lost, at a full queue or before it
    75          ``DMA_ERRORS``             DMA error responses
    76          ``INVALID_EVENTS``         events of invalid shots
    77          ``ECHOES``                 echoes reported

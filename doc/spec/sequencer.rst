@@ -146,9 +146,19 @@ several things meet in one cycle, the outcome is as follows.
    2       sequencer   0                                                   parity of current row
    ======  ==========  ==================================================  ======================
 
-Code 1 is an invalid shot and code 2 a stray strobe. The events are presented
-one a cycle, invalid shots first in tag order, so several in one cycle come
-out over the following cycles.
+Code 1 is an invalid shot and code 2 a stray strobe. The parity of a stray
+strobe is that of the current row in the cycle the strobe arrives. The events
+are presented on ``o_err_valid`` and ``o_err`` one a cycle, two cycles after
+the shot turns invalid or the strobe arrives at the earliest. Invalid shots
+wait one for each tag and leave lowest tag first. Stray strobes wait as a
+count for each parity, of up to 15, and the two parities take turns. When
+events of both kinds wait, the two kinds take turns, one event each.
+
+An event that finds no place is lost. This is a shot that turns invalid while
+the event of the previous shot of its tag still waits, or a stray strobe that
+finds the count of its parity at 15. ``o_err_lost`` gives, for each parity,
+the number of events lost in the previous cycle, and the formatter counts
+them with the events lost at its queues (section Errors and Reset).
 
 Pass end
 --------
@@ -208,4 +218,5 @@ Statistics
 ----------
 
 The sequencer keeps three 32-bit saturating counters, cleared by a statistics
-clear: shots fired, invalid shots and stray strobes.
+clear: shots fired, invalid shots and stray strobes. They count every shot and
+strobe, including those whose error event is lost.

@@ -133,7 +133,7 @@ The error record and trailer beats are laid out as shown below.
    127:124     4      Beat type, 0xF
    123:108     16     Row number
    107:92      16     Error records sent in this packet
-   91:76       16     Error records lost to a full queue
+   91:76       16     Error events of this parity lost since the previous packet
    75:0        76     Reserved
    ==========  =====  ============================================
 
@@ -220,6 +220,12 @@ lost count of a parity counts the events lost since the previous snapshot of
 that parity, and it is taken and restarted at the same edge. An event lost in
 the cycle of that edge counts for the next packet.
 
+A source can also lose an event before it reaches the queues (section Errors
+and Reset). It then reports the loss on ``i_err_lost``, a count for each
+parity, in the cycle in which the event would have been presented, and the
+count is added to the lost count of that parity in that cycle as if the
+events had found the queue full.
+
 The trailer carries the number of error records sent and the lost count,
 which saturates at 65,535. Every lost event also adds one to the lost
 statistic, and ``o_irq_err_overflow`` is high in the cycle after any cycle in
@@ -260,10 +266,11 @@ clock and the reset.
    ``o_ready``               out  Item taken when high with ``i_valid``
    ``i_err_valid``           in   One bit a source
    ``i_err``                 in   One ``err_event_t`` a source
+   ``i_err_lost``            in   Events lost before the queues, a count a parity
    ``o_row_closed``          out  One cycle after a trailer is accepted
    ``o_row_closed_parity``   out  Parity of that row
    ``o_stat_rows``           out  Trailers accepted, saturating
-   ``o_stat_err_dropped``    out  Error events lost, saturating
+   ``o_stat_err_dropped``    out  Error events lost, at the queues or before, saturating
    ``o_irq_err_overflow``    out  High after a cycle with a lost event
    ``i_stats_clear``         in   Clears both statistics
    ========================  ===  ====================================================
