@@ -92,7 +92,8 @@ def main():
         with open(TABLE) as handle:
             existing = [l.rstrip('\n').split('\t') for l in handle if l.strip()]
     taken = {(r[2], r[3]) for r in existing[1:]}
-    next_id = len(existing) if existing else 1
+    # ids continue after the highest one, since rows whose line is gone leave
+    next_id = max((int(r[0][1:]) for r in existing[1:]), default=0) + 1
     picked = []
     want = {'control': (count + 1) // 2, 'data': count // 2}
     rows = [r for r in rows if r[1] in catchers]
