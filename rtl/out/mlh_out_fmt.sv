@@ -7,7 +7,8 @@ module mlh_out_fmt
 #(
   parameter int NUM_PIXELS  = 128,
   parameter int NUM_ECHOES  = 4,
-  parameter int NUM_ERR_SRC = 13
+  parameter int NUM_ERR_SRC = 13,
+  parameter int ERR_DEPTH   = 16   // events a queue holds, a power of two
 ) (
   input logic           i_clk,
   input logic           i_rst_n,
@@ -41,7 +42,6 @@ module mlh_out_fmt
   output logic        o_irq_err_overflow
 );
 
-  localparam int ERR_DEPTH = 16;
   localparam int ERR_LEVEL_W = $clog2(ERR_DEPTH + 1);
   localparam int ERR_NOW_W = $clog2(NUM_ERR_SRC + (1 << ERR_LOST_W));
   localparam int LOST_W = 16;

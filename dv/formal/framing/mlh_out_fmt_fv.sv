@@ -10,6 +10,7 @@ module mlh_out_fmt_fv
   parameter int NUM_ERR_SRC    = 2,
   parameter int PROGRESS_BOUND = 2 * NUM_PIXELS + 16 + 6,
   parameter int GAP_BOUND      = 6,
+  parameter int ERR_DEPTH      = 16,
 
   // proof groups: 0 stream and framing, 1 records, 2 error events, 3 progress
   parameter logic [3:0] CHECKS = 4'b1111
@@ -48,7 +49,6 @@ module mlh_out_fmt_fv
   output logic [15:0] o_errors_checked
 );
 
-  localparam int ERR_DEPTH  = 16;
   localparam int LEVEL_W    = $clog2(ERR_DEPTH + 1);
   localparam int SEQ_W      = 6;
   localparam int ROWCNT_W   = 4;
@@ -71,7 +71,8 @@ module mlh_out_fmt_fv
   mlh_out_fmt #(
     .NUM_PIXELS (NUM_PIXELS),
     .NUM_ECHOES (NUM_ECHOES),
-    .NUM_ERR_SRC(NUM_ERR_SRC)
+    .NUM_ERR_SRC(NUM_ERR_SRC),
+    .ERR_DEPTH  (ERR_DEPTH)
   ) u_out_fmt (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -480,6 +481,34 @@ module mlh_out_fmt_fv
   logic past_valid_r = 1'b0;
   always_ff @(posedge i_clk) begin
     past_valid_r <= 1'b1;
+  end
+
+  // reach of the proof: packets with error records, each stalled at least once
+  logic [1:0] cover_rows_r;
+  logic       cover_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_rows_r  <= '0;
+      cover_stall_r <= 1'b0;
+    end else begin
+      if (stall_q) begin
+        cover_stall_r <= 1'b1;
+      end
+      if (beat_take && is_trailer) begin
+        cover_stall_r <= 1'b0;
+        if (cover_stall_r && (pkt_errors_r != '0) && (cover_rows_r != '1)) begin
+          cover_rows_r <= cover_rows_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (past_valid_r && i_rst_n) begin
+      c_one_row : cover (cover_rows_r == 2'd1);
+      c_two_rows : cover (cover_rows_r == 2'd2);
+    end
   end
 
   // input contract
