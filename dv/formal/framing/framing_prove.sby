@@ -1,7 +1,7 @@
 # =============================================================================
 # framing_prove.sby : unbounded framing proof at two pixels, with its reach
 # =============================================================================
-# Two pixels, two echoes, one error source and error queues of two places.
+# Two pixels, two echoes, two error sources and error queues of two places.
 # The prove task proves the stream and framing group (p_stable, p_header,
 # p_pixel, p_tail, p_trailer, p_closed) for every reachable state by property
 # directed reachability, so it holds for any number of rows, any stall
@@ -24,7 +24,7 @@ cover: smtbmc
 
 [script]
 plugin -i slang
-read_slang -G NUM_PIXELS=2 -G NUM_ECHOES=2 -G NUM_ERR_SRC=1 -G ERR_DEPTH=2 -G CHECKS=1 -DSYNTHESIS -DFORMAL --top mlh_out_fmt_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_err_queue.sv mlh_out_fmt.sv mlh_out_fmt_fv.sv
+read_slang -G NUM_PIXELS=2 -G NUM_ECHOES=2 -G NUM_ERR_SRC=2 -G ERR_DEPTH=2 -G CHECKS=1 -DSYNTHESIS -DFORMAL --top mlh_out_fmt_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_err_queue.sv mlh_out_fmt.sv mlh_out_fmt_fv.sv
 prep -top mlh_out_fmt_fv
 
 [files]
