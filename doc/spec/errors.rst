@@ -28,7 +28,7 @@ detecting unit defines each case exactly.
    Port FIFO full              router           overrun, event lost, pixel flagged                       ``P_OVERRUN``
    Time outside the window     bin mapping      event added to the out-of-window total                   ``OUT_OF_WINDOW``
    Bin saturation              accumulator      count held at 4,095, pixel flagged                       ``SATURATIONS``
-   Zero denominator            pile-up          pixel flagged, no echoes
+   Zero denominator            pile-up          pixel flagged, no echoes, error record
    Error event lost            any source       event lost, counted in the trailer                       ``ERR_DROPPED``
    AXI error response          DMA              dump stopped for the row, interrupt                      ``DMA_ERRORS``
    Bad configuration           registers        commit refused, interrupt                                ``STATUS``, ``COMMIT_RULES``
@@ -61,8 +61,8 @@ port or in ``STATUS``.
 
 The codes of each source are collected below from the sections of their
 units, which also define the pixel, index and information fields. The
-accumulator, lane, range estimator and formatter sections give no codes, so
-those sources are not listed.
+accumulator, range estimator and formatter sections give no codes, so those
+sources are not listed.
 
 .. table:: Error record codes
 
@@ -74,6 +74,7 @@ those sources are not listed.
    ``ERR_SRC_SEQ``      1     invalid shot
    ``ERR_SRC_SEQ``      2     stray reference strobe
    ``ERR_SRC_ROUTER``   1     first overrun of a port in a pass
+   ``ERR_SRC_LANE``     1     zero denominator of a pixel in a pass
    ``ERR_SRC_DMA``      2     SLVERR write response
    ``ERR_SRC_DMA``      3     DECERR write response
    ===================  ====  =================================================
@@ -101,6 +102,7 @@ there.
    Sequencer, invalid      one place a tag             an invalid shot whose tag still waits is lost          trailer, ``ERR_DROPPED``
    Sequencer, strays       15 a row parity             a stray strobe beyond 15 is lost                       trailer, ``ERR_DROPPED``
    Router, overruns        one place a port and half   cannot fill, see below                                 (none possible)
+   Lanes                   one place a lane            cannot fill, see section Pile-up Correction            (none possible)
    DMA                     none, presented next cycle  cannot fill, one event a cycle at most                 (none possible)
    Error queue             16 a row parity             the event is lost                                      trailer, ``ERR_DROPPED``
    Formatter drain         the queue snapshot          events after the snapshot wait for the next packet     (nothing is dropped)
