@@ -12,7 +12,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan against the
 requirements gave six more cases, and integration of the units found two
-more. Each fault is listed below with its fix and the tests or runs that cover
+more. The accumulator specification for four sub-banks per half had a review
+of its own, by a reviewer who had only the requirements and that section. Each fault is listed below with its fix and the tests or runs that cover
 it. Test names are those of the lists in ``dv/tests/``, and every listed test
 passes unless the row says otherwise.
 
@@ -133,6 +134,35 @@ The faults of the first review are given in the table below.
        clamped to zero with a flag.
      - ``rg_directed``, ``rg_random``, ``top_dr14_clamp``. The top-level test
        covers the clamp only.
+   * - DR-15
+     - high
+     - Found after the first units ran. With two single-port sub-banks per
+       half, every update read one and later wrote the same one, so on
+       uniform random words each sub-bank was busy every cycle and the
+       write buffer could not drain (0.824 updates a cycle).
+     - Four sub-banks per half, interleaved by the two low word-address bits
+       after the word swap, and a write buffer that drains into every
+       sub-bank that is not read in the cycle.
+     - ``acc_rate`` (0.998 a cycle on uniform random words, 1.000 on a flat
+       return, one word and two alternating words, 0.502 on distinct words
+       of one sub-bank), ``acc_rate_small``, formal job ``accum``
+       (``count`` by induction, ``readback`` bounded), ``acc_count_sva``
+   * - DR-16
+     - high
+     - Found after the first units ran. One dead-span seed per fine window
+       kept coarse events before the window counting after they had left
+       the dead span, so the live count of a bin 4 ns into a window after a
+       strong earlier return was 40% of the true value.
+     - The fine lane subtracts, for every fine bin, the coarse counts that
+       have left its dead span, pro rata inside a coarse bin. The coarse
+       counts are kept in each lane as a record of the pixel's coarse
+       readout (running sum and count, behind the RAM wrapper) rather than
+       per window in the zoom table, because a per-window copy could only be
+       filled after the window is placed, which would need a second buffer
+       of the same bins.
+     - ``pu_seed_leave``, ``pu_random``, ``pu_dr4``,
+       ``top_dr16_seed_leave`` (2,048 fine bins, 1,062 with a partly left
+       seed), ``top_meas_*`` (accuracy)
 
 Second reading of the plan
 ==========================
@@ -173,9 +203,9 @@ The six cases of the second reading are given in the table below.
      - medium
      - One seed per fine window keeps subtracting earlier coarse events after
        they have left the dead span inside the window.
-     - Not fixed. The lane subtracts one seed per window, and the
-       specification states the limit.
-     - ``pu_seed_leave`` fails and is a known issue.
+     - Fixed with DR-16. The fine lane subtracts each coarse count as its
+       bin leaves the dead span.
+     - ``pu_seed_leave``, ``top_dr16_seed_leave``
    * - SR-5
      - medium
      - Legal settings gave fine windows narrower than a coarse bin, so a
@@ -218,7 +248,96 @@ table below.
      - medium
      - Events of every pixel of a bank at the same bin fell in one sub-bank,
        which serves one update per two cycles.
-     - Word pairs are swapped by bit 1 of the local pixel, so pixels from
-       neighbouring ports use alternating sub-banks.
-     - ``acc_random``, ``bm_random``, ``ro_order``. No test measures the
-       rate of a flat return at one bank, which is a known issue.
+     - The two low bits of the word index are XORed with the local pixel
+       modulo 4, so a flat return spreads over all four sub-banks of a half.
+     - ``acc_rate`` and ``acc_rate_small`` (flat return at 1.000 updates a
+       cycle, with the spread over the sub-banks checked), ``acc_random``,
+       ``bm_random``, ``ro_order``
+
+Accumulator specification
+=========================
+
+The faults found in the specification of the four-sub-bank accumulator,
+before its RTL was written, are given in the table below. Each was fixed in
+the specification and the RTL.
+
+.. list-table:: Accumulator specification review
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - AR-1
+     - high
+     - An update accepted during the clear after reset met a row zero on the
+       same sub-bank, or read a word kept from before the reset, and an
+       update of a half accepted during the clear of that half was erased.
+     - An update of a half comes only after a pass start of that half, and
+       the pass control starts a pass only after the half's clear. A pass
+       end that arrives during a clear waits in the queue.
+     - ``acc_reset``, ``top_reset_mid``, assertion
+       ``a_update_after_pass_start``
+   * - AR-2
+     - medium
+     - The room rule of the item buffer ignored reads in flight, so a lane
+       stall could lose an item whose word had already been zeroed.
+     - The rule counts every read until its item is taken. The RTL already
+       did so.
+     - ``ro_order`` with a 300-cycle lane stall, assertion ``a_item_room``
+   * - AR-3
+     - medium
+     - Bin mapping was given a fixed latency of four cycles, which bank
+       backpressure cannot honour.
+     - The stages advance together, and out-of-window events hold with
+       them.
+     - ``bm_random``, ``bm_random_small``
+   * - AR-4
+     - medium
+     - A readout could start while sums of its half were still in the write
+       buffer, so a count was missed by the readout and landed in the
+       cleared half.
+     - A pass ends only when the bank is no longer busy with that half, and
+       a readout command on a busy half is a protocol error.
+     - ``top_dr02_halves``, ``top_rows_overlap``, assertions
+       ``a_half_exclusive`` and ``a_buf_write_issued``
+   * - AR-5
+     - medium
+     - The in-flight decrement of an out-of-window event had no port or
+       cycle, so it could fall in the cycle of an update's decrement and be
+       lost.
+     - Bin mapping has its own decrement outputs with a stated cycle.
+     - ``bm_edges``, ``bm_random``
+   * - AR-6
+     - low
+     - The merge in the sum stage did not name the bin, so an even and an
+       odd hit on one word could both land on the even bin.
+     - Each update adds one to its own bin, each bin held at 4,095 on its
+       own.
+     - ``acc_saturate``
+   * - AR-7
+     - low
+     - Matching by address alone merged an update of one half into a word
+       of the other at a pass change.
+     - Every match is by half and address.
+     - ``acc_hits``
+   * - AR-8
+     - low
+     - The saturation pulse was given as two or three cycles after
+       acceptance.
+     - Three cycles for an update that read its word, two for one that
+       merged.
+     - ``acc_saturate``
+   * - AR-9
+     - low
+     - Readout commands that break the one-access-per-sub-bank rule were
+       stated only as sequencer behaviour.
+     - They are protocol errors at the bank, with assertions.
+     - assertions in every bank test
+   * - AR-10
+     - low
+     - The area ratio of the small build was given as 9.7.
+     - Corrected to 9.8.
+     - none needed
