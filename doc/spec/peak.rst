@@ -97,10 +97,9 @@ A maximum that is inserted or replaces becomes the last kept candidate. A
 maximum that is dropped leaves it unchanged. No two candidates are then closer
 than ``n`` bins, so their exclusion spans below are disjoint.
 
-Each candidate carries, for its bin ``i``, the seed ``E_i`` of the pile-up
-stage, and its exclusion span, which is the set of bins ``i - A + k``
-(``k < n``) that lie in ``[0, N)``, with the sum ``B_i`` of their ``c`` and
-their count ``K_i``.
+Each candidate carries the exclusion span of its bin ``i``, which is the set
+of bins ``i - A + k`` (``k < n``) that lie in ``[0, N)``, with the sum ``B_i``
+of their ``c`` and their count ``K_i``.
 
 Coarse ambient and threshold
 ----------------------------
@@ -137,7 +136,6 @@ The coarse result of the pixel is given below.
    ``cands[j].valid``          candidate ``j`` exists and is kept
    ``cands[j].bin``            its bin ``i``
    ``cands[j].strength``       ``y_i``
-   ``cands[j].seed``           ``E_i``, unscaled raw counts
    ``ambient``                 ``a``
    ``denom``                   ``D`` of the pixel context
    ``flags.no_denom``          ``D = 0``

@@ -69,8 +69,7 @@ includes the even bin of the same word whenever ``L`` is at least 1, and the
 even bin ``L`` places back when ``L`` is larger than 1. A dead span of 1 counts
 only the bin before, which for an odd bin is the even bin of its own word.
 
-The sum is at most 511 x 4,095 and is passed on unscaled as ``dead[b]`` of the
-output item, for the candidate seeds of the peak detector.
+The sum is at most 511 x 4,095.
 
 Coarse record
 -------------
@@ -216,9 +215,9 @@ listed below.
 The first items of two pixels of one lane are at least eight items apart, so
 the merge always passes every event before the lane can raise another.
 
-The output item carries, per bin, ``cbins[b] = c_i``, ``raw[b] = h_i`` and
-``dead[b] = E_i``. ``live_clamp`` of the item is set when either bin of the item
-was clamped. All other fields are copied from the input item.
+The output item carries, per bin, ``cbins[b] = c_i`` and ``raw[b] = h_i``.
+``live_clamp`` of the item is set when either bin of the item was clamped.
+All other fields are copied from the input item.
 
 Reciprocal
 ----------

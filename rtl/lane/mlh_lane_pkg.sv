@@ -64,7 +64,6 @@ package mlh_lane_pkg;
   // one filter output with its bin
   typedef struct packed {
     logic [CBIN_W-1:0] c;
-    logic [SEED_W-1:0] dead;
     logic [FILT_W-1:0] y;
     logic [BOX_W-1:0]  box;
     logic [CNT_W-1:0]  count;

@@ -39,7 +39,6 @@ module mlh_peak
     logic                 valid;
     logic [BIN_IDX_W-1:0] bin;
     logic [FILT_W-1:0]    y;
-    logic [SEED_W-1:0]    seed;
     logic [BOX_W-1:0]     box;
     logic [CNT_W-1:0]     count;
   } slot_t;
@@ -129,7 +128,6 @@ module mlh_peak
             valid: 1'b1,
             bin: BIN_IDX_W'(bin_even),
             y: prev_r[0].y,
-            seed: prev_r[0].dead,
             box: prev_r[0].box,
             count: prev_r[0].count
         };
@@ -138,7 +136,6 @@ module mlh_peak
             valid: 1'b1,
             bin: BIN_IDX_W'(bin_odd),
             y: prev_r[1].y,
-            seed: prev_r[1].dead,
             box: prev_r[1].box,
             count: prev_r[1].count
         };
@@ -537,8 +534,7 @@ module mlh_peak
           result_r.cands[slot] <= '{
               valid: 1'b1,
               bin: snap_list_r[slot].bin,
-              strength: snap_list_r[slot].y,
-              seed: snap_list_r[slot].seed
+              strength: snap_list_r[slot].y
           };
         end
       end

@@ -71,7 +71,6 @@ module mlh_peak_filter
   logic                                front_valid;
   word_meta_t                          front_meta;
   logic       [    NB-1:0][CBIN_W-1:0] front_c;
-  logic       [    NB-1:0][SEED_W-1:0] front_dead;
 
   assign head        = buf_head.item;
   assign pad_active  = (pad_left_r != '0);
@@ -82,7 +81,6 @@ module mlh_peak_filter
   always_comb begin
     front_meta = hold_r;
     front_c    = '0;
-    front_dead = '0;
     if (pad_active) begin
       front_c          = {pad_value_r, pad_value_r};
       front_meta.start = 1'b0;
@@ -91,7 +89,6 @@ module mlh_peak_filter
     end else begin
       front_c[0]       = head.cbins[0];
       front_c[1]       = head.bin_ok[1] ? head.cbins[1] : head.cbins[0];
-      front_dead       = head.dead;
       front_meta.start = head.first;
       front_meta.stop  = 1'b0;
       front_meta.index = index_t'(head.word);
@@ -143,10 +140,9 @@ module mlh_peak_filter
   // Shift register of corrected bins
   // ---------------------------------------------------------------------------
   // After word w, bins 2w-7 to 2w+1 are held. Bins before the block repeat bin 0.
-  logic                                             s_valid_r;
-  word_meta_t                                       s_meta_r;
-  logic       [NUM_SLOTS:0][CBIN_W-1:0]             window_r;
-  logic       [        2:0][    NB-1:0][SEED_W-1:0] dead_pipe_r;
+  logic                                 s_valid_r;
+  word_meta_t                           s_meta_r;
+  logic       [NUM_SLOTS:0][CBIN_W-1:0] window_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,7 +166,6 @@ module mlh_peak_filter
         window_r[NUM_SLOTS-1] <= front_c[0];
       end
       window_r[NUM_SLOTS] <= front_c[1];
-      dead_pipe_r <= {dead_pipe_r[1:0], front_dead};
     end
   end
 
@@ -195,7 +190,6 @@ module mlh_peak_filter
   logic       [NB-1:0][NUM_SLOTS-1:0][CBIN_W-1:0] m_box_r;
   logic       [NB-1:0][    CNT_W-1:0]             m_count_r;
   logic       [NB-1:0][   CBIN_W-1:0]             m_c_r;
-  logic       [NB-1:0][   SEED_W-1:0]             m_dead_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,7 +219,6 @@ module mlh_peak_filter
         m_count_r[b] <= count;
         m_c_r[b]     <= window_r[SLOT_PRE+b];
       end
-      m_dead_r <= dead_pipe_r[2];
     end
   end
 
@@ -238,7 +231,6 @@ module mlh_peak_filter
   logic       [NB-1:0][       1:0][ BOX_W-2:0] a1_box_r;
   logic       [NB-1:0][ CNT_W-1:0]             a1_count_r;
   logic       [NB-1:0][CBIN_W-1:0]             a1_c_r;
-  logic       [NB-1:0][SEED_W-1:0]             a1_dead_r;
 
   logic                                        a2_valid_r;
   word_meta_t                                  a2_meta_r;
@@ -259,7 +251,6 @@ module mlh_peak_filter
       a1_meta_r  <= m_meta_r;
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
-      a1_dead_r  <= m_dead_r;
       for (int b = 0; b < NB; b++) begin
         for (int half = 0; half < 2; half++) begin
           a1_prod_r[b][half] <= (FILT_W - 1)'(m_prod_r[b][4*half])
@@ -280,7 +271,6 @@ module mlh_peak_filter
       a2_meta_r <= a1_meta_r;
       for (int b = 0; b < NB; b++) begin
         a2_bin_r[b].c     <= a1_c_r[b];
-        a2_bin_r[b].dead  <= a1_dead_r[b];
         a2_bin_r[b].y     <= FILT_W'(a1_prod_r[b][0]) + FILT_W'(a1_prod_r[b][1]);
         a2_bin_r[b].box   <= BOX_W'(a1_box_r[b][0]) + BOX_W'(a1_box_r[b][1]);
         a2_bin_r[b].count <= a1_count_r[b];

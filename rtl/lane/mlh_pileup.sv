@@ -783,7 +783,6 @@ module mlh_pileup
     o_item.cbins      = cbin_r;
     o_item.bin_ok     = at_out.bin_ok;
     o_item.raw        = at_out.raw;
-    o_item.dead       = at_out.dead;
     o_item.lpix       = at_out.lpix;
     o_item.window     = at_out.window;
     o_item.word       = at_out.word;

@@ -248,8 +248,7 @@ package mlh_pkg;
   typedef struct packed {
     logic [BINS_PER_WORD-1:0][CBIN_W-1:0] cbins;
     logic [BINS_PER_WORD-1:0]             bin_ok;
-    logic [BINS_PER_WORD-1:0][BIN_W-1:0]  raw;      // for the dead-span seeds
-    logic [BINS_PER_WORD-1:0][SEED_W-1:0] dead;     // unscaled dead-span sums
+    logic [BINS_PER_WORD-1:0][BIN_W-1:0]  raw;      // raw counts of the window
     logic [LPIX_W-1:0]                    lpix;
     logic [WIN_W-1:0]                     window;
     logic [BIN_IDX_W-2:0]                 word;
@@ -271,7 +270,6 @@ package mlh_pkg;
     logic                     valid;
     logic [BIN_IDX_W-1:0]     bin;       // coarse bin of the filtered maximum
     logic [FILT_W-1:0]        strength;  // filtered value
-    logic [SEED_W-1:0]        seed;      // raw counts in the dead span before bin
   } cand_t;
 
   typedef struct packed {

@@ -119,7 +119,6 @@ module tb_peak;
   typedef struct {
     int     bin;
     longint y;
-    longint seed;
     longint box;
     int     count;
   } cand_m_t;
@@ -141,7 +140,7 @@ module tb_peak;
   // one block into items; returns the pixel's live_clamp so far
   function automatic bit push_block(input bit fine, input bit parity, input int lpix,
                                     input int window, input longint c[], input int raw[],
-                                    input int dead[], input pix_ctx_t ctx, input bit pixel_first,
+                                    input pix_ctx_t ctx, input bit pixel_first,
                                     input bit pixel_last, input bit clamp_in);
     int n = c.size();
     int words = (n + 1) / 2;
@@ -166,12 +165,10 @@ module tb_peak;
         if (i < n) begin
           st.item.cbins[b]  = CBIN_W'(c[i]);
           st.item.raw[b]    = BIN_W'(raw[i]);
-          st.item.dead[b]   = SEED_W'(dead[i]);
           st.item.bin_ok[b] = 1'b1;
         end else begin
           st.item.cbins[b] = CBIN_W'({$urandom, $urandom});
           st.item.raw[b]   = BIN_W'($urandom);
-          st.item.dead[b]  = SEED_W'($urandom);
         end
       end
       st.ctx = (word == 0 && pixel_first) ? ctx : pix_ctx_t'($urandom);
@@ -188,7 +185,6 @@ module tb_peak;
     int             n = taps_n(cfg);
     int             centre = (n - 1) / 2;
     int             raw                   [] = new[nb];
-    int             dead                  [] = new[nb];
     longint         y                     [] = new[nb];
     cand_m_t        list                  [$           ];
     bit             have_last = 0;
@@ -206,9 +202,8 @@ module tb_peak;
     coarse_result_t ex;
     bit             clamp;
     foreach (raw[i]) raw[i] = $urandom_range(0, 4095);
-    foreach (dead[i]) dead[i] = $urandom_range(0, 2000000);
     if (ctx.denom == 0) foreach (c[i]) c[i] = 0;
-    clamp = push_block(1'b0, parity, lpix, 0, c, raw, dead, ctx, 1'b1, 1'b1, 1'b0);
+    clamp = push_block(1'b0, parity, lpix, 0, c, raw, ctx, 1'b1, 1'b1, 1'b0);
     for (int i = 0; i < nb; i++) begin
       y[i] = filt(cfg, c, i);
       total += c[i];
@@ -219,7 +214,6 @@ module tb_peak;
       if (!is_max) continue;
       nc.bin = i;
       nc.y = y[i];
-      nc.seed = dead[i];
       nc.box = 0;
       nc.count = 0;
       for (int k = 0; k < n; k++) begin
@@ -274,7 +268,6 @@ module tb_peak;
           ex.cands[s].valid    = 1'b1;
           ex.cands[s].bin      = BIN_IDX_W'(list[s].bin);
           ex.cands[s].strength = FILT_W'(list[s].y);
-          ex.cands[s].seed     = SEED_W'(list[s].seed);
         end
       end
       ex.ambient = CBIN_W'(a);
@@ -314,7 +307,6 @@ module tb_peak;
     for (int w = 0; w < nwin; w++) begin
       longint     c         [] = new[nb];
       int         raw       [] = new[nb];
-      int         dead      [] = new[nb];
       longint     y         [] = new[nb];
       int         p = 0;
       echo_meas_t ex;
@@ -327,8 +319,7 @@ module tb_peak;
         raw[i] = $urandom_range(0, 4095);
         totc += raw[i];
       end
-      foreach (dead[i]) dead[i] = $urandom_range(0, 4000000);
-      clamp = push_block(1'b1, parity, lpix, w, c, raw, dead, ctx, w == 0, w == nwin - 1, clamp);
+      clamp = push_block(1'b1, parity, lpix, w, c, raw, ctx, w == 0, w == nwin - 1, clamp);
       for (int i = 0; i < nb; i++) begin
         y[i] = filt(cfg, c, i);
         if (y[i] > y[p]) p = i;
@@ -672,16 +663,14 @@ module tb_peak;
                    cand_checked, cand.ambient, ex.ambient, cand.flags, ex.flags);
             for (int s = 0; s < NUM_CANDS; s++)
             $display(
-                "  cand %0d: %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                "  cand %0d: %0d %0d %0d, expected %0d %0d %0d",
                 s,
                 cand.cands[s].valid,
                 cand.cands[s].bin,
                 cand.cands[s].strength,
-                cand.cands[s].seed,
                 ex.cands[s].valid,
                 ex.cands[s].bin,
-                ex.cands[s].strength,
-                ex.cands[s].seed
+                ex.cands[s].strength
             );
           end
         end

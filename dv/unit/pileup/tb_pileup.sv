@@ -179,7 +179,6 @@ module tb_pileup;
         st.item.bin_ok[b] = ok;
         ex.bin_ok[b]      = ok;
         ex.raw[b]         = BIN_W'(hv);
-        ex.dead[b]        = SEED_W'(dead[i]);
         live              = s - dead[i] - seed[i];
         if (live < 1) begin
           live = 1;

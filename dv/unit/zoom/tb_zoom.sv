@@ -196,7 +196,6 @@ module tb_zoom;
       r.cands[c].valid    = 1'b1;
       r.cands[c].bin      = BIN_IDX_W'(bin);
       r.cands[c].strength = FILT_W'(1000 - c);
-      r.cands[c].seed     = SEED_W'($urandom);
     end
     return r;
   endfunction
@@ -341,7 +340,6 @@ module tb_zoom;
     c.valid    = 1'b1;
     c.bin      = BIN_IDX_W'(bin);
     c.strength = FILT_W'(100 - rank);
-    c.seed     = SEED_W'(1000 * bin + rank);
     return c;
   endfunction
 
