@@ -44,25 +44,33 @@ Zoom latency
 
 The zoom decision for row r is ready when the coarse pass has drained, its
 half has been read out through the lanes and the zoom controller has written
-the last pixel. Readout takes one word a cycle over 16 pixels, so 4,096
-cycles for 512 bins. The budget for the cases of the requirements is given
-below, with the retire-time terms of the example above. At 8 ns those terms
-allow at most 234 bins, because the range and the margins must fit 32,768
-steps.
+the last pixel. Readout takes one word a cycle over 16 pixels, and the peak
+detector adds three padding cycles after every pixel, so 512 bins take
+16 x 256 + 15 x 3 = 4,141 cycles. The padding of the last pixel is counted in
+the pipeline term, which runs from the last readout command to
+``o_zoom_done``: two cycles to the lane, 32 in pile-up correction, about 50 in
+the peak detector (filter, padding, ambient and threshold) and 21 in the zoom
+controller, about 105 cycles in all. The budget for the cases of the
+requirements is given below, with the retire-time terms of the example above.
+At 8 ns those terms allow at most 234 bins, because the range and the margins
+must fit 32,768 steps.
 
 .. table:: Zoom latency at 450 MHz
 
    ===========================  =========  ===========  ==========  =========
    Coarse pass                  Drain      Readout      Pipeline    Total
    ===========================  =========  ===========  ==========  =========
-   512 bins of 1 ns             1.80 us    9.10 us      0.10 us     11.0 us
-   512 bins of 2 ns             2.31 us    9.10 us      0.10 us     11.5 us
-   234 bins of 8 ns             3.16 us    4.16 us      0.10 us     7.4 us
+   512 bins of 1 ns             1.80 us    9.20 us      0.23 us     11.2 us
+   512 bins of 2 ns             2.31 us    9.20 us      0.23 us     11.7 us
+   234 bins of 8 ns             3.16 us    4.26 us      0.23 us     7.7 us
    ===========================  =========  ===========  ==========  =========
 
-Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.5 us.
-Of its drain, 1.2 us is the window in steps and the rest is counted in
-cycles, so the target holds down to about 430 MHz.
+Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.26 us.
+Of its drain, 1.20 us is the window in steps and the other 498 cycles are
+counted in cycles. With the readout and the pipeline that makes 4,744 cycles
+in 10.8 us, so the target holds down to about 440 MHz. The fine-pass seed does
+not enter this budget, because the coarse readout never waits for the coarse
+record.
 
 A row with a coarse dump misses the zoom target. A coarse dump of 512 bins is
 8,192 beats, and readout slows to the pace of the DMA, so the readout alone
@@ -73,9 +81,33 @@ Row latency
 
 All records of row r have left when the fine pass has drained, its half has
 been read out through the lanes and the range estimator, and the formatter has
-sent 2 x 128 + 2 beats plus the error records. Readout of four windows of 64
-bins takes 16 x 4 x 32 = 2,048 cycles (4.6 us). The stream needs 258 beats,
-which take 344 cycles with 25% of the cycles stalled and overlap the readout.
-With the largest drain of 3.16 us the total is about 7.9 us against the 15 us
-target. A fine dump of four 64-bin windows is 4,096 beats and keeps the row
-target.
+sent 2 x 128 + 2 beats plus the error records. The terms for four windows of
+64 bins are listed below.
+
+.. table:: Row latency at 450 MHz
+
+   ============================================  ============  =========
+   Term                                          Cycles        Time
+   ============================================  ============  =========
+   Drain, largest case of the zoom budget                      3.16 us
+   Readout, 16 x 4 windows x 32 words            2,048         4.55 us
+   Padding, three cycles after every window      192           0.43 us
+   Seed wait, about four cycles a used window    256           0.57 us
+   Pipeline and the last records                 about 125     0.28 us
+   Total                                                       about 9.0 us
+   ============================================  ============  =========
+
+The seed wait is the hold of the first item of every used window in the pile-up
+stage while five words of the coarse record are read (section Pile-up
+Correction, Fine-pass seed). It lasts six cycles, of which about two are
+absorbed by the padding of the window before. The pipeline term covers pile-up
+correction (32 cycles), the echo measurement of the last window (about 13), the
+range estimator, which takes the 32 measurements of the last eight pixels at
+one a cycle and gives each 26 cycles later, and the last 16 beats of the
+stream. The stream needs 258 beats, which take 344 cycles with 25% of the
+cycles stalled and overlap the readout.
+
+The total of about 9.0 us meets the 15 us target. Of the drain, 2.05 us is the
+window in steps, and the other 3,119 cycles fit the remaining 12.95 us down to
+about 240 MHz. A fine dump of four 64-bin windows is 4,096 beats and keeps the
+row target.
