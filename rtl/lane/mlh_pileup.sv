@@ -51,6 +51,11 @@ module mlh_pileup
   localparam int V_W = STAMP_W + 3;  // signed step of the dead-span start
   localparam int R_W = 7;  // step inside a coarse bin
   localparam int E_W = PREFIX_W + 1;
+  localparam int KEEP_W = 16;  // dead-span sum as carried to the live count
+
+  // pixel records in flight, at most five with eight items a pixel
+  localparam int PIX_RECORDS = 8;
+  localparam int RECORD_W = 3;
 
   // stage of each step, counted from the input buffer
   localparam int ST_DEAD = 1;
@@ -69,22 +74,26 @@ module mlh_pileup
     pix_ctx_t   ctx;
   } in_entry_t;
 
+  // fields of one item, carried to the output
   typedef struct packed {
-    logic [NB-1:0][BIN_W-1:0]  raw;
-    logic [NB-1:0][SEED_W-1:0] dead;
-    logic [NB-1:0]             bin_ok;
-    logic [LPIX_W-1:0]         lpix;
-    logic [WIN_W-1:0]          window;
-    logic [BIN_IDX_W-2:0]      word;
-    logic                      first;
-    logic                      last;
-    logic                      pix_last;
-    pass_ctx_t                 pass;
-    pix_ctx_t                  ctx;
-    logic                      no_denom;
-    logic [15:0]               spads;     // D << G
-    logic [NB-1:0][E_W-1:0]    seed;      // raw coarse seed e_i
+    logic [NB-1:0][BIN_W-1:0] raw;
+    logic [NB-1:0]            bin_ok;
+    logic [WIN_W-1:0]         window;
+    logic [BIN_IDX_W-2:0]     word;
+    logic                     first;
+    logic                     last;
+    logic                     pix_last;
+    logic [RECORD_W-1:0]      slot;      // pixel record
   } carry_t;
+
+  // fields that are constant over a pixel, kept once a pixel
+  typedef struct packed {
+    logic [LPIX_W-1:0] lpix;
+    pass_ctx_t         pass;
+    pix_ctx_t          ctx;
+    logic              no_denom;
+    logic [15:0]       spads;     // D << G
+  } pixel_rec_t;
 
   // record word and one bin seen through two words
   typedef struct packed {
@@ -150,8 +159,6 @@ module mlh_pileup
   zoom_pixel_t              zoom;
   logic                     fine;
   logic                     pixel_first;
-  pix_ctx_t                 ctx_hold_r;
-  pix_ctx_t                 ctx_now;
   logic        [SPAN_W-1:0] span;
   logic        [       2:0] spads_log2;
 
@@ -160,7 +167,6 @@ module mlh_pileup
   assign zoom        = i_zoom[head.ctx.parity][head.lpix[PIX_W-1:0]];
   assign fine        = (head.ctx.pass == PASS_FINE);
   assign pixel_first = head.first && (!fine || head.window == '0);
-  assign ctx_now     = pixel_first ? buf_head.ctx : ctx_hold_r;
 
   always_comb begin
     if (fine) begin
@@ -173,12 +179,6 @@ module mlh_pileup
     end
     if (spads_log2 > 3'(MAX_SPADS)) begin
       spads_log2 = 3'(MAX_SPADS);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (buf_pop) begin
-      ctx_hold_r <= ctx_now;
     end
   end
 
@@ -573,35 +573,81 @@ module mlh_pileup
   end
 
   // ---------------------------------------------------------------------------
+  // Pixel records
+  // ---------------------------------------------------------------------------
+  // A record is written at the first item of a pixel and read by slot at the
+  // stages that need it. The first items of two pixels are at least eight
+  // items apart, so no record in use is overwritten.
+  pixel_rec_t [PIX_RECORDS-1:0] pixel_r;
+  pixel_rec_t                   pixel_in;
+  logic       [   RECORD_W-1:0] slot_r;
+  logic       [   RECORD_W-1:0] slot_now;
+
+  assign slot_now = pixel_first ? slot_r + 1'b1 : slot_r;
+
+  always_comb begin
+    pixel_in          = '0;
+    pixel_in.lpix     = head.lpix;
+    pixel_in.pass     = head.ctx;
+    pixel_in.ctx      = buf_head.ctx;
+    pixel_in.no_denom = (buf_head.ctx.denom == '0);
+    pixel_in.spads    = 16'(buf_head.ctx.denom) << spads_log2;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else if (buf_pop) begin
+      slot_r <= slot_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_pop && pixel_first) begin
+      pixel_r[slot_now] <= pixel_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Carried fields
   // ---------------------------------------------------------------------------
-  carry_t [ST_OUT:ST_DEAD] carry_r;
-  carry_t                  carry_in;
+  // A dead-span sum past the largest S clamps the live count whatever its
+  // value, so the sum is carried saturated to KEEP_W bits.
+  carry_t [     ST_OUT:ST_DEAD]                         carry_r;
+  carry_t                                               carry_in;
+  logic   [  ST_LIVE-1:ST_DEAD][    NB-1:0][KEEP_W-1:0] dead_r;
+  logic   [ST_SEED_P-1:ST_SEED][    NB-1:0][   E_W-1:0] seed_r;
+  logic   [             NB-1:0][KEEP_W-1:0]             dead_keep;
 
   always_comb begin
     carry_in          = '0;
     carry_in.raw      = counts;
-    carry_in.dead     = dead;
     carry_in.bin_ok   = head.bin_ok;
-    carry_in.lpix     = head.lpix;
     carry_in.window   = head.window;
     carry_in.word     = head.word;
     carry_in.first    = head.first;
     carry_in.last     = head.last;
     carry_in.pix_last = head.pix_last;
-    carry_in.pass     = head.ctx;
-    carry_in.ctx      = ctx_now;
-    carry_in.no_denom = (ctx_now.denom == '0);
-    carry_in.spads    = 16'(ctx_now.denom) << spads_log2;
+    carry_in.slot     = slot_now;
+    for (int b = 0; b < NB; b++) begin
+      dead_keep[b] = (dead[b] > SEED_W'({KEEP_W{1'b1}})) ? '1 : KEEP_W'(dead[b]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
       carry_r[ST_DEAD] <= carry_in;
+      dead_r[ST_DEAD]  <= dead_keep;
       for (int stage = ST_DEAD + 1; stage <= ST_OUT; stage++) begin
         carry_r[stage] <= carry_r[stage-1];
       end
-      carry_r[ST_SEED].seed <= seed_now;
+      for (int stage = ST_DEAD + 1; stage < ST_LIVE; stage++) begin
+        dead_r[stage] <= dead_r[stage-1];
+      end
+      seed_r[ST_SEED] <= seed_now;
+      for (int stage = ST_SEED + 1; stage < ST_SEED_P; stage++) begin
+        seed_r[stage] <= seed_r[stage-1];
+      end
     end
   end
 
@@ -646,15 +692,15 @@ module mlh_pileup
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      rho_prod_r  <= carry_r[ST_RHO_P-1].ctx.denom * coarse_q;
+      rho_prod_r  <= pixel_r[carry_r[ST_RHO_P-1].slot].ctx.denom * coarse_q;
       rho_shift_r <= coarse_shift;
 
       // D x q >> (21 - l) is D / C in UQ11.16
       rho_r       <= rho_wide[21+RATIO_W-1:21];
 
       for (int b = 0; b < NB; b++) begin
-        seed_low_r[b]  <= carry_r[ST_SEED_P-1].seed[b] * rho_r[13:0];
-        seed_high_r[b] <= carry_r[ST_SEED_P-1].seed[b] * rho_r[RATIO_W-1:14];
+        seed_low_r[b]  <= seed_r[ST_SEED_P-1][b] * rho_r[13:0];
+        seed_high_r[b] <= seed_r[ST_SEED_P-1][b] * rho_r[RATIO_W-1:14];
 
         if (seed_round[b][E_W+RATIO_W-1:RATIO_FRAC_W+SIGMA_W] != '0) begin
           sigma_r[b] <= '1;
@@ -669,16 +715,17 @@ module mlh_pileup
   // Live count
   // ---------------------------------------------------------------------------
   carry_t                                  at_live;
-  logic signed [LIVE_W-1:0]                live_full [NB];
+  pixel_rec_t                              live_pixel;
+  logic signed [LIVE_W-1:0]                live_full  [NB];
   logic        [    NB-1:0][RECIP_X_W-1:0] live_r;
   logic        [    NB-1:0]                clamp_r;
-  logic        [    NB-1:0][   PROD_W-1:0] product_r;
 
-  assign at_live = carry_r[ST_LIVE-1];
+  assign at_live    = carry_r[ST_LIVE-1];
+  assign live_pixel = pixel_r[at_live.slot];
 
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      live_full[b] = LIVE_W'(at_live.spads) - LIVE_W'(at_live.dead[b]) - LIVE_W'(sigma_r[b]);
+      live_full[b] = LIVE_W'(live_pixel.spads) - LIVE_W'(dead_r[ST_LIVE-1][b]) - LIVE_W'(sigma_r[b]);
     end
   end
 
@@ -687,12 +734,11 @@ module mlh_pileup
       for (int b = 0; b < NB; b++) begin
         if (live_full[b] <= 0) begin
           live_r[b]  <= RECIP_X_W'(1);
-          clamp_r[b] <= at_live.bin_ok[b] && !at_live.no_denom;
+          clamp_r[b] <= at_live.bin_ok[b] && !live_pixel.no_denom;
         end else begin
           live_r[b]  <= RECIP_X_W'(live_full[b]);
           clamp_r[b] <= 1'b0;
         end
-        product_r[b] <= at_live.raw[b] * at_live.spads[14:0];
       end
     end
   end
@@ -702,7 +748,7 @@ module mlh_pileup
   // ---------------------------------------------------------------------------
   logic [NB-1:0][RECIP_Q_W-1:0] live_q;
   logic [NB-1:0][RECIP_L_W-1:0] live_shift;
-  logic [NB-1:0][   PROD_W-1:0] product_d;
+  logic [NB-1:0][   PROD_W-1:0] product_r;
   logic [NB-1:0]                clamp_d;
 
   for (genvar b = 0; b < NB; b++) begin : g_bin
@@ -715,19 +761,25 @@ module mlh_pileup
     );
   end
 
-  // product and clamp flag wait for the reciprocal
-  logic [RECIP_LAT-1:0][NB-1:0][PROD_W-1:0] product_pipe_r;
-  logic [RECIP_LAT-1:0][NB-1:0]             clamp_pipe_r;
+  // The clamp flag waits for the reciprocal. The product h x S is formed
+  // from the carried bin in the stage before it is used.
+  logic   [RECIP_LAT-1:0][NB-1:0] clamp_pipe_r;
+  carry_t                         at_product;
+  logic   [         15:0]         product_spads;
+
+  assign at_product    = carry_r[ST_PQ_P-2];
+  assign product_spads = pixel_r[at_product.slot].spads;
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      product_pipe_r <= {product_pipe_r[RECIP_LAT-2:0], product_r};
-      clamp_pipe_r   <= {clamp_pipe_r[RECIP_LAT-2:0], clamp_r};
+      clamp_pipe_r <= {clamp_pipe_r[RECIP_LAT-2:0], clamp_r};
+      for (int b = 0; b < NB; b++) begin
+        product_r[b] <= at_product.raw[b] * product_spads[14:0];
+      end
     end
   end
 
-  assign product_d = product_pipe_r[RECIP_LAT-1];
-  assign clamp_d   = clamp_pipe_r[RECIP_LAT-1];
+  assign clamp_d = clamp_pipe_r[RECIP_LAT-1];
 
   logic [NB-1:0][PROD_W+12-1:0] pq_low_r;
   logic [NB-1:0][PROD_W+11-1:0] pq_high_r;
@@ -749,8 +801,8 @@ module mlh_pileup
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int b = 0; b < NB; b++) begin
-        pq_low_r[b]    <= product_d[b] * live_q[b][11:0];
-        pq_high_r[b]   <= product_d[b] * live_q[b][RECIP_Q_W-1:12];
+        pq_low_r[b]    <= product_r[b] * live_q[b][11:0];
+        pq_high_r[b]   <= product_r[b] * live_q[b][RECIP_Q_W-1:12];
         pq_shift_r[b]  <= live_shift[b];
         pq_clamp_r[b]  <= clamp_d[b];
 
@@ -758,7 +810,7 @@ module mlh_pileup
         out_shift_r[b] <= pq_shift_r[b];
         out_clamp_r[b] <= pq_clamp_r[b];
 
-        if (!carry_r[ST_OUT-1].bin_ok[b] || carry_r[ST_OUT-1].no_denom) begin
+        if (!carry_r[ST_OUT-1].bin_ok[b] || pixel_r[carry_r[ST_OUT-1].slot].no_denom) begin
           cbin_r[b] <= '0;
         end else if (pq_wide[b][PQ_W+15-1:29+CBIN_W] != '0) begin
           cbin_r[b] <= '1;
@@ -773,9 +825,11 @@ module mlh_pileup
   // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
-  carry_t at_out;
+  carry_t     at_out;
+  pixel_rec_t out_pixel;
 
-  assign at_out  = carry_r[ST_OUT];
+  assign at_out    = carry_r[ST_OUT];
+  assign out_pixel = pixel_r[at_out.slot];
   assign o_valid = valid_r[ST_OUT];
 
   always_comb begin
@@ -783,16 +837,16 @@ module mlh_pileup
     o_item.cbins      = cbin_r;
     o_item.bin_ok     = at_out.bin_ok;
     o_item.raw        = at_out.raw;
-    o_item.lpix       = at_out.lpix;
+    o_item.lpix       = out_pixel.lpix;
     o_item.window     = at_out.window;
     o_item.word       = at_out.word;
     o_item.first      = at_out.first;
     o_item.last       = at_out.last;
     o_item.pix_last   = at_out.pix_last;
-    o_item.no_denom   = at_out.no_denom;
+    o_item.no_denom   = out_pixel.no_denom;
     o_item.live_clamp = |clamp_out_r;
-    o_item.ctx        = at_out.pass;
-    o_ctx             = at_out.ctx;
+    o_item.ctx        = out_pixel.pass;
+    o_ctx             = out_pixel.ctx;
   end
 
   // ---------------------------------------------------------------------------
@@ -828,12 +882,27 @@ module mlh_pileup
   // fields that other stages use
   logic unused_bits;
 
-  assign unused_bits = ^{cfg, zoom, at_live, at_out, rho_wide, seed_round, buf_level, ram_sel_r};
+  assign unused_bits = ^{
+    cfg, zoom, at_live, at_out, at_product, live_pixel, out_pixel, product_spads, rho_wide, seed_round,
+    buf_level, ram_sel_r
+  };
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // the item at the output leaves in the cycle of the write
+  logic slot_busy;
+
+  always_comb begin
+    slot_busy = 1'b0;
+    for (int stage = ST_DEAD; stage < ST_OUT; stage++) begin
+      if (valid_r[stage] && carry_r[stage].slot == slot_now) begin
+        slot_busy = 1'b1;
+      end
+    end
+  end
+
   // verilog_format: off
   a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> o_ready)
@@ -857,6 +926,9 @@ module mlh_pileup
   a_prime_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     prime_busy_r |-> !buf_pop)
     else $error("window start left the buffer while its words were read");
+  a_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_pop && pixel_first |-> !slot_busy)
+    else $error("pixel record overwritten while an item of its pixel is in flight");
   // verilog_format: on
 `endif
 
