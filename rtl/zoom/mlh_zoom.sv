@@ -31,6 +31,8 @@ module mlh_zoom
   localparam int NSTAGE = 3 * (NWIN - 1);
   localparam int COUNT_W = $clog2(NUM_PIXELS + 1);
   localparam int LPIX_USE = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
+  localparam int SPAN_W = FINE_BINS_W + 3;  // fine bins << fine width
+  localparam int RANGE_W = COARSE_BINS_W + 7;  // coarse bins << coarse shift
 
   typedef logic signed [TIME_W-1:0] time_t;
 
@@ -38,13 +40,10 @@ module mlh_zoom
   typedef struct packed {
     logic [NWIN-1:0]                 live;    // active, then placed once resolved
     time_t [NWIN-1:0]                start;
-    time_t [NWIN-1:0]                ends;    // start + span
-    time_t [NWIN-1:0]                back;    // start - span
     time_t [NWIN-1:0]                centre;
     logic [NWIN-1:0][NWIN-1:0]       above;   // above[i][j]: centre i > centre j
-    time_t                           span;
-    time_t                           range_end;
-    time_t                           limit;   // range_end - span
+    logic [SPAN_W-1:0]               span;
+    logic [RANGE_W-1:0]              range_end;
     time_t                           lo;      // gap of the window in work
     time_t                           hi;
     time_t                           hi_start;
@@ -131,9 +130,8 @@ module mlh_zoom
     range_end = time_t'(coarse_bins) << (3'd4 + 3'(coarse_width));
 
     centre_r           <= '0;
-    centre_r.span      <= span;
-    centre_r.range_end <= range_end;
-    centre_r.limit     <= range_end - span;
+    centre_r.span      <= SPAN_W'(span);
+    centre_r.range_end <= RANGE_W'(range_end);
     centre_r.lpix      <= cap_r.lpix;
     centre_r.bank      <= cap_bank_r;
     centre_r.parity    <= cap_r.parity;
@@ -155,6 +153,9 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   logic   clip_valid_r;
   pixel_t clip_r;
+  time_t  centre_limit;
+
+  assign centre_limit = time_t'(centre_r.range_end) - time_t'(centre_r.span);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,8 +170,8 @@ module mlh_zoom
     for (int win = 0; win < NWIN; win++) begin
       if (raw_start_r[win] < 0) begin
         clip_r.start[win] <= '0;
-      end else if (raw_start_r[win] > centre_r.limit) begin
-        clip_r.start[win] <= centre_r.limit;
+      end else if (raw_start_r[win] > centre_limit) begin
+        clip_r.start[win] <= centre_limit;
       end else begin
         clip_r.start[win] <= raw_start_r[win];
       end
@@ -181,7 +182,7 @@ module mlh_zoom
   end
 
   // ---------------------------------------------------------------------------
-  // Window ends, window 0 is final here
+  // Window 0 is final here
   // ---------------------------------------------------------------------------
   logic [NSTAGE:0] stage_valid_r;
   pixel_t [NSTAGE:0] stage_r;
@@ -196,10 +197,6 @@ module mlh_zoom
 
   always_ff @(posedge i_clk) begin
     stage_r[0] <= clip_r;
-    for (int win = 0; win < NWIN; win++) begin
-      stage_r[0].ends[win] <= clip_r.start[win] + clip_r.span;
-      stage_r[0].back[win] <= clip_r.start[win] - clip_r.span;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -219,6 +216,8 @@ module mlh_zoom
     time_t           lo;
     time_t           hi;
     time_t           hi_start;
+    time_t           left_start;
+    time_t           right_start;
 
     assign prev = stage_r[GAP-1];
 
@@ -243,18 +242,15 @@ module mlh_zoom
           end
         end
       end
-      lo       = '0;
-      hi       = '0;
-      hi_start = '0;
+      left_start  = '0;
+      right_start = '0;
       for (int other = 0; other < win; other++) begin
-        lo       = lo | (near_left[other] ? prev.ends[other] : '0);
-        hi       = hi | (near_right[other] ? prev.start[other] : '0);
-        hi_start = hi_start | (near_right[other] ? prev.back[other] : '0);
+        left_start  = left_start | (near_left[other] ? prev.start[other] : '0);
+        right_start = right_start | (near_right[other] ? prev.start[other] : '0);
       end
-      if (near_right == '0) begin
-        hi       = prev.range_end;
-        hi_start = prev.limit;
-      end
+      lo       = (near_left == '0) ? '0 : left_start + time_t'(prev.span);
+      hi       = (near_right == '0) ? time_t'(prev.range_end) : right_start;
+      hi_start = hi - time_t'(prev.span);
     end
 
     always_ff @(posedge i_clk) begin
@@ -284,11 +280,10 @@ module mlh_zoom
       end
     end
 
-    // ends of the placed window for the weaker ones
+    // Registered once more to keep three stages a window, so the table is
+    // written at its stated edge.
     always_ff @(posedge i_clk) begin
-      stage_r[ENDS]           <= stage_r[PLACE];
-      stage_r[ENDS].ends[win] <= stage_r[PLACE].start[win] + stage_r[PLACE].span;
-      stage_r[ENDS].back[win] <= stage_r[PLACE].start[win] - stage_r[PLACE].span;
+      stage_r[ENDS] <= stage_r[PLACE];
     end
 
     for (genvar step = GAP; step <= ENDS; step++) begin : g_valid
@@ -395,17 +390,18 @@ module mlh_zoom
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write && done_pixel.live[win] |->
         done_pixel.start[win] <= done_pixel.centre[win]
-        && done_pixel.centre[win] < done_pixel.start[win] + done_pixel.span);
+        && done_pixel.centre[win] < done_pixel.start[win] + time_t'(done_pixel.span));
     a_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write && done_pixel.live[win] |->
-        done_pixel.start[win] >= 0 && done_pixel.start[win] <= done_pixel.limit);
+        done_pixel.start[win] >= 0
+        && done_pixel.start[win] <= time_t'(done_pixel.range_end) - time_t'(done_pixel.span));
     for (genvar other = 0; other < win; other++) begin : g_pair
       a_disjoint :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         write && done_pixel.live[win] && done_pixel.live[other] |->
-          done_pixel.start[win] >= done_pixel.start[other] + done_pixel.span
-          || done_pixel.start[other] >= done_pixel.start[win] + done_pixel.span);
+          done_pixel.start[win] >= done_pixel.start[other] + time_t'(done_pixel.span)
+          || done_pixel.start[other] >= done_pixel.start[win] + time_t'(done_pixel.span));
     end
   end
 `endif
