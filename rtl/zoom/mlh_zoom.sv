@@ -5,20 +5,20 @@
 module mlh_zoom
   import mlh_pkg::*;
 #(
-  parameter int NUM_PIXELS   = 128,
-  parameter int PIX_PER_BANK = 16,
-  parameter int NUM_ECHOES   = 4
+    parameter int NUM_PIXELS   = 128,
+    parameter int PIX_PER_BANK = 16,
+    parameter int NUM_ECHOES   = 4
 ) (
-  input  logic                                                i_clk,
-  input  logic                                                i_rst_n,
-  input  row_cfg_t [1:0]                                      i_row_cfg,
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input row_cfg_t [1:0] i_row_cfg,
 
-  input  logic [NUM_BANKS-1:0]                                i_cand_valid,
-  input  coarse_result_t [NUM_BANKS-1:0]                      i_cand,
-  output logic [NUM_BANKS-1:0]                                o_cand_ready,
+    input  logic           [NUM_BANKS-1:0] i_cand_valid,
+    input  coarse_result_t [NUM_BANKS-1:0] i_cand,
+    output logic           [NUM_BANKS-1:0] o_cand_ready,
 
-  output zoom_pixel_t [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0]  o_zoom_table,
-  output logic                                                o_zoom_done
+    output zoom_pixel_t [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] o_zoom_table,
+    output logic                                               o_zoom_done
 );
 
   // ---------------------------------------------------------------------------
@@ -38,21 +38,21 @@ module mlh_zoom
 
   // one pixel on its way through placement
   typedef struct packed {
-    logic [NWIN-1:0]                 live;    // active, then placed once resolved
-    time_t [NWIN-1:0]                start;
-    time_t [NWIN-1:0]                centre;
-    logic [NWIN-1:0][NWIN-1:0]       above;   // above[i][j]: centre i > centre j
-    logic [SPAN_W-1:0]               span;
-    logic [RANGE_W-1:0]              range_end;
-    time_t                           lo;      // gap of the window in work
-    time_t                           hi;
-    time_t                           hi_start;
-    logic [LPIX_W-1:0]               lpix;
-    logic [BANK_W-1:0]               bank;
-    logic                            parity;
-    logic [SHOTS_W-1:0]              denom;
-    logic [CBIN_W-1:0]               ambient;
-    pix_flags_t                      flags;
+    logic [NWIN-1:0]           live;       // active, then placed once resolved
+    time_t [NWIN-1:0]          start;
+    time_t [NWIN-1:0]          centre;
+    logic [NWIN-1:0][NWIN-1:0] above;      // above[i][j]: centre i > centre j
+    logic [SPAN_W-1:0]         span;
+    logic [RANGE_W-1:0]        range_end;
+    time_t                     lo;         // gap of the window in work
+    time_t                     hi;
+    time_t                     hi_start;
+    logic [LPIX_W-1:0]         lpix;
+    logic [BANK_W-1:0]         bank;
+    logic                      parity;
+    logic [SHOTS_W-1:0]        denom;
+    logic [CBIN_W-1:0]         ambient;
+    pix_flags_t                flags;
   } pixel_t;
 
   // ---------------------------------------------------------------------------
@@ -76,9 +76,9 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  logic              cap_valid_r;
-  coarse_result_t    cap_r;
-  logic [BANK_W-1:0] cap_bank_r;
+  logic                        cap_valid_r;
+  coarse_result_t              cap_r;
+  logic           [BANK_W-1:0] cap_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,15 +96,15 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   // Centre and configuration
   // ---------------------------------------------------------------------------
-  logic [COARSE_BINS_W-1:0] coarse_bins;
-  logic [1:0]               coarse_width;
-  logic [FINE_BINS_W-1:0]   fine_bins;
-  logic [1:0]               fine_width;
-  logic [2:0]               num_windows;
-  logic [2:0]               num_use;
-  logic            centre_valid_r;
-  pixel_t          centre_r;
-  time_t [NWIN-1:0] raw_start_r;
+  logic   [COARSE_BINS_W-1:0] coarse_bins;
+  logic   [              1:0] coarse_width;
+  logic   [  FINE_BINS_W-1:0] fine_bins;
+  logic   [              1:0] fine_width;
+  logic   [              2:0] num_windows;
+  logic   [              2:0] num_use;
+  logic                       centre_valid_r;
+  pixel_t                     centre_r;
+  time_t  [         NWIN-1:0] raw_start_r;
 
   assign coarse_bins  = i_row_cfg[cap_r.parity].coarse_bins;
   assign coarse_width = i_row_cfg[cap_r.parity].coarse_width;
@@ -141,10 +141,9 @@ module mlh_zoom
     for (int win = 0; win < NWIN; win++) begin
       centre = (time_t'(cap_r.cands[win].bin) << (3'd4 + 3'(coarse_width)))
              + (time_t'(8) << coarse_width);
-      centre_r.centre[win]     <= centre;
-      centre_r.live[win]       <= (win < 32'(num_use)) && cap_r.cands[win].valid
-                                  && (cap_r.denom != '0);
-      raw_start_r[win]         <= centre - (span >>> 1);
+      centre_r.centre[win] <= centre;
+      centre_r.live[win]   <= (win < 32'(num_use)) && cap_r.cands[win].valid && (cap_r.denom != '0);
+      raw_start_r[win]     <= centre - (span >>> 1);
     end
   end
 
@@ -184,7 +183,7 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   // Window 0 is final here
   // ---------------------------------------------------------------------------
-  logic [NSTAGE:0] stage_valid_r;
+  logic   [NSTAGE:0] stage_valid_r;
   pixel_t [NSTAGE:0] stage_r;
 
   always_ff @(posedge i_clk) begin
@@ -208,16 +207,16 @@ module mlh_zoom
     localparam int ENDS = 3 * win;
 
     // nearest placed neighbours on each side of the centre
-    pixel_t          prev;
-    logic [NWIN-1:0] left;
-    logic [NWIN-1:0] right;
-    logic [NWIN-1:0] near_left;
-    logic [NWIN-1:0] near_right;
-    time_t           lo;
-    time_t           hi;
-    time_t           hi_start;
-    time_t           left_start;
-    time_t           right_start;
+    pixel_t            prev;
+    logic   [NWIN-1:0] left;
+    logic   [NWIN-1:0] right;
+    logic   [NWIN-1:0] near_left;
+    logic   [NWIN-1:0] near_right;
+    time_t             lo;
+    time_t             hi;
+    time_t             hi_start;
+    time_t             left_start;
+    time_t             right_start;
 
     assign prev = stage_r[GAP-1];
 
@@ -264,7 +263,7 @@ module mlh_zoom
     pixel_t gap;
     logic   fits;
 
-    assign gap  = stage_r[GAP];
+    assign gap = stage_r[GAP];
     assign fits = (gap.centre[win] >= gap.lo) && (gap.centre[win] < gap.hi)
                && (gap.hi_start >= gap.lo);
 
