@@ -46,20 +46,25 @@ package mlh_lane_pkg;
 
   // word context that travels with the filter words
   typedef struct packed {
-    logic               start;        // first word of a block
-    logic               stop;         // last padding word of a block
-    index_t             index;        // word index in the block
-    pass_ctx_t          pass;
+    logic      start;        // first word of a block
+    logic      stop;         // last padding word of a block
+    index_t    index;        // word index in the block
+    pass_ctx_t pass;
+    logic      pixel_first;
+    logic      slot;         // block record
+  } word_meta_t;
+
+  // block context, one record for each of the two blocks in flight
+  typedef struct packed {
     logic [LPIX_W-1:0]  lpix;
     logic [WIN_W-1:0]   window;
     logic               pix_last;
-    logic               pixel_first;
     logic               no_denom;
     pix_ctx_t           ctx;
     logic [TOTAL_W-1:0] total;
     logic [TOTC_W-1:0]  tot_count;
     logic               clamp;
-  } word_meta_t;
+  } block_meta_t;
 
   // one filter output with its bin
   typedef struct packed {

@@ -46,10 +46,11 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Filter
   // ---------------------------------------------------------------------------
-  logic                enable;
-  logic                filt_valid;
-  word_meta_t          filt_meta;
-  bin_t       [NB-1:0] filt_bin;
+  logic                 enable;
+  logic                 filt_valid;
+  word_meta_t           filt_meta;
+  bin_t        [NB-1:0] filt_bin;
+  block_meta_t [   1:0] blocks;
 
   mlh_peak_filter u_filter (
       .i_clk    (i_clk),
@@ -62,7 +63,8 @@ module mlh_peak
       .o_ready  (o_ready),
       .o_valid  (filt_valid),
       .o_meta   (filt_meta),
-      .o_bins   (filt_bin)
+      .o_bins   (filt_bin),
+      .o_blocks (blocks)
   );
 
   // ---------------------------------------------------------------------------
@@ -382,11 +384,13 @@ module mlh_peak
   );
 
   // fine request at the first word of a pixel
+  block_meta_t filt_block;
   zoom_pixel_t filt_zoom;
   row_cfg_t    filt_row;
   logic        fine_start;
 
-  assign filt_zoom = i_zoom[filt_meta.pass.parity][filt_meta.lpix[PIX_W-1:0]];
+  assign filt_block = blocks[filt_meta.slot];
+  assign filt_zoom = i_zoom[filt_meta.pass.parity][filt_block.lpix[PIX_W-1:0]];
   assign filt_row = i_row_cfg[filt_meta.pass.parity];
   assign fine_start = enable && filt_valid && filt_meta.start && filt_meta.pixel_first
                       && filt_meta.pass.pass == PASS_FINE;
@@ -413,7 +417,7 @@ module mlh_peak
     if (fine_start) begin
       fine_parity_r <= filt_meta.pass.parity;
       fine_num_r <= (filt_zoom.coarse_denom == '0) ? '0 : TOTAL_W'(filt_zoom.ambient);
-      fine_denom_r <= filt_meta.ctx.denom;
+      fine_denom_r <= filt_block.ctx.denom;
       fine_div_r <= (filt_zoom.coarse_denom == '0) ? RECIP_X_W'(1) : RECIP_X_W'(filt_zoom.coarse_denom);
       fine_shift_r <= 3'(3'd4 + 3'(filt_row.coarse_width) - 3'(filt_row.fine_width));
     end
@@ -427,23 +431,24 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Coarse finish, ambient outside the exclusion spans
   // ---------------------------------------------------------------------------
-  slot_t      [    NUM_CANDS-1:0]              snap_list_r;
-  word_meta_t                                  snap_meta_r;
-  logic       [              2:0]              coarse_step_r;  // one-hot, sums then request
-  logic       [              3:0][BOX_W+1-1:0] union_pair_r;
-  logic       [              3:0][CNT_W+1-1:0] count_pair_r;
-  logic       [      TOTAL_W-1:0]              union_sum_r;
-  logic       [COARSE_BINS_W-1:0]              union_count_r;
-  logic                                        fallback_r;
+  slot_t       [    NUM_CANDS-1:0]              snap_list_r;
+  block_meta_t                                  snap_meta_r;
+  pass_ctx_t                                    snap_pass_r;
+  logic        [              2:0]              coarse_step_r;  // one-hot, sums then request
+  logic        [              3:0][BOX_W+1-1:0] union_pair_r;
+  logic        [              3:0][CNT_W+1-1:0] count_pair_r;
+  logic        [      TOTAL_W-1:0]              union_sum_r;
+  logic        [COARSE_BINS_W-1:0]              union_count_r;
+  logic                                         fallback_r;
 
-  row_cfg_t                                    snap_cfg;
-  index_t                                      snap_bins;
-  logic       [COARSE_BINS_W-1:0]              outside;
-  logic       [COARSE_BINS_W-1:0]              min_outside;
-  logic                                        fallback;
+  row_cfg_t                                     snap_cfg;
+  index_t                                       snap_bins;
+  logic        [COARSE_BINS_W-1:0]              outside;
+  logic        [COARSE_BINS_W-1:0]              min_outside;
+  logic                                         fallback;
 
-  assign snap_cfg = i_row_cfg[snap_meta_r.pass.parity];
-  assign snap_bins = block_bins(snap_cfg.coarse_bins, snap_cfg.fine_bins, snap_meta_r.pass.pass);
+  assign snap_cfg = i_row_cfg[snap_pass_r.parity];
+  assign snap_bins = block_bins(snap_cfg.coarse_bins, snap_cfg.fine_bins, snap_pass_r.pass);
   assign outside = COARSE_BINS_W'(snap_bins) - union_count_r;
   assign min_outside = (snap_cfg.ambient_min_bins == '0) ? COARSE_BINS_W'(1)
                                                          : snap_cfg.ambient_min_bins;
@@ -466,7 +471,8 @@ module mlh_peak
   always_ff @(posedge i_clk) begin
     if (c_fire_coarse) begin
       snap_list_r <= list_r;
-      snap_meta_r <= c_meta_r;
+      snap_meta_r <= blocks[c_meta_r.slot];
+      snap_pass_r <= c_meta_r.pass;
     end
     for (int pair = 0; pair < 4; pair++) begin
       union_pair_r[pair] <= (snap_list_r[2*pair].valid ? (BOX_W + 1)'(snap_list_r[2*pair].box) : '0)
@@ -482,7 +488,7 @@ module mlh_peak
     union_count_r <= COARSE_BINS_W'(count_pair_r[0]) + COARSE_BINS_W'(count_pair_r[1])
                    + COARSE_BINS_W'(count_pair_r[2]) + COARSE_BINS_W'(count_pair_r[3]);
     if (coarse_step_r[2]) begin
-      req_parity_r <= snap_meta_r.pass.parity;
+      req_parity_r <= snap_pass_r.parity;
       fallback_r   <= fallback;
       if (fallback) begin
         coarse_num_r <= snap_meta_r.total;
@@ -526,7 +532,7 @@ module mlh_peak
     if (eng_done && !eng_done_kind) begin
       result_r        <= '0;
       result_r.lpix   <= snap_meta_r.lpix;
-      result_r.parity <= snap_meta_r.pass.parity;
+      result_r.parity <= snap_pass_r.parity;
       result_r.denom  <= snap_meta_r.ctx.denom;
       for (int slot = 0; slot < NUM_CANDS; slot++) begin
         if (snap_list_r[slot].valid && !snap_meta_r.no_denom
@@ -571,23 +577,24 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   localparam int SPAN_BINS = 2 * HALF_TAPS + 1;
 
-  logic       [          3:0]             fine_step_r;
-  word_meta_t                             w_meta_r;
-  index_t                                 w_bin_r;
-  logic       [   FILT_W-1:0]             w_prev_r;
-  logic       [   FILT_W-1:0]             w_peak_r;
-  logic       [   FILT_W-1:0]             w_next_r;
-  logic                                   w_above_en_r;
-  logic       [SPAN_BINS-1:0][CBIN_W-1:0] w_span_r;
-  logic       [SPAN_BINS-1:0]             w_inside_r;
-  logic       [2*STORE_W-1:0]             w_above_r;
-  logic       [   CBIN_W-1:0]             w_ambient_r;
-  logic       [   FILT_W-1:0]             w_response_r;
-  logic       [    THR_W-1:0]             w_thr_r;
+  logic        [          3:0]             fine_step_r;
+  block_meta_t                             w_meta_r;
+  pass_ctx_t                               w_pass_r;
+  index_t                                  w_bin_r;
+  logic        [   FILT_W-1:0]             w_prev_r;
+  logic        [   FILT_W-1:0]             w_peak_r;
+  logic        [   FILT_W-1:0]             w_next_r;
+  logic                                    w_above_en_r;
+  logic        [SPAN_BINS-1:0][CBIN_W-1:0] w_span_r;
+  logic        [SPAN_BINS-1:0]             w_inside_r;
+  logic        [2*STORE_W-1:0]             w_above_r;
+  logic        [   CBIN_W-1:0]             w_ambient_r;
+  logic        [   FILT_W-1:0]             w_response_r;
+  logic        [    THR_W-1:0]             w_thr_r;
 
-  row_cfg_t                               c_cfg;
-  index_t                                 c_bins;
-  logic       [          2:0]             c_half_taps;
+  row_cfg_t                                c_cfg;
+  index_t                                  c_bins;
+  logic        [          2:0]             c_half_taps;
 
   assign c_cfg       = i_row_cfg[c_meta_r.pass.parity];
   assign c_bins      = block_bins(c_cfg.coarse_bins, c_cfg.fine_bins, c_meta_r.pass.pass);
@@ -605,7 +612,8 @@ module mlh_peak
   // the window
   always_ff @(posedge i_clk) begin
     if (c_fire_fine) begin
-      w_meta_r     <= c_meta_r;
+      w_meta_r     <= blocks[c_meta_r.slot];
+      w_pass_r     <= c_meta_r.pass;
       w_bin_r      <= win_bin_r;
       w_prev_r     <= win_prev_r;
       w_peak_r     <= win_peak_r;
@@ -706,8 +714,8 @@ module mlh_peak
   logic        [         2:0] tap_count;
   logic        [CBIN_W+3-1:0] noise;
 
-  assign w_zoom    = i_zoom[w_meta_r.pass.parity][w_meta_r.lpix[PIX_W-1:0]];
-  assign w_cfg     = i_row_cfg[w_meta_r.pass.parity];
+  assign w_zoom    = i_zoom[w_pass_r.parity][w_meta_r.lpix[PIX_W-1:0]];
+  assign w_cfg     = i_row_cfg[w_pass_r.parity];
   assign meas_push = fine_step_r[3];
   assign tap_count = 3'(taps_used(w_cfg.num_taps) - 4'd1);
   assign noise     = (CBIN_W + 3)'(w_ambient_r) * (CBIN_W + 3)'({1'b0, tap_count} + 4'd1);
@@ -716,7 +724,7 @@ module mlh_peak
     meas = '0;
     meas.lpix = w_meta_r.lpix;
     meas.window = w_meta_r.window;
-    meas.parity = w_meta_r.pass.parity;
+    meas.parity = w_pass_r.parity;
     meas.pix_last = w_meta_r.pix_last;
     meas.found = w_zoom.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r
         && (y_den_r >= (CSUM_W'(w_cfg.min_signal) << CBIN_FRAC_W));
@@ -728,7 +736,7 @@ module mlh_peak
     meas.cen_den = y_den_r;
     meas.width = y_width_r;
     meas.at_edge = (w_bin_r == 0) ||
-        (w_bin_r == block_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_meta_r.pass.pass) - 1);
+        (w_bin_r == block_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_pass_r.pass) - 1);
     meas.tot_sum = i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
     meas.tot_count = w_meta_r.tot_count;
     meas.win_start = w_zoom.windows[w_meta_r.window].start;
@@ -782,7 +790,7 @@ module mlh_peak
 
   assign unused_bits = ^{cand_level, d_cfg, snap_cfg, c_cfg, w_cfg,
                          filt_cfg, filt_row, filt_zoom, store_word, w_zoom, eng_cfg, d_taps, noise,
-                         snap_meta_r, w_meta_r};
+                         snap_meta_r, w_meta_r, c_meta_r, filt_block, snap_pass_r, w_pass_r};
 
   // ---------------------------------------------------------------------------
   // Assertions

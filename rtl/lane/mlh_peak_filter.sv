@@ -17,9 +17,10 @@ module mlh_peak_filter
     input  pix_ctx_t   i_ctx,
     output logic       o_ready,
 
-    output logic                           o_valid,
-    output word_meta_t                     o_meta,
-    output bin_t       [BINS_PER_WORD-1:0] o_bins
+    output logic                            o_valid,
+    output word_meta_t                      o_meta,
+    output bin_t        [BINS_PER_WORD-1:0] o_bins,
+    output block_meta_t [              1:0] o_blocks
 );
 
   localparam int NB = BINS_PER_WORD;
@@ -61,16 +62,22 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Three padding words follow the last word of every block. They repeat the
   // last bin so that the filter can finish the block and give y at bin N.
-  logic       [       1:0]             pad_left_r;
-  logic       [CBIN_W-1:0]             pad_value_r;
-  index_t                              last_index_r;
-  word_meta_t                          hold_r;
-  logic                                pad_active;
-  cbin_item_t                          head;
-  logic                                pixel_first;
-  logic                                front_valid;
-  word_meta_t                          front_meta;
-  logic       [    NB-1:0][CBIN_W-1:0] front_c;
+  // The context of a block is kept in one of two records, which the words
+  // name by slot. A block is read at its stop word six stages on, while the
+  // next block fills the other record.
+  logic        [       1:0]             pad_left_r;
+  logic        [CBIN_W-1:0]             pad_value_r;
+  index_t                               last_index_r;
+  word_meta_t                           hold_r;
+  logic                                 slot_r;
+  block_meta_t [       1:0]             block_r;
+  logic                                 pad_active;
+  cbin_item_t                           head;
+  logic                                 pixel_first;
+  logic                                 front_valid;
+  word_meta_t                           front_meta;
+  block_meta_t                          front_block;
+  logic        [    NB-1:0][CBIN_W-1:0] front_c;
 
   assign head        = buf_head.item;
   assign pad_active  = (pad_left_r != '0);
@@ -79,8 +86,9 @@ module mlh_peak_filter
   assign pixel_first = head.first && (head.ctx.pass == PASS_COARSE || head.window == '0);
 
   always_comb begin
-    front_meta = hold_r;
-    front_c    = '0;
+    front_meta  = hold_r;
+    front_block = block_r[slot_r];
+    front_c     = '0;
     if (pad_active) begin
       front_c          = {pad_value_r, pad_value_r};
       front_meta.start = 1'b0;
@@ -94,23 +102,24 @@ module mlh_peak_filter
       front_meta.index = index_t'(head.word);
       if (head.first) begin
         front_meta.pass        = head.ctx;
-        front_meta.lpix        = head.lpix;
-        front_meta.window      = head.window;
-        front_meta.no_denom    = head.no_denom;
         front_meta.pixel_first = pixel_first;
-        front_meta.total       = '0;
-        front_meta.tot_count   = '0;
+        front_meta.slot        = !slot_r;
+        front_block.lpix       = head.lpix;
+        front_block.window     = head.window;
+        front_block.no_denom   = head.no_denom;
+        front_block.total      = '0;
+        front_block.tot_count  = '0;
       end
       if (pixel_first) begin
-        front_meta.ctx   = buf_head.ctx;
-        front_meta.clamp = 1'b0;
+        front_block.ctx   = buf_head.ctx;
+        front_block.clamp = 1'b0;
       end
-      front_meta.pix_last = head.pix_last;
-      front_meta.clamp    = front_meta.clamp | head.live_clamp;
+      front_block.pix_last = head.pix_last;
+      front_block.clamp    = front_block.clamp | head.live_clamp;
       for (int b = 0; b < NB; b++) begin
         if (head.bin_ok[b]) begin
-          front_meta.total     = front_meta.total + TOTAL_W'(head.cbins[b]);
-          front_meta.tot_count = front_meta.tot_count + TOTC_W'(head.raw[b]);
+          front_block.total     = front_block.total + TOTAL_W'(head.cbins[b]);
+          front_block.tot_count = front_block.tot_count + TOTC_W'(head.raw[b]);
         end
       end
     end
@@ -119,22 +128,29 @@ module mlh_peak_filter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pad_left_r <= '0;
+      slot_r     <= 1'b0;
     end else if (i_en) begin
       if (pad_active) begin
         pad_left_r <= pad_left_r - 1'b1;
       end else if (buf_pop && head.last) begin
         pad_left_r <= 2'(PAD_WORDS);
       end
+      if (buf_pop && head.first) begin
+        slot_r <= !slot_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (buf_pop) begin
-      hold_r       <= front_meta;
-      pad_value_r  <= front_c[1];
-      last_index_r <= front_meta.index;
+      hold_r                   <= front_meta;
+      block_r[front_meta.slot] <= front_block;
+      pad_value_r              <= front_c[1];
+      last_index_r             <= front_meta.index;
     end
   end
+
+  assign o_blocks = block_r;
 
   // ---------------------------------------------------------------------------
   // Shift register of corrected bins
@@ -295,6 +311,9 @@ module mlh_peak_filter
   a_no_pop_in_pad : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop |-> pad_left_r == '0)
     else $error("word taken during block padding");
+  a_block_words : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_pop && head.last |-> head.word >= 2)
+    else $error("block shorter than three words");
   // verilog_format: on
 `endif
 

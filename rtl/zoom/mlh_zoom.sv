@@ -32,7 +32,7 @@ module mlh_zoom
   localparam int COUNT_W = $clog2(NUM_PIXELS + 1);
   localparam int LPIX_USE = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
   localparam int SPAN_W = FINE_BINS_W + 3;  // fine bins << fine width
-  localparam int RANGE_W = COARSE_BINS_W + 7;  // coarse bins << coarse shift
+  localparam int END_W = COARSE_BINS_W + 7;  // coarse bins << coarse shift
 
   typedef logic signed [TIME_W-1:0] time_t;
 
@@ -43,7 +43,7 @@ module mlh_zoom
     time_t [NWIN-1:0]          centre;
     logic [NWIN-1:0][NWIN-1:0] above;      // above[i][j]: centre i > centre j
     logic [SPAN_W-1:0]         span;
-    logic [RANGE_W-1:0]        range_end;
+    logic [END_W-1:0]          range_end;
     time_t                     lo;         // gap of the window in work
     time_t                     hi;
     time_t                     hi_start;
@@ -123,15 +123,15 @@ module mlh_zoom
 
   always_ff @(posedge i_clk) begin
     time_t span;
-    time_t range_end;
+    logic [END_W-1:0] range_end;
     time_t centre;
 
     span      = time_t'(fine_bins) << fine_width;
-    range_end = time_t'(coarse_bins) << (3'd4 + 3'(coarse_width));
+    range_end = END_W'(coarse_bins) << (3'd4 + 3'(coarse_width));
 
     centre_r           <= '0;
     centre_r.span      <= SPAN_W'(span);
-    centre_r.range_end <= RANGE_W'(range_end);
+    centre_r.range_end <= range_end;
     centre_r.lpix      <= cap_r.lpix;
     centre_r.bank      <= cap_bank_r;
     centre_r.parity    <= cap_r.parity;
