@@ -576,20 +576,22 @@ module mlh_peak
   // Fine finish, echo measurement
   // ---------------------------------------------------------------------------
   localparam int SPAN_BINS = 2 * HALF_TAPS + 1;
+  localparam int LOW_W = 16;  // y - R is split at this bit over two steps
+  localparam int HIGH_W = FILT_W - LOW_W;
 
   logic        [          3:0]             fine_step_r;
   block_meta_t                             w_meta_r;
   pass_ctx_t                               w_pass_r;
   index_t                                  w_bin_r;
-  logic        [   FILT_W-1:0]             w_prev_r;
   logic        [   FILT_W-1:0]             w_peak_r;
-  logic        [   FILT_W-1:0]             w_next_r;
+  logic        [          2:0][   LOW_W:0] w_low_r;  // prev, peak, next less R, low part
+  logic        [          2:0][HIGH_W-1:0] w_high_r;
   logic                                    w_above_en_r;
   logic        [SPAN_BINS-1:0][CBIN_W-1:0] w_span_r;
   logic        [SPAN_BINS-1:0]             w_inside_r;
   logic        [2*STORE_W-1:0]             w_above_r;
   logic        [   CBIN_W-1:0]             w_ambient_r;
-  logic        [   FILT_W-1:0]             w_response_r;
+  logic        [   HIGH_W-1:0]             w_response_r;  // high part of R
   logic        [    THR_W-1:0]             w_thr_r;
 
   row_cfg_t                                c_cfg;
@@ -615,12 +617,16 @@ module mlh_peak
       w_meta_r     <= blocks[c_meta_r.slot];
       w_pass_r     <= c_meta_r.pass;
       w_bin_r      <= win_bin_r;
-      w_prev_r     <= win_prev_r;
       w_peak_r     <= win_peak_r;
-      w_next_r     <= win_next_r;
+      w_low_r[0]   <= {1'b0, win_prev_r[LOW_W-1:0]} - {1'b0, fine_response_r[LOW_W-1:0]};
+      w_low_r[1]   <= {1'b0, win_peak_r[LOW_W-1:0]} - {1'b0, fine_response_r[LOW_W-1:0]};
+      w_low_r[2]   <= {1'b0, win_next_r[LOW_W-1:0]} - {1'b0, fine_response_r[LOW_W-1:0]};
+      w_high_r[0]  <= win_prev_r[FILT_W-1:LOW_W];
+      w_high_r[1]  <= win_peak_r[FILT_W-1:LOW_W];
+      w_high_r[2]  <= win_next_r[FILT_W-1:LOW_W];
       w_above_en_r <= peak_above_r;
       w_ambient_r  <= fine_ambient_r;
-      w_response_r <= fine_response_r;
+      w_response_r <= fine_response_r[FILT_W-1:LOW_W];
       w_thr_r      <= fine_thr_r;
       for (int offset = 0; offset < SPAN_BINS; offset++) begin
         index_t bin;
@@ -649,6 +655,17 @@ module mlh_peak
   logic signed [     FILT_W:0]             x_next_r;
   logic                                    x_found_r;
   logic        [          6:0]             above_count;
+  logic signed [     FILT_W:0]             x_diff      [3];
+
+  // y - R in two parts, the low part and its borrow from step 0
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      x_diff[k] = {
+        {1'b0, w_high_r[k]} - {1'b0, w_response_r} - (HIGH_W + 1)'(w_low_r[k][LOW_W]),
+        w_low_r[k][LOW_W-1:0]
+      };
+    end
+  end
 
   always_comb begin
     above_count = '0;
@@ -663,9 +680,9 @@ module mlh_peak
                             ? w_span_r[offset] - w_ambient_r : '0;
     end
     x_width_r <= w_above_en_r ? above_count : '0;
-    x_prev_r  <= $signed({1'b0, w_prev_r}) - $signed({1'b0, w_response_r});
-    x_peak_r  <= $signed({1'b0, w_peak_r}) - $signed({1'b0, w_response_r});
-    x_next_r  <= $signed({1'b0, w_next_r}) - $signed({1'b0, w_response_r});
+    x_prev_r  <= x_diff[0];
+    x_peak_r  <= x_diff[1];
+    x_next_r  <= x_diff[2];
     x_found_r <= THR_W'(w_peak_r) >= w_thr_r;
   end
 
