@@ -27,6 +27,11 @@ cases:
 - a fine window ends while the four-entry measurement queue holds more than
   two measurements, counting those still being computed.
 
+The context of a block (its pixel, window, pixel context and sums) is kept in
+one of two records while its words are in the filter. A block must therefore
+hold at least three words, which every configuration meets (a fine window has
+at least 16 bins).
+
 Both outputs follow the valid/ready handshake and come from small queues
 (two coarse results, four measurements). The coarse results leave in pixel
 order, and the measurements in pixel and window order. Nothing is dropped.

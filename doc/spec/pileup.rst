@@ -22,6 +22,12 @@ high an item appears on ``o_valid`` 31 cycles after the cycle in which it left
 the buffer, which is 32 cycles after it was taken when the buffer was empty.
 Nothing is dropped.
 
+The fields that are constant over a pixel (``lpix``, ``ctx``, the pixel
+context and ``D << G``) are kept once a pixel, in one of eight records, while
+its items are in the pipeline. The first items of two pixels must therefore be
+at least eight items apart, which every readout meets (a pixel holds at least
+64 coarse words or one window of 8 fine words).
+
 A reset empties the pipeline and the input buffer, and the items in them are
 lost. ``o_valid`` and ``o_ready`` are low while ``i_rst_n`` is low, and an item
 can be taken in the first cycle after the reset ends. The first item after a

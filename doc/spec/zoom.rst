@@ -23,9 +23,10 @@ held in flops (28,416 bits in the large build). It stays in flops because bin
 mapping reads an entry for every event in each of the eight banks while the
 lanes and the readout sequencer read others in the same cycle, which one port
 of a macro cannot serve. The coarse counts that the fine pass needs before
-each window are kept in the lanes (section Pile-up Correction, Coarse record). A result is written into the entry given by its own ``parity``,
-its lane and its ``lpix``, and into no other entry, so the set of the other
-parity is never disturbed. The fields written are listed below.
+each window are kept in the lanes (section Pile-up Correction, Coarse record).
+A result is written into the entry given by its own ``parity``, its lane and
+its ``lpix``, and into no other entry, so the set of the other parity is never
+disturbed. The fields written are listed below.
 
 .. table:: Zoom table entry
 
