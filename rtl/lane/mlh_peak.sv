@@ -500,13 +500,17 @@ module mlh_peak
     end
   end
 
-  // coarse result, kept candidates are a prefix of the sorted list
-  logic                 result_valid_r;
-  coarse_result_t       result_r;
-  logic                 cand_full;
-  logic                 cand_empty;
-  logic                 cand_push;
-  logic           [1:0] cand_level;
+  // Coarse result, kept candidates are a prefix of the sorted list. The
+  // result is assembled from the snapshot at the push, which holds still
+  // until then because the next coarse pixel waits for the push.
+  logic                           result_valid_r;
+  logic           [NUM_CANDS-1:0] kept_r;
+  logic           [   CBIN_W-1:0] ambient_r;
+  coarse_result_t                 result;
+  logic                           cand_full;
+  logic                           cand_empty;
+  logic                           cand_push;
+  logic           [          1:0] cand_level;
 
   assign cand_push = result_valid_r && !cand_full;
 
@@ -530,29 +534,36 @@ module mlh_peak
 
   always_ff @(posedge i_clk) begin
     if (eng_done && !eng_done_kind) begin
-      result_r        <= '0;
-      result_r.lpix   <= snap_meta_r.lpix;
-      result_r.parity <= snap_pass_r.parity;
-      result_r.denom  <= snap_meta_r.ctx.denom;
       for (int slot = 0; slot < NUM_CANDS; slot++) begin
-        if (snap_list_r[slot].valid && !snap_meta_r.no_denom
-            && THR_W'(snap_list_r[slot].y) >= eng_thr) begin
-          result_r.cands[slot] <= '{
-              valid: 1'b1,
-              bin: snap_list_r[slot].bin,
-              strength: snap_list_r[slot].y
-          };
-        end
+        kept_r[slot] <= snap_list_r[slot].valid && !snap_meta_r.no_denom
+                        && THR_W'(snap_list_r[slot].y) >= eng_thr;
       end
-      result_r.ambient                <= snap_meta_r.no_denom ? '0 : eng_ambient;
-      result_r.flags.no_denom         <= snap_meta_r.no_denom;
-      result_r.flags.live_clamp       <= snap_meta_r.clamp;
-      result_r.flags.ambient_fallback <= fallback_r && !snap_meta_r.no_denom;
-      result_r.flags.saturated        <= snap_meta_r.ctx.saturated;
-      result_r.flags.discarded        <= snap_meta_r.ctx.discarded;
-      result_r.flags.overrun          <= snap_meta_r.ctx.overrun;
-      result_r.flags.link_err         <= snap_meta_r.ctx.link_err;
+      ambient_r <= snap_meta_r.no_denom ? '0 : eng_ambient;
     end
+  end
+
+  always_comb begin
+    result        = '0;
+    result.lpix   = snap_meta_r.lpix;
+    result.parity = snap_pass_r.parity;
+    result.denom  = snap_meta_r.ctx.denom;
+    for (int slot = 0; slot < NUM_CANDS; slot++) begin
+      if (kept_r[slot]) begin
+        result.cands[slot] = '{
+            valid: 1'b1,
+            bin: snap_list_r[slot].bin,
+            strength: snap_list_r[slot].y
+        };
+      end
+    end
+    result.ambient                = ambient_r;
+    result.flags.no_denom         = snap_meta_r.no_denom;
+    result.flags.live_clamp       = snap_meta_r.clamp;
+    result.flags.ambient_fallback = fallback_r && !snap_meta_r.no_denom;
+    result.flags.saturated        = snap_meta_r.ctx.saturated;
+    result.flags.discarded        = snap_meta_r.ctx.discarded;
+    result.flags.overrun          = snap_meta_r.ctx.overrun;
+    result.flags.link_err         = snap_meta_r.ctx.link_err;
   end
 
   mlh_fifo #(
@@ -562,7 +573,7 @@ module mlh_peak
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (cand_push),
-      .i_data (result_r),
+      .i_data (result),
       .o_full (cand_full),
       .i_pop  (i_cand_ready && !cand_empty),
       .o_data (o_cand),
@@ -820,6 +831,9 @@ module mlh_peak
   a_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_fire_coarse |-> !snap_busy_r)
     else $error("coarse pixel ended while the previous one is pending");
+  a_result_snapshot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid_r |-> snap_busy_r && !c_fire_coarse && !coarse_step_r[2])
+    else $error("coarse snapshot changed before its result was pushed");
   a_fine_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_fire_fine |-> $past(fine_ok_r))
     else $error("window finished before the threshold of its pixel");

@@ -25,6 +25,9 @@ module mlh_peak_filter
 
   localparam int NB = BINS_PER_WORD;
   localparam int PROD_W = CBIN_W + TAP_W;
+  localparam int SPLIT_W = 20;  // the eight products are summed in two parts
+  localparam int LOW_W = SPLIT_W + 3;
+  localparam int HIGH_W = FILT_W - SPLIT_W;
 
   typedef struct packed {
     cbin_item_t item;
@@ -156,9 +159,32 @@ module mlh_peak_filter
   // Shift register of corrected bins
   // ---------------------------------------------------------------------------
   // After word w, bins 2w-7 to 2w+1 are held. Bins before the block repeat bin 0.
-  logic                                 s_valid_r;
-  word_meta_t                           s_meta_r;
-  logic       [NUM_SLOTS:0][CBIN_W-1:0] window_r;
+  logic                                      s_valid_r;
+  word_meta_t                                s_meta_r;
+  logic       [  NUM_SLOTS:0][   CBIN_W-1:0] window_r;
+  logic       [       NB-1:0][NUM_SLOTS-1:0] s_mask_r;  // slots in the template and the block
+
+  // box mask of the word entering the shift register
+  row_cfg_t                                  front_cfg;
+  logic       [NUM_SLOTS-1:0]                front_used;
+  index_t                                    front_bins;
+  index_t                                    front_first_bin;
+  logic       [       NB-1:0][NUM_SLOTS-1:0] front_mask;
+
+  assign front_cfg = i_row_cfg[front_meta.pass.parity];
+  assign front_used = slot_used(front_cfg.num_taps);
+  assign front_bins = block_bins(front_cfg.coarse_bins, front_cfg.fine_bins, front_meta.pass.pass);
+  assign front_first_bin = index_t'((front_meta.index - index_t'(2)) <<< 1);
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        index_t bin;
+        bin = front_first_bin + index_t'(b + slot - SLOT_PRE);
+        front_mask[b][slot] = front_used[slot] && bin >= 0 && bin < front_bins;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,6 +197,7 @@ module mlh_peak_filter
   always_ff @(posedge i_clk) begin
     if (i_en && front_valid) begin
       s_meta_r <= front_meta;
+      s_mask_r <= front_mask;
       if (front_meta.start) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           window_r[slot] <= front_c[0];
@@ -190,20 +217,14 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   row_cfg_t                            s_cfg;
   logic     [NUM_SLOTS-1:0][TAP_W-1:0] s_taps;
-  logic     [NUM_SLOTS-1:0]            s_used;
-  index_t                              s_bins;
-  index_t                              s_first_bin;
 
-  assign s_cfg       = i_row_cfg[s_meta_r.pass.parity];
-  assign s_taps      = slot_taps(s_cfg.taps, s_cfg.num_taps);
-  assign s_used      = slot_used(s_cfg.num_taps);
-  assign s_bins      = block_bins(s_cfg.coarse_bins, s_cfg.fine_bins, s_meta_r.pass.pass);
-  assign s_first_bin = index_t'((s_meta_r.index - index_t'(2)) <<< 1);
+  assign s_cfg  = i_row_cfg[s_meta_r.pass.parity];
+  assign s_taps = slot_taps(s_cfg.taps, s_cfg.num_taps);
 
   logic                                           m_valid_r;
   word_meta_t                                     m_meta_r;
   logic       [NB-1:0][NUM_SLOTS-1:0][PROD_W-1:0] m_prod_r;
-  logic       [NB-1:0][NUM_SLOTS-1:0][CBIN_W-1:0] m_box_r;
+  logic       [NB-1:0][          1:0][ BOX_W-2:0] m_box_r;  // box sum of each half
   logic       [NB-1:0][    CNT_W-1:0]             m_count_r;
   logic       [NB-1:0][   CBIN_W-1:0]             m_c_r;
 
@@ -219,21 +240,21 @@ module mlh_peak_filter
     if (i_en && s_valid_r) begin
       m_meta_r <= s_meta_r;
       for (int b = 0; b < NB; b++) begin
-        logic   [CNT_W-1:0] count;
-        index_t             bin;
+        logic [CNT_W-1:0] count;
+        logic [BOX_W-2:0] box   [2];
         count = '0;
+        box   = '{default: '0};
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          bin = s_first_bin + index_t'(b + slot - SLOT_PRE);
           m_prod_r[b][slot] <= s_taps[slot] * window_r[slot+b];
-          if (s_used[slot] && bin >= 0 && bin < s_bins) begin
-            m_box_r[b][slot] <= window_r[slot+b];
+          if (s_mask_r[b][slot]) begin
+            box[slot/4] = box[slot/4] + (BOX_W - 1)'(window_r[slot+b]);
             count = count + 1'b1;
-          end else begin
-            m_box_r[b][slot] <= '0;
           end
         end
-        m_count_r[b] <= count;
-        m_c_r[b]     <= window_r[SLOT_PRE+b];
+        m_box_r[b][0] <= box[0];
+        m_box_r[b][1] <= box[1];
+        m_count_r[b]  <= count;
+        m_c_r[b]      <= window_r[SLOT_PRE+b];
       end
     end
   end
@@ -241,16 +262,33 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
-  logic                                        a1_valid_r;
-  word_meta_t                                  a1_meta_r;
-  logic       [NB-1:0][       1:0][FILT_W-2:0] a1_prod_r;
-  logic       [NB-1:0][       1:0][ BOX_W-2:0] a1_box_r;
-  logic       [NB-1:0][ CNT_W-1:0]             a1_count_r;
-  logic       [NB-1:0][CBIN_W-1:0]             a1_c_r;
+  // The sum of the products is split at SPLIT_W bits, and the carry of the
+  // low part joins the high part one stage later, to keep both stages short.
+  function automatic logic [LOW_W-1:0] low_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
+    low_sum = '0;
+    for (int term = 0; term < NUM_SLOTS; term++) begin
+      low_sum = low_sum + LOW_W'(prod[term][SPLIT_W-1:0]);
+    end
+  endfunction
 
-  logic                                        a2_valid_r;
-  word_meta_t                                  a2_meta_r;
-  bin_t       [NB-1:0]                         a2_bin_r;
+  function automatic logic [HIGH_W-1:0] high_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
+    high_sum = '0;
+    for (int part = 0; part < NUM_SLOTS; part++) begin
+      high_sum = high_sum + HIGH_W'(prod[part][PROD_W-1:SPLIT_W]);
+    end
+  endfunction
+
+  logic                            a1_valid_r;
+  word_meta_t                      a1_meta_r;
+  logic       [NB-1:0][ LOW_W-1:0] a1_low_r;
+  logic       [NB-1:0][HIGH_W-1:0] a1_high_r;
+  logic       [NB-1:0][ BOX_W-1:0] a1_box_r;
+  logic       [NB-1:0][ CNT_W-1:0] a1_count_r;
+  logic       [NB-1:0][CBIN_W-1:0] a1_c_r;
+
+  logic                            a2_valid_r;
+  word_meta_t                      a2_meta_r;
+  bin_t       [NB-1:0]             a2_bin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,16 +306,9 @@ module mlh_peak_filter
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
       for (int b = 0; b < NB; b++) begin
-        for (int half = 0; half < 2; half++) begin
-          a1_prod_r[b][half] <= (FILT_W - 1)'(m_prod_r[b][4*half])
-                              + (FILT_W - 1)'(m_prod_r[b][4*half+1])
-                              + (FILT_W - 1)'(m_prod_r[b][4*half+2])
-                              + (FILT_W - 1)'(m_prod_r[b][4*half+3]);
-          a1_box_r[b][half]  <= (BOX_W - 1)'(m_box_r[b][4*half])
-                              + (BOX_W - 1)'(m_box_r[b][4*half+1])
-                              + (BOX_W - 1)'(m_box_r[b][4*half+2])
-                              + (BOX_W - 1)'(m_box_r[b][4*half+3]);
-        end
+        a1_box_r[b]  <= BOX_W'(m_box_r[b][0]) + BOX_W'(m_box_r[b][1]);
+        a1_low_r[b]  <= low_sum(m_prod_r[b]);
+        a1_high_r[b] <= high_sum(m_prod_r[b]);
       end
     end
   end
@@ -286,9 +317,11 @@ module mlh_peak_filter
     if (i_en && a1_valid_r) begin
       a2_meta_r <= a1_meta_r;
       for (int b = 0; b < NB; b++) begin
-        a2_bin_r[b].c     <= a1_c_r[b];
-        a2_bin_r[b].y     <= FILT_W'(a1_prod_r[b][0]) + FILT_W'(a1_prod_r[b][1]);
-        a2_bin_r[b].box   <= BOX_W'(a1_box_r[b][0]) + BOX_W'(a1_box_r[b][1]);
+        a2_bin_r[b].c <= a1_c_r[b];
+        a2_bin_r[b].y <= {
+          a1_high_r[b] + HIGH_W'(a1_low_r[b][LOW_W-1:SPLIT_W]), a1_low_r[b][SPLIT_W-1:0]
+        };
+        a2_bin_r[b].box <= a1_box_r[b];
         a2_bin_r[b].count <= a1_count_r[b];
       end
     end
@@ -301,7 +334,7 @@ module mlh_peak_filter
   // fields used only in part
   logic unused_bits;
 
-  assign unused_bits = ^{buf_level, s_cfg};
+  assign unused_bits = ^{buf_level, s_cfg, front_cfg};
 
   // ---------------------------------------------------------------------------
   // Assertions
