@@ -109,5 +109,10 @@ cycles stalled and overlap the readout.
 
 The total of about 9.0 us meets the 15 us target. Of the drain, 2.05 us is the
 window in steps, and the other 3,119 cycles fit the remaining 12.95 us down to
-about 240 MHz. A fine dump of four 64-bin windows is 4,096 beats and keeps the
-row target.
+about 240 MHz.
+
+A fine dump of four 64-bin windows is 4,096 beats, and the readout slows to
+the pace of the DMA, one beat of eight bins a cycle. The 2,048 words then take
+4,096 cycles, which also cover the padding. With the seed wait and the
+pipeline that is 4,477 cycles (9.95 us), and with the largest drain about
+13.1 us, so a row with a fine dump keeps the row target.
