@@ -10,6 +10,7 @@ module mlh_out_fmt_fv
   parameter int NUM_ERR_SRC    = 2,
   parameter int PROGRESS_BOUND = 2 * NUM_PIXELS + 16 + 6,
   parameter int GAP_BOUND      = 6,
+  parameter int ERR_DEPTH      = 16,
 
   // proof groups: 0 stream and framing, 1 records, 2 error events, 3 progress
   parameter logic [3:0] CHECKS = 4'b1111
@@ -18,15 +19,16 @@ module mlh_out_fmt_fv
   input logic i_rst_n,
 
   // formatter inputs
-  input logic                         i_stats_clear,
-  input row_cfg_t   [            1:0] i_row_cfg,
-  input logic                         i_pass_end,
-  input pass_info_t                   i_pass_end_info,
-  input logic                         i_valid,
-  input range_out_t                   i_echo,
-  input logic       [NUM_ERR_SRC-1:0] i_err_valid,
-  input err_event_t [NUM_ERR_SRC-1:0] i_err,
-  input logic                         i_tready,
+  input logic                                         i_stats_clear,
+  input row_cfg_t   [            1:0]                 i_row_cfg,
+  input logic                                         i_pass_end,
+  input pass_info_t                                   i_pass_end_info,
+  input logic                                         i_valid,
+  input range_out_t                                   i_echo,
+  input logic       [NUM_ERR_SRC-1:0]                 i_err_valid,
+  input err_event_t [NUM_ERR_SRC-1:0]                 i_err,
+  input logic       [            1:0][ERR_LOST_W-1:0] i_err_lost,
+  input logic                                         i_tready,
 
   // watch selection
   input logic                           i_watch,
@@ -47,8 +49,8 @@ module mlh_out_fmt_fv
   output logic [15:0] o_errors_checked
 );
 
-  localparam int ERR_DEPTH = 16;
   localparam int LEVEL_W = $clog2(ERR_DEPTH + 1);
+  localparam int ERR_PTR_W = (ERR_DEPTH > 1) ? $clog2(ERR_DEPTH) : 1;
   localparam int SEQ_W = 6;
   localparam int ROWCNT_W = 4;
   localparam int BEAT_W = $clog2(2 * NUM_PIXELS + ERR_DEPTH + 3);
@@ -70,7 +72,8 @@ module mlh_out_fmt_fv
   mlh_out_fmt #(
     .NUM_PIXELS (NUM_PIXELS),
     .NUM_ECHOES (NUM_ECHOES),
-    .NUM_ERR_SRC(NUM_ERR_SRC)
+    .NUM_ERR_SRC(NUM_ERR_SRC),
+    .ERR_DEPTH  (ERR_DEPTH)
   ) u_out_fmt (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -83,6 +86,7 @@ module mlh_out_fmt_fv
     .o_ready            (o_ready),
     .i_err_valid        (i_err_valid),
     .i_err              (i_err),
+    .i_err_lost         (i_err_lost),
     .o_tvalid           (o_tvalid),
     .i_tready           (i_tready),
     .o_tdata            (o_tdata),
@@ -484,8 +488,8 @@ module mlh_out_fmt_fv
   logic                                     row_wr;
   logic       [        1:0]                 row_level;
   logic       [        1:0][   LEVEL_W-1:0] err_level;
-  logic       [        1:0][     SEQ_W-3:0] err_rd;
-  logic       [        1:0][     SEQ_W-3:0] err_wr;
+  logic       [        1:0][ ERR_PTR_W-1:0] err_rd;
+  logic       [        1:0][ ERR_PTR_W-1:0] err_wr;
   err_event_t [        1:0][ ERR_DEPTH-1:0] err_mem;
 
   assign fmt_state    = u_out_fmt.state_r;
@@ -620,8 +624,8 @@ module mlh_out_fmt_fv
     inv_errq = 1'b1;
     for (int parity = 0; parity < 2; parity++) begin
       if ((ref_level_r[parity] > LEVEL_W'(ERR_DEPTH)) || (ref_level[parity] != err_level[parity])
-          || (err_wr[parity] != ref_wr_r[parity][SEQ_W-3:0])
-          || (err_rd[parity] != (SEQ_W - 2)'(ref_rd_r[parity] + SEQ_W'(ref_pop[parity])))
+          || (err_wr[parity] != ERR_PTR_W'(ref_wr_r[parity]))
+          || (err_rd[parity] != ERR_PTR_W'(ref_rd_r[parity] + SEQ_W'(ref_pop[parity])))
           || (SEQ_W'(ref_wr_r[parity] - ref_rd_r[parity]) != SEQ_W'(ref_level_r[parity]))) begin
         inv_errq = 1'b0;
       end
@@ -648,7 +652,7 @@ module mlh_out_fmt_fv
         inv_err_watch = 1'b0;
       end
       if (((offset != '0) || !ref_pop[err_watch_parity_r])
-          && (err_mem[err_watch_parity_r][err_watch_index_r[SEQ_W-3:0]] != err_watch_r)) begin
+          && (err_mem[err_watch_parity_r][ERR_PTR_W'(err_watch_index_r)] != err_watch_r)) begin
         inv_err_watch = 1'b0;
       end
     end
@@ -672,6 +676,34 @@ module mlh_out_fmt_fv
   logic past_valid_r = 1'b0;
   always_ff @(posedge i_clk) begin
     past_valid_r <= 1'b1;
+  end
+
+  // reach of the proof: packets with error records, each stalled at least once
+  logic [1:0] cover_rows_r;
+  logic       cover_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_rows_r  <= '0;
+      cover_stall_r <= 1'b0;
+    end else begin
+      if (stall_q) begin
+        cover_stall_r <= 1'b1;
+      end
+      if (beat_take && is_trailer) begin
+        cover_stall_r <= 1'b0;
+        if (cover_stall_r && (pkt_errors_r != '0) && (cover_rows_r != '1)) begin
+          cover_rows_r <= cover_rows_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (past_valid_r && i_rst_n) begin
+      c_one_row : cover (cover_rows_r == 2'd1);
+      c_two_rows : cover (cover_rows_r == 2'd2);
+    end
   end
 
   // input contract

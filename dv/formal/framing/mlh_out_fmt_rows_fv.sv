@@ -31,6 +31,7 @@ module mlh_out_fmt_rows_fv
   input logic [NUM_ERR_SRC-1:0]      i_err_valid,
   input logic [NUM_ERR_SRC-1:0]      i_err_parity,
   input logic [NUM_ERR_SRC-1:0][1:0] i_err_info,
+  input logic [            1:0]      i_err_lost,
 
   input logic i_tready,
 
@@ -45,10 +46,11 @@ module mlh_out_fmt_rows_fv
   // ===========================================================================
   // Payload bits that the formatter only copies are held at zero, which keeps
   // the proof small. Every control field stays free.
-  row_cfg_t   [            1:0] row_cfg;
-  pass_info_t                   pass_end_info;
-  range_out_t                   item;
-  err_event_t [NUM_ERR_SRC-1:0] err;
+  row_cfg_t   [            1:0]                 row_cfg;
+  pass_info_t                                   pass_end_info;
+  range_out_t                                   item;
+  err_event_t [NUM_ERR_SRC-1:0]                 err;
+  logic       [            1:0][ERR_LOST_W-1:0] err_lost;
 
   always_comb begin
     row_cfg           = '0;
@@ -62,6 +64,9 @@ module mlh_out_fmt_rows_fv
     item.echo         = ECHO_REC_W'(i_echo);
     item.ambient      = AMBIENT_W'(i_ambient);
     item.flags        = pix_flags_t'(i_flags);
+    for (int parity = 0; parity < 2; parity++) begin
+      err_lost[parity] = ERR_LOST_W'(i_err_lost[parity]);
+    end
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
       err[src]        = '0;
       err[src].source = ERR_SRC_ROUTER;
@@ -100,6 +105,7 @@ module mlh_out_fmt_rows_fv
     .i_echo             (item),
     .i_err_valid        (i_err_valid),
     .i_err              (err),
+    .i_err_lost         (err_lost),
     .i_tready           (i_tready),
     .i_watch            (i_watch),
     .i_err_watch        (i_err_watch),
@@ -114,51 +120,5 @@ module mlh_out_fmt_rows_fv
     .o_records_checked  (records_checked),
     .o_errors_checked   (errors_checked)
   );
-
-  // ===========================================================================
-  // Reach of the depth
-  // ===========================================================================
-  // Two packets that each carry an error record, with a stalled beat in each.
-  logic [1:0] err_packets_r;
-  logic [1:0] stalled_packets_r;
-  logic       packet_errors_r;
-  logic       packet_stall_r;
-  logic       trailer_take;
-
-  assign trailer_take = tvalid && i_tready && tlast;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_packets_r     <= '0;
-      stalled_packets_r <= '0;
-      packet_errors_r   <= 1'b0;
-      packet_stall_r    <= 1'b0;
-    end else begin
-      if (tvalid && i_tready && (tdata[127:124] == 4'hE)) begin
-        packet_errors_r <= 1'b1;
-      end
-      if (tvalid && !i_tready) begin
-        packet_stall_r <= 1'b1;
-      end
-      if (trailer_take) begin
-        packet_errors_r <= 1'b0;
-        packet_stall_r  <= 1'b0;
-        if (packet_errors_r && (err_packets_r != '1)) begin
-          err_packets_r <= err_packets_r + 1'b1;
-        end
-        if (packet_stall_r && (stalled_packets_r != '1)) begin
-          stalled_packets_r <= stalled_packets_r + 1'b1;
-        end
-      end
-    end
-  end
-
-`ifdef FORMAL
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      c_two_rows : cover ((err_packets_r == 2'd2) && (stalled_packets_r == 2'd2));
-    end
-  end
-`endif
 
 endmodule
