@@ -318,28 +318,33 @@ state (a retired tag is IDLE, a port-down marking leaves the discarded bit
 set).
 
 The formal job (``dv/formal/router/router.sby``, started from the repository
-root) checks ``mlh_crossbar`` with 2 ports, 2-entry port FIFOs and 2-entry bank
-queues, by bounded model checking to a depth of 12 cycles from reset. Every
-push carries a sequence number of its port in its corrected time, and the
-checker proves the properties below. Each task of the job proves one group.
+root) checks the whole ``mlh_router`` (admission, port FIFOs, crossbar and
+bank queues) with 2 ports, 16 pixels, 2-entry port FIFOs and 4-entry bank
+queues. Shots are fired and retired by tag in the harness, and thresholds,
+the first flag, port down, the valid-shot bit of each retire and every bank
+ready are free inputs. A watched event and a tracked pixel-shot are picked by
+free inputs. The properties below are proved by k-induction with a depth of
+2, so they hold after any number of cycles.
 
 .. table:: Formal properties
 
-   ================  ==================================================================
-   Property          Statement
-   ================  ==================================================================
-   ``p_order``       per port and bank, events leave in push order, each one pushed
-                     before and none twice
-   ``p_watch``       a watched event leaves unchanged
-   ``p_watch_lost``  no later event of the watched event's port and bank leaves before it
-   ``p_drain``       with no push and every bank ready for 8 cycles, every pushed event
-                     has left
-   ================  ==================================================================
+   ==============  ==================================================================
+   Property        Statement
+   ==============  ==================================================================
+   ``p_watch``     the watched event leaves once, unchanged and from its own bank,
+                   and only if it was not dropped at admission or by an overrun
+   ``p_overtake``  no later event of its port leaves its bank before it
+   ``p_drain``     after 13 cycles without events and with every bank ready, every
+                   presented event has left or raised its one in-flight decrement
+   ``p_whole``     at a valid retire, the tracked pixel's discard count rises by one
+                   exactly when an event of the pixel-shot was dropped or its port
+                   went down, and a discarded pixel-shot delivered no event unless
+                   its port went down
+   ``p_once``      no discard count rises by more than one at a retire
+   ==============  ==================================================================
 
-The watched event is any pushed event, picked by a free input. Reset is held
-in the first cycle only. The events use two pixels in each of banks 0 and 1
-per port, which shortens the proof, and the other banks have the same
-logic. The same checker runs in the simulator with concurrent assertions
-(``rt_fv_sim``). The step from admission to the port FIFO (every event is
-delivered, discarded or lost to an overrun, exactly once) is checked in
-simulation only, by the reference model of the router testbench.
+The delivery properties use local pixels 0 and 1 of each port, which are
+banks 0 and 1 for both ports, and the other banks have the same logic. The
+discard properties take every pixel and tag. Link errors, error events and
+statistics are outside the proof. The same properties and their invariants run
+in the simulator as concurrent assertions (``rt_fv_sim``).
