@@ -1,5 +1,5 @@
 // =============================================================================
-// mlh_model_pkg.sv : transaction model of rows, bins and records
+// mlh_model_pkg.sv : transaction model of the block and its scoreboard
 // =============================================================================
 
 package mlh_model_pkg;
@@ -7,6 +7,7 @@ package mlh_model_pkg;
   timeunit 1ns; timeprecision 1ps;
 
   import mlh_tb_pkg::*;
+  import mlh_lane_model_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Register map
@@ -37,6 +38,20 @@ package mlh_model_pkg;
   localparam logic [11:0] REG_STATS = 12'h600;
   localparam logic [11:0] REG_CAL = 12'h800;
 
+  localparam logic [11:0] ROW_REGS[11] = '{
+      REG_ROW_COARSE,
+      REG_ROW_FINE,
+      REG_ROW_TIMING,
+      REG_ROW_REF,
+      REG_ROW_SHOT,
+      REG_ROW_PILEUP,
+      REG_ROW_AMBIENT,
+      REG_ROW_PEAK,
+      REG_ROW_TAPS_LO,
+      REG_ROW_TAPS_HI,
+      REG_ROW_DUMP
+  };
+
   localparam logic [31:0] ID_VALUE = 32'h4D4C4801;
 
   localparam int CTRL_RUN_START = 0;
@@ -49,6 +64,15 @@ package mlh_model_pkg;
   localparam int STATUS_COMMIT_PENDING = 2;
   localparam int STATUS_COMMIT_REFUSED = 3;
 
+  localparam int NUM_STAT_SLOTS = 96;
+  localparam int STAT_P_SINGLE = 0;
+  localparam int STAT_P_MULTI = 1;
+  localparam int STAT_P_SLIP = 2;
+  localparam int STAT_P_DOWN = 3;
+  localparam int STAT_P_PRBS_SINGLE = 4;
+  localparam int STAT_P_PRBS_MULTI = 5;
+  localparam int STAT_P_OVERRUN = 6;
+  localparam int STAT_P_DOWN_SHOTS = 7;
   localparam int STAT_SHOTS = 64;
   localparam int STAT_INVALID_SHOTS = 65;
   localparam int STAT_STRAY_STROBES = 66;
@@ -59,10 +83,22 @@ package mlh_model_pkg;
   localparam int STAT_SATURATIONS = 71;
   localparam int STAT_BINNED = 72;
   localparam int STAT_ROWS = 73;
+  localparam int STAT_ERR_DROPPED = 74;
   localparam int STAT_DMA_ERRORS = 75;
+  localparam int STAT_INVALID_EVENTS = 76;
+  localparam int STAT_ECHOES = 77;
+
+  localparam int IRQ_ROW_DONE = 0;
+  localparam int IRQ_RUN_DONE = 1;
+  localparam int IRQ_COMMIT_REFUSED = 2;
+  localparam int IRQ_COMMIT_DONE = 3;
+  localparam int IRQ_PORT_DOWN = 4;
+  localparam int IRQ_ERR_OVERFLOW = 5;
+  localparam int IRQ_DMA_ERROR = 6;
+  localparam int IRQ_OVERRUN = 7;
 
   // ---------------------------------------------------------------------------
-  // Stream beats
+  // Stream beats and error sources
   // ---------------------------------------------------------------------------
   localparam logic [3:0] BEAT_HEADER = 4'hA;
   localparam logic [3:0] BEAT_ERROR = 4'hE;
@@ -77,7 +113,25 @@ package mlh_model_pkg;
   localparam int FLAG_LINK_ERR = 1;
   localparam int FLAG_TRUNCATED = 0;
 
+  localparam int SRC_RX = 1;
+  localparam int SRC_SEQ = 2;
+  localparam int SRC_ROUTER = 3;
+  localparam int SRC_LANE = 5;
+  localparam int SRC_DMA = 8;
+
   localparam int COUNT_MAX = 4095;
+  localparam int TOT_SUM_MAX = 4194303;
+  localparam int ERR_QUEUE_DEPTH = 16;
+
+  // Pipeline offsets from the pins, in cycles. The spec gives the lookup two
+  // cycles after the lower half and the router two cycles after the lookup;
+  // the others are the nominal ones, and the model reports any decision that
+  // falls within MARGIN cycles of them.
+  localparam int LOOKUP_DELAY = 2;
+  localparam int ROUTER_DELAY = 2;
+  localparam int DOWN_DELAY = 3;
+  localparam int ROW_START_LEAD = 3;
+  localparam int MARGIN = 4;
 
   // ---------------------------------------------------------------------------
   // Row set
@@ -95,12 +149,13 @@ package mlh_model_pkg;
     int ref_timeout            = 64;
     int ref_limit              = 1024;
     int dither_mask            = 255;
-    int queue_threshold        = 32;
+    int queue_threshold        = 48;
     int coarse_spads_log2      = 0;
     int fine_spads_log2        = 0;
     int fine_dead_span         = 0;
     int coarse_dead_span       = 0;
     int ambient_min_bins       = 32;
+    int min_signal             = 0;
     int num_taps               = 3;
     bit interp_parabola        = 1'b0;
     int k_thresh               = 1024;
@@ -138,6 +193,7 @@ package mlh_model_pkg;
       c.fine_dead_span = fine_dead_span;
       c.coarse_dead_span = coarse_dead_span;
       c.ambient_min_bins = ambient_min_bins;
+      c.min_signal = min_signal;
       c.num_taps = num_taps;
       c.interp_parabola = interp_parabola;
       c.k_thresh = k_thresh;
@@ -172,7 +228,7 @@ package mlh_model_pkg;
           1'b0,
           3'(coarse_spads_log2)
         };
-        REG_ROW_AMBIENT: return {22'd0, 10'(ambient_min_bins)};
+        REG_ROW_AMBIENT: return {16'(min_signal), 6'd0, 10'(ambient_min_bins)};
         REG_ROW_PEAK: return {16'(k_thresh), 7'd0, interp_parabola, 4'd0, 4'(num_taps)};
         REG_ROW_TAPS_LO: return {8'(taps[3]), 8'(taps[2]), 8'(taps[1]), 8'(taps[0])};
         REG_ROW_TAPS_HI: return {8'(taps[7]), 8'(taps[6]), 8'(taps[5]), 8'(taps[4])};
@@ -181,16 +237,79 @@ package mlh_model_pkg;
       endcase
     endfunction
 
+    // fields of one written row register word
+    function void set_word(logic [11:0] addr, logic [31:0] w);
+      case (addr)
+        REG_ROW_COARSE: begin
+          coarse_bins  = int'(w[9:0]);
+          coarse_width = int'(w[13:12]);
+          coarse_shots = int'(w[26:16]);
+        end
+        REG_ROW_FINE: begin
+          fine_bins   = int'(w[6:0]);
+          fine_width  = int'(w[9:8]);
+          num_windows = int'(w[14:12]);
+          fine_shots  = int'(w[26:16]);
+        end
+        REG_ROW_TIMING: begin
+          shot_period = int'(w[15:0]);
+          retire_time = int'(w[31:16]);
+        end
+        REG_ROW_REF: begin
+          ref_timeout = int'(w[15:0]);
+          ref_limit   = int'(w[30:16]);
+        end
+        REG_ROW_SHOT: begin
+          dither_mask     = int'(w[7:0]);
+          queue_threshold = int'(w[13:8]);
+        end
+        REG_ROW_PILEUP: begin
+          coarse_spads_log2 = int'(w[2:0]);
+          fine_spads_log2   = int'(w[6:4]);
+          fine_dead_span    = int'(w[14:8]);
+          coarse_dead_span  = int'(w[25:16]);
+        end
+        REG_ROW_AMBIENT: begin
+          ambient_min_bins = int'(w[9:0]);
+          min_signal       = int'(w[31:16]);
+        end
+        REG_ROW_PEAK: begin
+          num_taps        = int'(w[3:0]);
+          interp_parabola = w[8];
+          k_thresh        = int'(w[31:16]);
+        end
+        REG_ROW_TAPS_LO: for (int k = 0; k < 4; k++) taps[k] = int'(w[8*k+:8]);
+        REG_ROW_TAPS_HI: for (int k = 0; k < 4; k++) taps[4+k] = int'(w[8*k+:8]);
+        REG_ROW_DUMP: begin
+          dump_coarse = w[0];
+          dump_fine   = w[1];
+        end
+        default: ;
+      endcase
+    endfunction
+
     function int coarse_step();
       return 16 << coarse_width;
     endfunction
 
+    function int coarse_count();
+      return (coarse_bins > 512) ? 512 : coarse_bins;
+    endfunction
+
+    function int fine_count();
+      return (fine_bins > 64) ? 64 : fine_bins;
+    endfunction
+
+    function int windows();
+      return (num_windows > 4) ? 4 : num_windows;
+    endfunction
+
     function int coarse_range();
-      return ((coarse_bins > 512) ? 512 : coarse_bins) << (4 + coarse_width);
+      return coarse_count() << (4 + coarse_width);
     endfunction
 
     function int fine_span();
-      return ((fine_bins > 64) ? 64 : fine_bins) << fine_width;
+      return fine_count() << fine_width;
     endfunction
 
     function int cal_max();
@@ -226,6 +345,28 @@ package mlh_model_pkg;
       steps = real'((coarse_bins << (4 + coarse_width)) + dither_mask + ref_limit + cal_max());
       return int'($ceil(steps / STEPS_PER_CYCLE)) + link_latency + 4 + 2 * (184 + 48);
     endfunction
+
+    function mlh_lane_cfg lane();
+      mlh_lane_cfg l;
+      l                   = new();
+      l.coarse_bins       = coarse_count();
+      l.coarse_width      = coarse_width;
+      l.fine_bins         = fine_count();
+      l.fine_width        = fine_width;
+      l.num_windows       = num_windows;
+      l.coarse_spads_log2 = coarse_spads_log2;
+      l.fine_spads_log2   = fine_spads_log2;
+      l.coarse_dead_span  = coarse_dead_span;
+      l.fine_dead_span    = fine_dead_span;
+      l.ambient_min_bins  = ambient_min_bins;
+      l.min_signal        = min_signal;
+      l.num_taps          = num_taps;
+      l.taps              = taps;
+      l.k_thresh          = k_thresh;
+      l.interp_parabola   = interp_parabola;
+      l.walk              = walk;
+      return l;
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -244,104 +385,1234 @@ package mlh_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Pin records
+  // ---------------------------------------------------------------------------
+  // Every record carries the cycle in which the signal was high, counted as
+  // the testbench cycle counters count the edge that samples it.
+  typedef struct {
+    longint      cycle;
+    int          port;
+    bit          seg;
+    logic [15:0] data;
+    bit          parity;
+  } pin_half_t;
+
+  typedef struct {
+    longint cycle;
+    int     ref_time;
+  } pin_strobe_t;
+
+  typedef struct {
+    longint cycle;
+    int     dither;
+  } pin_fire_t;
+
+  typedef struct {
+    longint      cycle;
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+    bit          slverr;
+    logic [31:0] rdata;
+  } pin_apb_t;
+
+  typedef struct {
+    longint       cycle;
+    logic [3:0]   id;
+    logic [31:0]  addr;
+    int           beats;
+    logic [1:0]   resp;
+    longint       b_cycle;
+    logic [127:0] data[16];
+    logic [15:0]  strb[16];
+  } pin_burst_t;
+
+  class mlh_pin_log;
+    pin_half_t   halves   [$];
+    pin_strobe_t strobes  [$];
+    pin_fire_t   fires    [$];
+    pin_apb_t    apb      [$];
+    pin_burst_t  bursts   [$];
+    longint      reset_end     = 0;
+
+    function void clear(longint cycle);
+      halves.delete();
+      strobes.delete();
+      fires.delete();
+      apb.delete();
+      bursts.delete();
+      reset_end = cycle;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Error record
+  // ---------------------------------------------------------------------------
+  class mlh_err_rec;
+    longint        cycle;
+    int            source;
+    int            code;
+    int            parity;
+    bit            pixel_ok;
+    int            pixel;
+    int            unit;
+    logic   [31:0] info;
+    bit            loose;  // presented within MARGIN cycles of a packet's snapshot
+
+    function new(longint cycle, int source, int code, int parity, int unit, logic [31:0] info,
+                 bit pixel_ok = 1'b0, int pixel = 0);
+      this.cycle    = cycle;
+      this.source   = source;
+      this.code     = code;
+      this.parity   = parity;
+      this.unit     = unit;
+      this.info     = info;
+      this.pixel_ok = pixel_ok;
+      this.pixel    = pixel;
+      this.loose    = 1'b0;
+    endfunction
+
+    function logic [127:0] beat();
+      logic [127:0] b;
+      b          = '0;
+      b[127:124] = BEAT_ERROR;
+      b[123:120] = 4'(source);
+      b[119:112] = 8'(code);
+      b[111:105] = 7'(pixel);
+      b[104]     = pixel_ok;
+      b[103:96]  = 8'(unit);
+      b[95:64]   = info;
+      return b;
+    endfunction
+
+    function string name();
+      return $sformatf(
+          "source %0d code %0d unit %0d info 0x%0h parity %0d cycle %0d",
+          source,
+          code,
+          unit,
+          info,
+          parity,
+          cycle
+      );
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Register block
+  // ---------------------------------------------------------------------------
+  // Replays the APB transfers seen at the pins against the shadow set, the
+  // commit states and the two active sets, one row start at a time.
+  class mlh_reg_model;
+    int                num_pixels;
+    int                num_ports;
+    int                num_echoes;
+    mlh_row_cfg        shadow;
+    mlh_row_cfg        active             [2];
+    mlh_row_cfg        checked;
+    pin_apb_t          apb                [$];
+    int                next;
+
+    // commit state, cycles of the check and of the pending state
+    bit                checking;
+    bit                pending;
+    longint            check_start;
+    longint            check_end;
+    int                rules_seen;
+    int                commit_rules;
+    bit                commit_refused;
+    int                commit_row;
+    longint            commit_start_cycle;
+
+    // global settings with the cycle they take effect
+    longint            link_cycle         [$];
+    logic       [31:0] link_value         [$];
+    int                row_count;
+    logic       [31:0] dma_base;
+    longint            run_start_cycle;
+    longint            stats_clear_cycle;
+
+    // expected answers and interrupt events
+    int                slverr_errors;
+    string             slverr_notes       [$];
+    longint            irq_set            [8] [$];
+    longint            irq_clear          [8] [$];
+    int                ambiguous;
+
+    function new(int num_pixels, int num_ports, int num_echoes);
+      this.num_pixels = num_pixels;
+      this.num_ports  = num_ports;
+      this.num_echoes = num_echoes;
+    endfunction
+
+    function void reset(ref pin_apb_t log[$]);
+      shadow            = new(num_pixels, num_echoes);
+      active[0]         = shadow.copy();
+      active[1]         = shadow.copy();
+      checked           = null;
+      apb               = log;
+      next              = 0;
+      checking          = 1'b0;
+      pending           = 1'b0;
+      commit_rules      = 0;
+      commit_refused    = 1'b0;
+      commit_row        = 0;
+      row_count         = 0;
+      dma_base          = '0;
+      run_start_cycle   = -1;
+      stats_clear_cycle = -1;
+      slverr_errors     = 0;
+      ambiguous         = 0;
+      link_cycle.delete();
+      link_value.delete();
+      link_cycle.push_back(0);
+      link_value.push_back(32'h0020_0800);
+      foreach (irq_set[i]) begin
+        irq_set[i].delete();
+        irq_clear[i].delete();
+      end
+      slverr_notes.delete();
+    endfunction
+
+    function bit mapped(logic [11:0] a);
+      if (a[1:0] != 0) return 1'b0;
+      if (a <= REG_GLB_DMA_BASE) return 1'b1;
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) return 1'b1;
+      if (a >= REG_WALK && a < REG_WALK + 12'h100) return 1'b1;
+      if (a >= REG_STATS && a < REG_STATS + 12'(4 * NUM_STAT_SLOTS)) return 1'b1;
+      if (a >= REG_CAL && int'(a) < int'(REG_CAL) + 4 * num_pixels) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit read_only(logic [11:0] a);
+      return a == REG_ID || a == REG_BUILD || a == REG_STATUS || a == REG_COMMIT_RULES
+          || a == REG_COMMIT_ROW || (a >= REG_STATS && a < REG_STATS + 12'(4 * NUM_STAT_SLOTS));
+    endfunction
+
+    function bit shadow_reg(logic [11:0] a);
+      return (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) || (a >= REG_WALK && a < REG_WALK + 12'h100)
+          || (a >= REG_CAL);
+    endfunction
+
+    // commit state at the start of cycle c
+    function void settle(longint c);
+      if (checking && c > check_end) begin
+        checking = 1'b0;
+        if (rules_seen != 0) begin
+          commit_refused = 1'b1;
+          commit_rules   = rules_seen;
+          irq_set[IRQ_COMMIT_REFUSED].push_back(check_end);
+        end else begin
+          pending = 1'b1;
+        end
+      end
+    endfunction
+
+    function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+      logic [31:0] w;
+      w = old;
+      for (int b = 0; b < 4; b++) if (strb[b]) w[8*b+:8] = data[8*b+:8];
+      return w;
+    endfunction
+
+    // one transfer, completed in cycle t.cycle
+    function void transfer(pin_apb_t t);
+      bit          refuse;
+      logic [11:0] a;
+      a = t.addr;
+      settle(t.cycle);
+      refuse = !mapped(a);
+      if (t.write) begin
+        if (read_only(a)) refuse = 1'b1;
+        if ((checking || pending) && shadow_reg(a)) refuse = 1'b1;
+        if ((checking || pending) && a == REG_CTRL && t.strb[0] && t.wdata[CTRL_COMMIT])
+          refuse = 1'b1;
+      end
+      if (refuse != t.slverr) begin
+        slverr_errors++;
+        slverr_notes.push_back($sformatf(
+                               "%s of 0x%03h in cycle %0d: PSLVERR %0d expected, %0d seen",
+                               t.write ? "write" : "read",
+                               a,
+                               t.cycle,
+                               refuse,
+                               t.slverr
+                               ));
+      end
+      if (!t.write || refuse) return;
+
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) begin
+        shadow.set_word(a, merge(shadow.word(a), t.wdata, t.strb));
+      end else if (a >= REG_WALK && a < REG_WALK + 12'h100) begin
+        logic [15:0] old;
+        int          i;
+        i   = int'(a - REG_WALK) / 4;
+        old = 16'(shadow.walk[i]);
+        if (t.strb[0]) old[7:0] = t.wdata[7:0];
+        if (t.strb[1]) old[15:8] = t.wdata[15:8];
+        shadow.walk[i] = int'($signed(old));
+      end else if (a >= REG_CAL) begin
+        logic [11:0] old;
+        int          i;
+        i   = int'(a - REG_CAL) / 4;
+        old = 12'(shadow.cal[i]);
+        if (t.strb[0]) old[7:0] = t.wdata[7:0];
+        if (t.strb[1]) old[11:8] = t.wdata[11:8];
+        shadow.cal[i] = int'($signed(old));
+      end else begin
+        case (a)
+          REG_CTRL: begin
+            if (t.strb[0] && t.wdata[CTRL_RUN_START] && run_start_cycle < 0)
+              run_start_cycle = t.cycle + 1;
+            if (t.strb[0] && t.wdata[CTRL_STATS_CLEAR]) stats_clear_cycle = t.cycle + 1;
+            if (t.strb[0] && t.wdata[CTRL_COMMIT]) begin
+              checking           = 1'b1;
+              check_start        = t.cycle + 1;
+              check_end          = t.cycle + num_pixels + 4;
+              commit_start_cycle = t.cycle;
+              commit_refused     = 1'b0;
+              commit_rules       = 0;
+              checked            = shadow.copy();
+              rules_seen         = checked.rules(num_echoes);
+            end
+          end
+          REG_IRQ_STATUS: begin
+            for (int b = 0; b < 8; b++)
+            if (t.strb[0] && t.wdata[b]) irq_clear[b].push_back(t.cycle);
+          end
+          REG_GLB_LINK: begin
+            link_cycle.push_back(t.cycle + 1);
+            link_value.push_back(merge(link_value[$], t.wdata, t.strb));
+          end
+          REG_GLB_ROWS: row_count = int'(merge(32'(row_count), t.wdata, t.strb) & 32'hffff);
+          REG_GLB_DMA_BASE: dma_base = merge(dma_base, t.wdata, t.strb) & 32'hffff_fff0;
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // every transfer that completed before cycle c
+    function void advance(longint c);
+      while (next < apb.size() && apb[next].cycle < c) begin
+        transfer(apb[next]);
+        next++;
+      end
+      settle(c);
+    endfunction
+
+    // active set loaded by the row start in cycle c
+    function mlh_row_cfg row_start(int row, longint c);
+      int parity;
+      advance(c);
+      parity = row % 2;
+      if (checking && check_end + 1 >= c - MARGIN) ambiguous++;
+      if (pending && check_end + 1 >= c - MARGIN) ambiguous++;
+      if (pending) begin
+        active[parity] = checked.copy();
+        pending        = 1'b0;
+        commit_row     = row;
+        irq_set[IRQ_COMMIT_DONE].push_back(c);
+      end else begin
+        active[parity] = active[1-parity].copy();
+      end
+      return active[parity];
+    endfunction
+
+    function logic [31:0] glb_link(longint c);
+      logic [31:0] v;
+      v = link_value[0];
+      foreach (link_cycle[i]) if (link_cycle[i] <= c) v = link_value[i];
+      return v;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Event receiver of one port
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    RX_EXPECT_UPPER,
+    RX_EXPECT_LOWER,
+    RX_DROP_LOWER
+  } rx_state_e;
+
+  typedef struct {
+    longint      cycle;  // lower half on the port
+    int          port;
+    logic [31:0] word;
+  } rx_event_t;
+
+  typedef struct {
+    longint cycle;
+    int     pixel;
+  } rx_pulse_t;
+
+  class mlh_rx_model;
+    int               port;
+    int               num_pixels;
+    rx_state_e        state;
+    logic      [15:0] held;
+    bit               up;
+    int               err_run;
+    int               good_run;
+    bit               prbs;
+    bit               seeded;
+    logic      [14:0] prbs_state;
+    int               prbs_bad_run;
+
+    int               single;
+    int               multi;
+    int               slip;
+    int               down;
+    int               prbs_single;
+    int               prbs_multi;
+
+    rx_event_t        forwarded    [$];
+    rx_pulse_t        pulses       [$];
+    longint           down_at      [$];
+    longint           up_at        [$];
+
+    function new(int port, int num_pixels);
+      this.port       = port;
+      this.num_pixels = num_pixels;
+      state           = RX_EXPECT_UPPER;
+      up              = 1'b1;
+      err_run         = 0;
+      good_run        = 0;
+      prbs            = 1'b0;
+      seeded          = 1'b0;
+      prbs_bad_run    = 0;
+      single          = 0;
+      multi           = 0;
+      slip            = 0;
+      down            = 0;
+      prbs_single     = 0;
+      prbs_multi      = 0;
+    endfunction
+
+    function bit own(int pixel);
+      return pixel < num_pixels && pixel / TB_PIX_PER_PORT == port;
+    endfunction
+
+    function void link(longint c, bit error, logic [31:0] glb);
+      int limit;
+      int recover;
+      limit   = int'(glb[15:8]);
+      recover = (glb[23:16] == 0) ? 1 : int'(glb[23:16]);
+      if (up) begin
+        if (error) begin
+          err_run++;
+          if (limit != 0 && err_run >= limit) begin
+            up       = 1'b0;
+            err_run  = 0;
+            good_run = 0;
+            down++;
+            down_at.push_back(c);
+          end
+        end else err_run = 0;
+      end else begin
+        if (error) good_run = 0;
+        else begin
+          good_run++;
+          if (good_run >= recover) begin
+            up       = 1'b1;
+            err_run  = 0;
+            good_run = 0;
+            up_at.push_back(c);
+          end
+        end
+      end
+    endfunction
+
+    function void drop_held(longint c);
+      int pixel;
+      pixel = int'(held[15:9]);
+      if (own(pixel)) pulses.push_back('{c, pixel});
+    endfunction
+
+    function void half(pin_half_t h, logic [31:0] glb);
+      bit good;
+      bit mode;
+      mode = glb[0];
+      if (mode != prbs) begin
+        prbs   = mode;
+        state  = RX_EXPECT_UPPER;
+        seeded = 1'b0;
+      end
+
+      if (prbs) begin
+        logic [15:0] predicted;
+        int          diff;
+        if (!seeded) begin
+          seeded       = 1'b1;
+          prbs_state   = h.data[14:0];
+          prbs_bad_run = 0;
+          return;
+        end
+        prbs_state = prbs15_next(prbs_state, predicted);
+        diff       = $countones(h.data ^ predicted) + ((^predicted) != h.parity);
+        if (diff == 1) begin
+          single++;
+          prbs_single++;
+        end else if (diff > 1) begin
+          multi++;
+          prbs_multi++;
+        end
+        link(h.cycle, diff != 0, glb);
+        prbs_bad_run = (diff != 0) ? prbs_bad_run + 1 : 0;
+        if (prbs_bad_run >= 4) seeded = 1'b0;
+        return;
+      end
+
+      good = ((^h.data) ^ h.parity) == 1'b0;
+      case (state)
+        RX_EXPECT_UPPER: begin
+          if (!h.seg && good) begin
+            held  = h.data;
+            state = RX_EXPECT_LOWER;
+          end else if (!h.seg) begin
+            single++;
+            link(h.cycle, 1'b1, glb);
+            state = RX_DROP_LOWER;
+          end else if (good) begin
+            slip++;
+            link(h.cycle, 1'b1, glb);
+          end else begin
+            single++;
+            link(h.cycle, 1'b1, glb);
+          end
+        end
+        RX_EXPECT_LOWER: begin
+          if (h.seg && good) begin
+            logic [31:0] w;
+            int          pixel;
+            w     = {held, h.data};
+            pixel = int'(w[31:25]);
+            state = RX_EXPECT_UPPER;
+            if (pixel / TB_PIX_PER_PORT != port) begin
+              multi++;
+              link(h.cycle, 1'b1, glb);
+            end else begin
+              if (up) forwarded.push_back('{h.cycle, port, w});
+              link(h.cycle, 1'b0, glb);
+            end
+          end else if (h.seg) begin
+            single++;
+            drop_held(h.cycle);
+            link(h.cycle, 1'b1, glb);
+            state = RX_EXPECT_UPPER;
+          end else if (good) begin
+            slip++;
+            drop_held(h.cycle);
+            link(h.cycle, 1'b1, glb);
+            held = h.data;
+          end else begin
+            single++;
+            drop_held(h.cycle);
+            link(h.cycle, 1'b1, glb);
+            state = RX_DROP_LOWER;
+          end
+        end
+        default: begin
+          if (h.seg) state = RX_EXPECT_UPPER;
+          else if (good) begin
+            held  = h.data;
+            state = RX_EXPECT_LOWER;
+          end else begin
+            single++;
+            link(h.cycle, 1'b1, glb);
+          end
+        end
+      endcase
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Shot
+  // ---------------------------------------------------------------------------
+  class mlh_shot;
+    int     index;
+    int     tag;
+    longint fire;
+    int     dither;
+    int     row;
+    int     pass;
+    int     parity;
+    int     retire;  // retire time, cycles
+    int     timeout;
+    int     ref_limit;
+    bit     has_strobe;
+    longint strobe;
+    int     ref_time;
+    bit     invalid;
+    longint invalid_at;
+    int     reason;
+
+    function longint last_live();
+      return fire + retire - 1;
+    endfunction
+
+    function bit valid();
+      return !invalid;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Row of the model
   // ---------------------------------------------------------------------------
   class mlh_row;
-    int         number;
-    mlh_row_cfg cfg;
-    int         first_shot;
-    int         coarse_valid;
-    int         fine_valid;
-    int         coarse_hist      [] [];
-    int         coarse_oow       [];
-    int         fine_events      [] [$ ];
-    int         fine_tot         [] [$ ];
-    bit         saturated        [];
-    int         fine_start       [] [];
-    bit         fine_found       [] [];
-    longint     last_coarse_fire;
-    longint     last_fine_fire;
-    longint     first_fine_fire;
+    int                     number;
+    int                     parity;
+    mlh_row_cfg             cfg;
+    int                     first_shot;
+    int                     shots       [ 2];
+    int                     valid       [ 2];
+    longint                 pass_start  [ 2];
+    longint                 first_fire  [ 2];
+    longint                 last_fire   [ 2];
+    int                     fired       [ 2];
+
+    // per pass and pixel
+    int                     hist        [ ]  [LM_COARSE_BINS];
+    int                     fine        [ ]  [    LM_WINDOWS] [LM_FINE_BINS];
+    int                     tot_sum     [ ]  [    LM_WINDOWS];
+    int                     discards    [ 2] [            ];
+    bit                     saturated   [ 2] [            ];
+    bit                     link_err    [ 2] [            ];
+    bit                     overrun     [ 2] [            ];
+    int                     denom       [ 2] [            ];
+
+    // lanes and record
+    mlh_lane_coarse         zoom        [];
+    mlh_lane_record         record      [];
+    int                     found_items;
+    logic           [127:0] rec0        [];
+    logic           [127:0] rec1        [];
 
     function new(int number, mlh_row_cfg cfg, int num_pixels, int first_shot);
       this.number     = number;
+      this.parity     = number % 2;
       this.cfg        = cfg;
       this.first_shot = first_shot;
-      coarse_hist     = new[num_pixels];
-      coarse_oow      = new[num_pixels];
-      fine_events     = new[num_pixels];
-      fine_tot        = new[num_pixels];
-      saturated       = new[num_pixels];
-      fine_start      = new[num_pixels];
-      fine_found      = new[num_pixels];
-      foreach (coarse_hist[p]) begin
-        coarse_hist[p] = new[512];
-        foreach (coarse_hist[p][b]) coarse_hist[p][b] = 0;
-        coarse_oow[p] = 0;
-        saturated[p]  = 1'b0;
-        fine_start[p] = new[4];
-        fine_found[p] = new[4];
-      end
-      coarse_valid = cfg.coarse_shots;
-      fine_valid   = cfg.fine_shots;
-    endfunction
-
-    function bit is_coarse(int shot);
-      return shot >= first_shot && shot < first_shot + cfg.coarse_shots;
-    endfunction
-
-    function bit is_fine(int shot);
-      return shot >= first_shot + cfg.coarse_shots
-          && shot < first_shot + cfg.coarse_shots + cfg.fine_shots;
-    endfunction
-
-    // one event the block received, binned as in bin mapping
-    function void bin_event(event_t e, shot_t s);
-      int t;
-      t = e.stamp - s.dither - s.ref_delay - cfg.cal[e.pixel];
-      if (is_coarse(e.shot)) begin
-        if (t >= 0 && t < cfg.coarse_range()) begin
-          int b;
-          b = t >> (4 + cfg.coarse_width);
-          if (coarse_hist[e.pixel][b] == COUNT_MAX) saturated[e.pixel] = 1'b1;
-          else coarse_hist[e.pixel][b]++;
-        end else begin
-          coarse_oow[e.pixel]++;
+      shots[0]        = cfg.coarse_shots;
+      shots[1]        = cfg.fine_shots;
+      hist            = new[num_pixels];
+      fine            = new[num_pixels];
+      tot_sum         = new[num_pixels];
+      zoom            = new[num_pixels];
+      record          = new[num_pixels];
+      rec0            = new[num_pixels];
+      rec1            = new[num_pixels];
+      foreach (hist[p]) begin
+        foreach (hist[p][b]) hist[p][b] = 0;
+        foreach (fine[p][w]) begin
+          tot_sum[p][w] = 0;
+          foreach (fine[p][w][i]) fine[p][w][i] = 0;
         end
-      end else if (is_fine(e.shot)) begin
-        fine_events[e.pixel].push_back(t);
-        fine_tot[e.pixel].push_back(e.tot);
       end
+      for (int pass = 0; pass < 2; pass++) begin
+        discards[pass]   = new[num_pixels];
+        saturated[pass]  = new[num_pixels];
+        link_err[pass]   = new[num_pixels];
+        overrun[pass]    = new[num_pixels];
+        denom[pass]      = new[num_pixels];
+        valid[pass]      = 0;
+        fired[pass]      = 0;
+        pass_start[pass] = -1;
+        foreach (discards[pass][p]) begin
+          discards[pass][p]  = 0;
+          saturated[pass][p] = 1'b0;
+          link_err[pass][p]  = 1'b0;
+          overrun[pass][p]   = 1'b0;
+        end
+      end
+      found_items = 0;
     endfunction
 
-    // fine histogram of one window start, as bin mapping forms it
-    function void fine_hist(int pixel, int start, ref int hist[64]);
+    function bit [7:0] ctx_flags(int pass, int p);
+      bit [7:0] f;
+      f                 = '0;
+      f[FLAG_SATURATED] = saturated[pass][p];
+      f[FLAG_DISCARDED] = discards[pass][p] != 0;
+      f[FLAG_OVERRUN]   = overrun[pass][p];
+      f[FLAG_LINK_ERR]  = link_err[pass][p];
+      return f;
+    endfunction
+
+    // window of a fine corrected time, -1 when outside every window
+    function int window_of(int p, int t);
       int span;
       span = cfg.fine_span();
-      foreach (hist[i]) hist[i] = 0;
-      foreach (fine_events[pixel][i]) begin
-        int t;
-        t = fine_events[pixel][i];
-        if (t >= start && t < start + span) begin
+      for (int w = 0; w < cfg.windows(); w++)
+      if (zoom[p].win_valid[w] && t >= zoom[p].win_start[w] && t < zoom[p].win_start[w] + span)
+        return w;
+      return -1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Histogram dump burst
+  // ---------------------------------------------------------------------------
+  class mlh_burst;
+    int           row;
+    int           pass;
+    logic [  3:0] id;
+    logic [ 31:0] addr;
+    int           beats;
+    logic [127:0] data  [16];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Transaction model
+  // ---------------------------------------------------------------------------
+  // Works from the pin records after the run: receiver, shot table, time
+  // correction, admission, bin mapping, the lane model for every pixel, the
+  // record beats, error records, statistics, interrupts and the dump bursts.
+  class mlh_model;
+    int            num_pixels;
+    int            num_ports;
+    int            num_echoes;
+    mlh_reg_model  regs;
+    mlh_lane_model lanes;
+    mlh_rx_model   rx           [];
+    mlh_shot       shots        [$             ];
+    mlh_row        rows         [$             ];
+    mlh_err_rec    errs         [$             ];
+    mlh_burst      bursts       [$             ];
+    longint        stats        [NUM_STAT_SLOTS];
+    longint        notes_count;
+    string         notes        [$             ];
+    bit            port_down_end[];
+
+    function new(int num_pixels, int num_ports, int num_echoes);
+      this.num_pixels = num_pixels;
+      this.num_ports  = num_ports;
+      this.num_echoes = num_echoes;
+      regs            = new(num_pixels, num_ports, num_echoes);
+      lanes           = new(num_echoes);
+    endfunction
+
+    function void note(string s);
+      notes.push_back(s);
+    endfunction
+
+    function int pix_per_bank();
+      return num_pixels / 8;
+    endfunction
+
+    // row and pass of the latest pass start at or before cycle c
+    function void pass_at(longint c, output int row, output int pass);
+      row  = -1;
+      pass = 0;
+      foreach (rows[r])
+      for (int ps = 0; ps < 2; ps++)
+      if (rows[r].pass_start[ps] >= 0 && rows[r].pass_start[ps] <= c) begin
+        row  = r;
+        pass = ps;
+      end
+    endfunction
+
+    function int shot_of(int tag, longint c);
+      for (int i = shots.size() - 1; i >= 0; i--)
+      if (shots[i].tag == tag && shots[i].fire <= c) return i;
+      return -1;
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Whole run
+    // --------------------------------------------------------------------------
+    function void run(mlh_pin_log log);
+      foreach (stats[i]) stats[i] = 0;
+      shots.delete();
+      rows.delete();
+      errs.delete();
+      bursts.delete();
+      notes.delete();
+      regs.reset(log.apb);
+
+      build_rows(log);
+      receive(log);
+      match_strobes(log);
+      route();
+      lane_pass();
+      predict_dumps();
+      regs.advance(64'h7fff_ffff_ffff);
+      stats[STAT_SHOTS]         = shots.size();
+      stats[STAT_INVALID_SHOTS] = 0;
+      foreach (shots[i]) if (shots[i].invalid) stats[STAT_INVALID_SHOTS]++;
+      if (regs.ambiguous > 0)
+        note($sformatf(
+             "%0d commit decisions within %0d cycles of a row start", regs.ambiguous, MARGIN));
+    endfunction
+
+    // shots, rows and their active sets
+    function void build_rows(mlh_pin_log log);
+      int first;
+      int r;
+      first = 0;
+      r     = 0;
+      while (first < log.fires.size()) begin
+        mlh_row_cfg c;
+        mlh_row     row;
+        longint     start;
+        start = log.fires[first].cycle - ROW_START_LEAD;
+        c     = regs.row_start(r, start);
+        row   = new(r, c, num_pixels, first);
+        rows.push_back(row);
+        for (
+            int k = 0; k < c.coarse_shots + c.fine_shots && first + k < log.fires.size(); k++
+        ) begin
+          mlh_shot s;
+          int      i;
+          i            = first + k;
+          s            = new();
+          s.index      = i;
+          s.tag        = i % TB_TAGS;
+          s.fire       = log.fires[i].cycle;
+          s.dither     = log.fires[i].dither;
+          s.row        = r;
+          s.pass       = (k < c.coarse_shots) ? 0 : 1;
+          s.parity     = r % 2;
+          s.retire     = (c.retire_time == 0) ? 1 : c.retire_time;
+          s.timeout    = (c.ref_timeout == 0) ? 1 : c.ref_timeout;
+          s.ref_limit  = c.ref_limit;
+          s.has_strobe = 1'b0;
+          s.invalid    = 1'b0;
+          s.reason     = -1;
+          shots.push_back(s);
+          if (row.pass_start[s.pass] < 0) begin
+            row.pass_start[s.pass] = s.fire - 1;
+            row.first_fire[s.pass] = s.fire;
+          end
+          row.last_fire[s.pass] = s.fire;
+          row.fired[s.pass]++;
+        end
+        first += c.coarse_shots + c.fine_shots;
+        r++;
+      end
+    endfunction
+
+    // receivers on the pin halves
+    function void receive(mlh_pin_log log);
+      rx = new[num_ports];
+      foreach (rx[p]) rx[p] = new(p, num_pixels);
+      foreach (log.halves[i]) begin
+        pin_half_t h;
+        h = log.halves[i];
+        if (h.port < num_ports) rx[h.port].half(h, regs.glb_link(h.cycle + 1));
+      end
+      port_down_end = new[num_ports];
+      foreach (rx[p]) begin
+        int row;
+        int pass;
+        stats[8*p+STAT_P_SINGLE]      = rx[p].single;
+        stats[8*p+STAT_P_MULTI]       = rx[p].multi;
+        stats[8*p+STAT_P_SLIP]        = rx[p].slip;
+        stats[8*p+STAT_P_DOWN]        = rx[p].down;
+        stats[8*p+STAT_P_PRBS_SINGLE] = rx[p].prbs_single;
+        stats[8*p+STAT_P_PRBS_MULTI]  = rx[p].prbs_multi;
+        port_down_end[p]              = !rx[p].up;
+        foreach (rx[p].down_at[k]) begin
+          pass_at(rx[p].down_at[k] + DOWN_DELAY, row, pass);
+          errs.push_back(
+              mlh_err_rec::new(
+              rx[p].down_at[k] + DOWN_DELAY, SRC_RX, 1, (row < 0) ? 0 : rows[row].parity, p, 0));
+          regs.irq_set[IRQ_PORT_DOWN].push_back(rx[p].down_at[k] + DOWN_DELAY);
+        end
+        foreach (rx[p].up_at[k]) begin
+          pass_at(rx[p].up_at[k] + DOWN_DELAY, row, pass);
+          errs.push_back(
+              mlh_err_rec::new(
+              rx[p].up_at[k] + DOWN_DELAY, SRC_RX, 2, (row < 0) ? 0 : rows[row].parity, p, 0));
+        end
+      end
+    endfunction
+
+    // reference strobes to their shots, stray strobes
+    function void match_strobes(mlh_pin_log log);
+      foreach (log.strobes[i]) begin
+        pin_strobe_t st;
+        int          taken;
+        st    = log.strobes[i];
+        taken = -1;
+        foreach (shots[k]) begin
+          mlh_shot s;
+          s = shots[k];
+          if (s.has_strobe || s.fire > st.cycle) continue;
+          if (st.cycle > s.fire + s.timeout - 1 || st.cycle > s.last_live()) continue;
+          taken = k;
+          break;
+        end
+        if (taken >= 0) begin
+          shots[taken].has_strobe = 1'b1;
+          shots[taken].strobe     = st.cycle;
+          shots[taken].ref_time   = st.ref_time;
+        end else begin
+          int row;
+          int pass;
+          stats[STAT_STRAY_STROBES]++;
+          pass_at(st.cycle, row, pass);
+          errs.push_back(mlh_err_rec::new(
+                         st.cycle + 1, SRC_SEQ, 2, (row < 0) ? 0 : rows[row].parity, 0, 0));
+        end
+      end
+
+      // timeout and reference limit, early events come in route()
+      foreach (shots[k]) begin
+        mlh_shot s;
+        s = shots[k];
+        if (!s.has_strobe) begin
+          s.invalid    = 1'b1;
+          s.invalid_at = s.fire + s.timeout - 1;
+          s.reason     = 0;
+        end else if (s.ref_time > s.ref_limit) begin
+          s.invalid    = 1'b1;
+          s.invalid_at = s.strobe;
+          s.reason     = 2;
+        end
+      end
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Time correction, admission and bin mapping
+    // --------------------------------------------------------------------------
+    function void route();
+      rx_event_t ev      [$];
+      rx_pulse_t pulses  [$];
+      int        state   [int];  // pixel-shot state by shot x 128 + pixel
+      bit        marked  [int];
+      longint    d0      []                                               [$];
+      longint    d1      []                                               [$];
+      longint    early_at[int];
+
+      // router view of the down intervals
+      d0 = new[num_ports];
+      d1 = new[num_ports];
+      foreach (rx[p]) begin
+        foreach (rx[p].down_at[k]) begin
+          d0[p].push_back(rx[p].down_at[k] + DOWN_DELAY);
+          d1[p].push_back(
+              (k < rx[p].up_at.size()) ? rx[p].up_at[k] + DOWN_DELAY - 1 : 64'h7fff_ffff_ffff);
+        end
+        foreach (rx[p].forwarded[k]) ev.push_back(rx[p].forwarded[k]);
+        foreach (rx[p].pulses[k]) pulses.push_back(rx[p].pulses[k]);
+      end
+      ev.sort() with (item.cycle);
+
+      // shots marked by a down interval, down shots and link flags
+      foreach (shots[k]) begin
+        mlh_shot s;
+        s = shots[k];
+        for (int p = 0; p < num_ports; p++) begin
+          bit hit;
+          hit = 1'b0;
+          foreach (d0[p][j]) begin
+            if (d0[p][j] <= s.last_live() && d1[p][j] >= s.fire) hit = 1'b1;
+            if (d0[p][j] <= s.last_live() + MARGIN && d1[p][j] + MARGIN >= s.fire
+                && !(d0[p][j] + MARGIN <= s.last_live() && d1[p][j] >= s.fire + MARGIN))
+              note($sformatf(
+                   "shot %0d span within %0d cycles of a down interval of port %0d",
+                   s.index,
+                   MARGIN,
+                   p
+                   ));
+          end
+          if (!hit) continue;
+          marked[k*num_ports+p] = 1'b1;
+          for (int q = p * TB_PIX_PER_PORT; q < (p + 1) * TB_PIX_PER_PORT && q < num_pixels; q++)
+          rows[s.row].link_err[s.pass][q] = 1'b1;
+        end
+      end
+
+      // time correction, early events first so that invalid shots are known
+      foreach (ev[i]) begin
+        longint  look;
+        int      k;
+        mlh_shot s;
+        look = ev[i].cycle + LOOKUP_DELAY;
+        k    = shot_of(int'(ev[i].word[3:1]), look);
+        if (k < 0 || look > shots[k].last_live()) continue;
+        s = shots[k];
+        if (s.invalid && s.invalid_at < look) continue;
+        if (!s.has_strobe || s.strobe >= look) begin
+          if (!s.invalid || s.invalid_at > look) begin
+            s.invalid    = 1'b1;
+            s.invalid_at = look;
+            s.reason     = 1;
+          end
+        end
+      end
+
+      foreach (shots[k]) begin
+        mlh_shot s;
+        s = shots[k];
+        if (s.invalid)
+          errs.push_back(
+              mlh_err_rec::new(
+              s.invalid_at + 1, SRC_SEQ, 1, s.parity, 0, 32'(s.tag) | (32'(s.reason) << 4)));
+        else rows[s.row].valid[s.pass]++;
+      end
+
+      // events through time correction and admission to the banks
+      foreach (ev[i]) begin
+        longint         look;
+        longint         at_router;
+        int             k;
+        int             pixel;
+        int             key;
+        mlh_shot        s;
+        mlh_row         row;
+        logic    [31:0] w;
+        int             ctime;
+        bit             first;
+        w     = ev[i].word;
+        pixel = int'(w[31:25]);
+        first = w[0];
+        look  = ev[i].cycle + LOOKUP_DELAY;
+        k     = shot_of(int'(w[3:1]), look);
+        if (k < 0 || look > shots[k].last_live()) begin
+          stats[STAT_LATE_EVENTS]++;
+          continue;
+        end
+        s = shots[k];
+        if (s.invalid && s.invalid_at <= look) begin
+          stats[STAT_INVALID_EVENTS]++;
+          continue;
+        end
+        at_router = look + ROUTER_DELAY;
+        row       = rows[s.row];
+        if (at_router > s.last_live()) begin
+          stats[STAT_ORPHANS]++;
+          continue;
+        end
+        key = k * 128 + pixel;
+        if (!state.exists(key)) state[key] = 0;
+        if (marked.exists(k * num_ports + ev[i].port)) begin
+          // a down interval before this event closed the pixel-shot
+          foreach (d0[ev[i].port][j])
+          if (d0[ev[i].port][j] <= at_router && d1[ev[i].port][j] >= s.fire) state[key] = 3;
+        end
+        case (state[key])
+          0: begin
+            if (!first) begin
+              state[key] = 3;
+              stats[STAT_ORPHANS]++;
+              continue;
+            end
+            if (row.cfg.queue_threshold == 0) begin
+              state[key] = 2;
+              continue;
+            end
+            state[key] = 1;
+          end
+          1: ;
+          2: continue;
+          default: begin
+            stats[STAT_ORPHANS]++;
+            continue;
+          end
+        endcase
+
+        // bin mapping
+        ctime = int'(w[24:10]) - s.dither - s.ref_time;
+        bin(row, s.pass, pixel, ctime - row.cfg.cal[pixel], int'(w[9:4]));
+      end
+
+      // discards at retire of each valid shot
+      foreach (shots[k]) begin
+        mlh_shot s;
+        s = shots[k];
+        if (s.invalid) continue;
+        for (int port = 0; port < num_ports; port++)
+        if (marked.exists(k * num_ports + port)) stats[8*port+STAT_P_DOWN_SHOTS]++;
+        for (int p = 0; p < num_pixels; p++) begin
+          int key;
+          bit lost;
+          key  = k * 128 + p;
+          lost = marked.exists(k * num_ports + p / TB_PIX_PER_PORT);
+          if (state.exists(key) && state[key] >= 2) lost = 1'b1;
+          if (!lost) continue;
+          if (rows[s.row].discards[s.pass][p] < 2047) rows[s.row].discards[s.pass][p]++;
+          stats[STAT_DISCARDS]++;
+        end
+      end
+
+      // receiver link pulses into the accumulating pass
+      foreach (pulses[i]) begin
+        int row;
+        int pass;
+        pass_at(pulses[i].cycle + DOWN_DELAY, row, pass);
+        if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
+      end
+    endfunction
+
+    // coarse events go straight to the histogram, fine ones wait for the zoom
+    int fine_time[$];
+    int fine_tot [$];
+    int fine_pix [$];
+    int fine_row [$];
+
+    function void bin(mlh_row row, int pass, int pixel, int t, int tot);
+      if (pass == 0) begin
+        if (t >= 0 && t < row.cfg.coarse_range()) begin
           int b;
-          b = (t - start) >> cfg.fine_width;
-          if (hist[b] < COUNT_MAX) hist[b]++;
+          b = t >> (4 + row.cfg.coarse_width);
+          stats[STAT_BINNED]++;
+          if (row.hist[pixel][b] == COUNT_MAX) begin
+            row.saturated[0][pixel] = 1'b1;
+            stats[STAT_SATURATIONS]++;
+          end else row.hist[pixel][b]++;
+        end else stats[STAT_OUT_OF_WINDOW]++;
+      end else begin
+        fine_time.push_back(t);
+        fine_tot.push_back(tot);
+        fine_pix.push_back(pixel);
+        fine_row.push_back(row.number);
+      end
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Lanes, zoom windows, fine bins and records
+    // --------------------------------------------------------------------------
+    function void lane_pass();
+      foreach (rows[r]) begin
+        mlh_row      row;
+        mlh_lane_cfg lcfg;
+        row  = rows[r];
+        lcfg = row.cfg.lane();
+        for (int p = 0; p < num_pixels; p++) begin
+          row.denom[0][p] = (row.valid[0] - row.discards[0][p]) & 2047;
+          row.zoom[p]     = lanes.coarse(lcfg, row.hist[p], row.denom[0][p], row.ctx_flags(0, p));
+        end
+      end
+
+      // fine events into the predicted windows
+      foreach (fine_time[i]) begin
+        mlh_row row;
+        int     p;
+        int     w;
+        row = rows[fine_row[i]];
+        p   = fine_pix[i];
+        w   = row.window_of(p, fine_time[i]);
+        if (w < 0) begin
+          stats[STAT_OUT_OF_WINDOW]++;
+          continue;
+        end
+        begin
+          int b;
+          b = (fine_time[i] - row.zoom[p].win_start[w]) >> row.cfg.fine_width;
+          stats[STAT_BINNED]++;
+          if (row.fine[p][w][b] == COUNT_MAX) begin
+            row.saturated[1][p] = 1'b1;
+            stats[STAT_SATURATIONS]++;
+          end else row.fine[p][w][b]++;
+          row.tot_sum[p][w] += fine_tot[i];
+          if (row.tot_sum[p][w] > TOT_SUM_MAX) row.tot_sum[p][w] = TOT_SUM_MAX;
+        end
+      end
+      fine_time.delete();
+      fine_tot.delete();
+      fine_pix.delete();
+      fine_row.delete();
+
+      foreach (rows[r]) begin
+        mlh_row      row;
+        mlh_lane_cfg lcfg;
+        row  = rows[r];
+        lcfg = row.cfg.lane();
+        for (int p = 0; p < num_pixels; p++) begin
+          mlh_lane_record rec;
+          logic [127:0] b0;
+          logic [127:0] b1;
+          row.denom[1][p] = (row.valid[1] - row.discards[1][p]) & 2047;
+          rec = lanes.fine(lcfg, row.zoom[p], row.fine[p], row.tot_sum[p], row.denom[1][p],
+                           row.ctx_flags(1, p));
+          row.record[p] = rec;
+          for (int w = 0; w < row.cfg.windows(); w++) row.found_items += rec.window[w].found;
+          b0 = '0;
+          b1 = '0;
+          b0[127:121] = 7'(p);
+          b0[120:118] = 3'(rec.echoes);
+          b0[117:110] = 8'(row.number);
+          b0[51:0] = rec.slot[0];
+          if (num_echoes > 1) b0[103:52] = rec.slot[1];
+          b1[127:112] = 16'(rec.ambient);
+          b1[111:104] = rec.flags;
+          if (num_echoes > 2) begin
+            b1[51:0]   = rec.slot[2];
+            b1[103:52] = rec.slot[3];
+          end
+          row.rec0[p] = b0;
+          row.rec1[p] = b1;
+        end
+        stats[STAT_ECHOES] += row.found_items;
+      end
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Dump bursts, in readout order
+    // --------------------------------------------------------------------------
+    function void predict_dumps();
+      logic [31:0] base;
+      base = regs.dma_base & 32'hffff_ff00;
+      foreach (rows[r]) begin
+        mlh_row row;
+        row = rows[r];
+        for (int pass = 0; pass < 2; pass++) begin
+          int nwin;
+          int words;
+          if (pass == 0 && !row.cfg.dump_coarse) continue;
+          if (pass == 1 && !row.cfg.dump_fine) continue;
+          nwin  = (pass == 0) ? 1 : row.cfg.windows();
+          words = (pass == 0) ? (row.cfg.coarse_count() + 1) / 2 : (row.cfg.fine_count() + 1) / 2;
+          for (int lpix = 0; lpix < pix_per_bank(); lpix++)
+          for (int w = 0; w < nwin; w++)
+          for (int first = 0; first < words; first += 8) begin
+            mlh_burst bu;
+            int       n;
+            bu = new();
+            n = (words - first > 8) ? 8 : words - first;
+            bu.row = r;
+            bu.pass = pass;
+            bu.id = {2'b00, 1'(pass), 1'(row.parity)};
+            bu.addr = base + 32'(row.parity * 32'h40000) + ((pass == 1) ? 32'h20000 : 0)
+                + 32'(((pass == 0) ? lpix * 256 : lpix * 128 + w * 32) + first) * 32;
+            bu.beats = 2 * n;
+            for (int k = 0; k < n; k++)
+            for (int b = 0; b < 2; b++) begin
+              logic [127:0] d;
+              for (int lane = 0; lane < 8; lane++) begin
+                int bank;
+                int i;
+                int p;
+                int v;
+                bank = 4 * b + lane / 2;
+                i    = 2 * (first + k) + lane % 2;
+                p    = lpix * 8 + bank;
+                if (pass == 0) v = (i < row.cfg.coarse_count()) ? row.hist[p][i] : 0;
+                else v = (i < row.cfg.fine_count()) ? row.fine[p][w][i] : 0;
+                d[16*lane+:16] = 16'(v);
+              end
+              bu.data[2*k+b] = d;
+            end
+            bursts.push_back(bu);
+          end
         end
       end
     endfunction
   endclass
 
   // ---------------------------------------------------------------------------
-  // Header and framing
+  // Header of a row
   // ---------------------------------------------------------------------------
   function automatic logic [127:0] header_beat(mlh_row row, int num_pixels, int num_echoes);
     logic [127:0] h;
     h          = '0;
     h[127:124] = BEAT_HEADER;
     h[123:108] = 16'(row.number);
-    h[107]     = row.number[0];
-    h[106:96]  = 11'(row.coarse_valid);
-    h[95:85]   = 11'(row.fine_valid);
+    h[107]     = row.parity[0];
+    h[106:96]  = 11'(row.valid[0]);
+    h[95:85]   = 11'(row.valid[1]);
     h[84:75]   = 10'(row.cfg.coarse_bins);
     h[74:73]   = 2'(row.cfg.coarse_width);
     h[72:66]   = 7'(row.cfg.fine_bins);
@@ -377,14 +1648,16 @@ package mlh_model_pkg;
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  // Compares one packet beat by beat and field by field. Fields the model
-  // does not predict yet are checked only for their format.
+  // Compares every beat of every packet, every dump burst, the statistics,
+  // the interrupt status and the APB answers against the model, field by
+  // field, and prints each mismatch with its row, pixel and field.
   class mlh_scoreboard;
     int num_pixels;
     int num_echoes;
     int mismatches  = 0;
     int packets     = 0;
-    int max_print   = 20;
+    int compared    = 0;
+    int max_print   = 30;
     bit quiet       = 1'b0;
 
     function new(int num_pixels, int num_echoes);
@@ -408,15 +1681,32 @@ package mlh_model_pkg;
     endfunction
 
     function void field(int row, int pixel, string name, longint expected, longint seen);
+      compared++;
       if (expected != seen) miss(row, pixel, name, expected, seen);
     endfunction
 
+    function void slot_fields(int r, int p, int s, logic [51:0] e, logic [51:0] g);
+      string n;
+      n = $sformatf("slot %0d ", s);
+      field(r, p, {n, "range"}, e[51:33], g[51:33]);
+      field(r, p, {n, "intensity"}, e[32:17], g[32:17]);
+      field(r, p, {n, "pulse width"}, e[16:11], g[16:11]);
+      field(r, p, {n, "confidence"}, e[10:3], g[10:3]);
+      field(r, p, {n, "edge"}, e[2], g[2]);
+      field(r, p, {n, "clamped"}, e[1], g[1]);
+      field(r, p, {n, "saturated"}, e[0], g[0]);
+    endfunction
+
+    // one packet, framing and every field; errs holds the records expected
+    // in it, loose ones may be here or in the next packet of the parity
     function void check_packet(mlh_row row, ref logic [127:0] beats[$], ref bit lasts[$],
-                               input int first, input int count);
+                               input int first, input int count, ref mlh_err_rec errs[$],
+                               input int lost);
       logic [127:0] h;
       logic [127:0] expected;
-      int           errors_seen;
       int           r;
+      int           n_err;
+      bit           used     [$];
       packets++;
       r = row.number;
       if (count < 2 * num_pixels + 2) begin
@@ -440,42 +1730,78 @@ package mlh_model_pkg;
       field(r, -1, "header echoes", expected[55:53], h[55:53]);
       field(r, -1, "header interpolation", expected[52], h[52]);
       field(r, -1, "header reserved", 0, h[51:0]);
+      if (lasts[first]) miss(r, -1, "TLAST in the header", 0, 1);
 
       // pixel records
       for (int p = 0; p < num_pixels; p++) begin
         logic [127:0] b0;
         logic [127:0] b1;
-        int           n;
+        logic [127:0] e0;
+        logic [127:0] e1;
         b0 = beats[first+1+2*p];
         b1 = beats[first+2+2*p];
-        n  = int'(b0[120:118]);
-        field(r, p, "record pixel", p, b0[127:121]);
-        field(r, p, "record row bits", r & 8'hff, b0[117:110]);
+        e0 = row.rec0[p];
+        e1 = row.rec1[p];
+        field(r, p, "record pixel", e0[127:121], b0[127:121]);
+        field(r, p, "echo count", e0[120:118], b0[120:118]);
+        field(r, p, "record row bits", e0[117:110], b0[117:110]);
         field(r, p, "record reserved", 0, b0[109:104]);
-        if (n > num_echoes) miss(r, p, "echo count", num_echoes, n);
-        for (int s = 0; s < 4; s++) begin
-          logic [51:0] slot;
-          slot = (s < 2) ? b0[52*s+:52] : b1[52*(s-2)+:52];
-          if (s >= n && slot != '0) miss(r, p, $sformatf("empty slot %0d", s), 0, slot);
-          if (s < n && slot[51:33] == 0 && !slot[1])
-            miss(r, p, $sformatf("slot %0d range", s), 1, 0);
-        end
-        if (row.saturated[p]) field(r, p, "flag saturated", 1, b1[104+FLAG_SATURATED]);
+        slot_fields(r, p, 0, e0[51:0], b0[51:0]);
+        slot_fields(r, p, 1, e0[103:52], b0[103:52]);
+        slot_fields(r, p, 2, e1[51:0], b1[51:0]);
+        slot_fields(r, p, 3, e1[103:52], b1[103:52]);
+        field(r, p, "ambient", e1[127:112], b1[127:112]);
+        field(r, p, "flag no_denom", e1[104+FLAG_NO_DENOM], b1[104+FLAG_NO_DENOM]);
+        field(r, p, "flag live_clamp", e1[104+FLAG_LIVE_CLAMP], b1[104+FLAG_LIVE_CLAMP]);
+        field(r, p, "flag ambient_fallback", e1[104+FLAG_FALLBACK], b1[104+FLAG_FALLBACK]);
+        field(r, p, "flag saturated", e1[104+FLAG_SATURATED], b1[104+FLAG_SATURATED]);
+        field(r, p, "flag discarded", e1[104+FLAG_DISCARDED], b1[104+FLAG_DISCARDED]);
+        field(r, p, "flag overrun", e1[104+FLAG_OVERRUN], b1[104+FLAG_OVERRUN]);
+        field(r, p, "flag link_err", e1[104+FLAG_LINK_ERR], b1[104+FLAG_LINK_ERR]);
+        field(r, p, "flag truncated", e1[104+FLAG_TRUNCATED], b1[104+FLAG_TRUNCATED]);
         if (lasts[first+1+2*p] || lasts[first+2+2*p]) miss(r, p, "TLAST in a record", 0, 1);
       end
 
-      // error records and trailer
-      errors_seen = 0;
-      for (int i = first + 1 + 2 * num_pixels; i < first + count - 1; i++) begin
-        field(r, -1, "error record type", BEAT_ERROR, beats[i][127:124]);
-        field(r, -1, "error record reserved", 0, beats[i][63:0]);
-        if (lasts[i]) miss(r, -1, "TLAST in an error record", 0, 1);
-        errors_seen++;
+      // error records, in order, loose ones where they fall
+      foreach (errs[i]) used.push_back(1'b0);
+      n_err = count - 2 - 2 * num_pixels;
+      begin
+        int next;
+        next = 0;
+        for (int i = first + 1 + 2 * num_pixels; i < first + count - 1; i++) begin
+          bit hit;
+          hit = 1'b0;
+          if (lasts[i]) miss(r, -1, "TLAST in an error record", 0, 1);
+          // the next expected record, or one presented within the margin of it
+          for (int k = 0; k < errs.size() && !hit; k++) begin
+            if (used[k] || errs[k].beat() != beats[i]) continue;
+            if (k > next && !errs[k].loose && errs[k].cycle > errs[next].cycle + MARGIN) continue;
+            used[k] = 1'b1;
+            hit = 1'b1;
+          end
+          while (next < errs.size() && used[next]) next++;
+          compared++;
+          if (!hit) begin
+            mismatches++;
+            if (!quiet && mismatches <= max_print)
+              $error("row %0d error record 0x%032h not expected here", r, beats[i]);
+          end
+        end
       end
+      foreach (errs[k]) begin
+        if (used[k] || errs[k].loose) continue;
+        mismatches++;
+        if (!quiet && mismatches <= max_print)
+          $error("row %0d error record missing: %s", r, errs[k].name());
+      end
+      for (int k = errs.size() - 1; k >= 0; k--) if (used[k]) errs.delete(k);
+
+      // trailer
       h = beats[first+count-1];
       field(r, -1, "trailer type", BEAT_TRAILER, h[127:124]);
       field(r, -1, "trailer row", r & 16'hffff, h[123:108]);
-      field(r, -1, "trailer error records", errors_seen, h[107:92]);
+      field(r, -1, "trailer error records", n_err, h[107:92]);
+      field(r, -1, "trailer lost records", lost, h[91:76]);
       field(r, -1, "trailer reserved", 0, h[75:0]);
       field(r, -1, "trailer TLAST", 1, lasts[first+count-1]);
     endfunction

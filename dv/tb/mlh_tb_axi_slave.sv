@@ -43,43 +43,46 @@ module mlh_tb_axi_slave
     longint      aw_cycle;
     longint      b_cycle;
     int          strobed_bytes;
+    int          first_beat;
   } burst_t;
 
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  int                            aw_ready_percent = 100;
-  int                            w_ready_percent = 100;
-  int                            b_delay_max = 4;
-  int                            max_outstanding = 8;
-  int                            max_beats = 16;
-  logic      [              1:0] error_of_burst                 [int];
-  longint                        seed = 64'hae15_0000_0000_0005;
-  mlh_tb_rng                     rng = new(seed);
+  int                              aw_ready_percent = 100;
+  int                              w_ready_percent = 100;
+  int                              b_delay_max = 4;
+  int                              max_outstanding = 8;
+  int                              max_beats = 16;
+  logic      [                1:0] error_of_burst                 [int];
+  longint                          seed = 64'hae15_0000_0000_0005;
+  mlh_tb_rng                       rng = new(seed);
 
   // ---------------------------------------------------------------------------
   // Record
   // ---------------------------------------------------------------------------
-  logic      [              7:0] mem                            [longint];
-  burst_t                        bursts                         [$];
-  int                            aw_count = 0;
-  int                            b_count = 0;
-  int                            w_beats = 0;
-  int                            outstanding = 0;
-  int                            peak_outstanding = 0;
-  int                            protocol_errors = 0;
-  longint                        cycle = 0;
+  logic      [                7:0] mem                            [longint];
+  burst_t                          bursts                         [$];
+  logic      [  TB_AXI_DATA_W-1:0] beat_data                      [$];
+  logic      [TB_AXI_DATA_W/8-1:0] beat_strb                      [$];
+  int                              aw_count = 0;
+  int                              b_count = 0;
+  int                              w_beats = 0;
+  int                              outstanding = 0;
+  int                              peak_outstanding = 0;
+  int                              protocol_errors = 0;
+  longint                          cycle = 0;
 
-  int                            data_burst = 0;
-  int                            b_wait = 0;
-  int                            b_queue                        [$];
-  logic                          aw_held = 1'b0;
-  logic                          w_held = 1'b0;
-  logic                          b_held = 1'b0;
-  logic      [TB_AXI_ADDR_W-1:0] held_awaddr;
-  logic      [              7:0] held_awlen;
-  logic      [TB_AXI_DATA_W-1:0] held_wdata;
-  bit                            reset_seen = 1'b0;
+  int                              data_burst = 0;
+  int                              b_wait = 0;
+  int                              b_queue                        [$];
+  logic                            aw_held = 1'b0;
+  logic                            w_held = 1'b0;
+  logic                            b_held = 1'b0;
+  logic      [  TB_AXI_ADDR_W-1:0] held_awaddr;
+  logic      [                7:0] held_awlen;
+  logic      [  TB_AXI_DATA_W-1:0] held_wdata;
+  bit                              reset_seen = 1'b0;
 
   typedef struct {
     logic [TB_AXI_DATA_W-1:0]   data;
@@ -119,6 +122,8 @@ module mlh_tb_axi_slave
       reset_seen = 1'b1;
       w_queue.delete();
       bursts.delete();
+      beat_data.delete();
+      beat_strb.delete();
       b_queue.delete();
       aw_count    = 0;
       b_count     = 0;
@@ -146,6 +151,7 @@ module mlh_tb_axi_slave
         b.aw_cycle      = cycle;
         b.b_cycle       = -1;
         b.strobed_bytes = 0;
+        b.first_beat    = -1;
         if (i_awsize != 3'd4) protocol($sformatf("AWSIZE %0d", i_awsize));
         if (i_awburst != 2'b01) protocol("AWBURST is not INCR");
         if (i_awcache != 4'b0011) protocol($sformatf("AWCACHE %b", i_awcache));
@@ -187,6 +193,9 @@ module mlh_tb_axi_slave
           for (int k = 0; k < 16; k++) if (w.strb[k]) mem[a+k] = w.data[8*k+:8];
         end
         for (int k = 0; k < 16; k++) b.strobed_bytes += w.strb[k];
+        if (b.received == 0) b.first_beat = beat_data.size();
+        beat_data.push_back(w.data);
+        beat_strb.push_back(w.strb);
         b.received++;
         w_beats++;
         if (w.last != (b.received == b.beats))

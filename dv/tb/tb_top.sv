@@ -210,28 +210,51 @@ module tb_top;
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
 
+  mlh_tb_pin_log #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_pins (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ev_valid   (ev_valid),
+      .i_ev_seg     (ev_seg),
+      .i_ev_data    (ev_data),
+      .i_ev_parity  (ev_parity),
+      .i_ref_valid  (ref_valid),
+      .i_ref_time   (ref_time),
+      .i_fire       (fire),
+      .i_fire_dither(fire_dither),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_prdata     (prdata),
+      .i_pready     (pready),
+      .i_pslverr    (pslverr)
+  );
+
   // ===========================================================================
   // Test state
   // ===========================================================================
-  mlh_row_cfg      cfg;
-  mlh_row_cfg      cfg_next;
-  mlh_scoreboard   board;
-  mlh_dither_model dither_model;
-  mlh_row          rows                [$];
-  int              errors = 0;
-  int              num_rows = 1;
-  int              commit_row = -1;
-  int              commit_at_shot = -1;
-  bit              expect_clean = 1'b1;
-  bit              check_dumps = 1'b1;
-  string           test_name = "top";
-  longint          fire_cycles         [$];
-  int              fire_dithers        [$];
+  mlh_row_cfg    cfg;
+  mlh_row_cfg    cfg_next;
+  mlh_scoreboard board;
+  mlh_model      model;
+  int            errors = 0;
+  int            num_rows = 1;
+  int            commit_row = -1;
+  int            commit_at_shot = -1;
+  bit            expect_clean = 1'b1;
+  bit            check_dumps = 1'b1;
+  string         test_name = "top";
+  longint        fire_cycles         [$];
+  int            fire_dithers        [$];
 
   initial begin
-    cfg          = new(NUM_PIXELS, NUM_ECHOES);
-    board        = new(NUM_PIXELS, NUM_ECHOES);
-    dither_model = new();
+    cfg   = new(NUM_PIXELS, NUM_ECHOES);
+    board = new(NUM_PIXELS, NUM_ECHOES);
+    model = new(NUM_PIXELS, NUM_PORTS, NUM_ECHOES);
   end
 
   function automatic void check(bit ok, string what);
@@ -242,43 +265,14 @@ module tb_top;
   endfunction
 
   // ===========================================================================
-  // Fire monitor and dither source
+  // Fire monitor
   // ===========================================================================
-  // the dither register is loaded while reset is low and steps at every
-  // other edge, so the model follows every edge from time zero
   always @(posedge clk) begin
     if (fire) begin
       fire_cycles.push_back(u_watchdog.cycle);
-      fire_dithers.push_back(int'(fire_dither));
       if (rst_n !== 1'b1) check(0, "o_fire high in reset");
-      else if (cfg != null && (int'(fire_dither) != (int'(dither_model.lfsr[7:0]) & mask_of_fire(
-              fire_cycles.size() - 1
-          ))))
-        check(0, $sformatf(
-              "fire %0d dither 0x%02h, LFSR gives 0x%02h",
-              fire_cycles.size() - 1,
-              fire_dither,
-              int'(dither_model.lfsr[7:0]) & mask_of_fire(
-                  fire_cycles.size() - 1
-              )
-              ));
     end
-    if (rst_n !== 1'b1) dither_model.reset();
-    else dither_model.step();
   end
-
-  // dither mask of the row a fire belongs to
-  function automatic int mask_of_fire(int index);
-    int first;
-    first = 0;
-    for (int r = 0; r < 64; r++) begin
-      mlh_row_cfg c;
-      c = (commit_row >= 0 && r >= commit_row) ? cfg_next : cfg;
-      if (index < first + c.coarse_shots + c.fine_shots) return c.dither_mask;
-      first += c.coarse_shots + c.fine_shots;
-    end
-    return cfg.dither_mask;
-  endfunction
 
   // ===========================================================================
   // Register access
@@ -396,201 +390,248 @@ module tb_top;
   endtask
 
   // ===========================================================================
-  // Model of the rows
+  // Model and scoreboard
   // ===========================================================================
-  // strobe dropped, after the timeout or above the limit
-  function automatic bit shot_invalid(int index);
-    shot_t s;
-    s = u_laser.shots[index];
-    foreach (rows[r])
-    if (rows[r].is_coarse(index) || rows[r].is_fine(index))
-      return s.strobe_dropped || s.strobe_cycle + 1 > s.fire_cycle + rows[r].cfg.ref_timeout - 1
-          || s.ref_delay > rows[r].cfg.ref_limit;
-    return 1'b0;
-  endfunction
+  // Expected values come from the transaction model, which works from the
+  // pin records of u_pins. The statistics, interrupt and status registers are
+  // read first, so that the model replays those reads with the rest.
+  int stat_seen[NUM_STAT_SLOTS];
 
-  function automatic void build_rows();
-    int first;
-    rows.delete();
-    first = 0;
-    for (int r = 0; r < num_rows; r++) begin
-      mlh_row     row;
-      mlh_row_cfg c;
-      c   = (commit_row >= 0 && r >= commit_row) ? cfg_next : cfg;
-      row = new(r, c, NUM_PIXELS, first);
-      rows.push_back(row);
-      first += c.coarse_shots + c.fine_shots;
-    end
+  task automatic read_results(output logic [31:0] irq_status, output logic [31:0] status,
+                              output logic [31:0] commit_row_seen,
+                              output logic [31:0] commit_rules_seen);
+    for (int s = 0; s < NUM_STAT_SLOTS; s++) read_stat(s, stat_seen[s]);
+    u_apb.read(REG_IRQ_STATUS, irq_status);
+    u_apb.read(REG_STATUS, status);
+    u_apb.read(REG_COMMIT_ROW, commit_row_seen);
+    u_apb.read(REG_COMMIT_RULES, commit_rules_seen);
+  endtask
 
-    // valid shots, a strobe inside the timeout and below the limit
-    foreach (u_laser.shots[i]) begin
-      shot_t s;
-      s = u_laser.shots[i];
-      foreach (rows[r]) begin
-        if ((rows[r].is_coarse(i) || rows[r].is_fine(i)) && shot_invalid(i)) begin
-          if (rows[r].is_coarse(i)) rows[r].coarse_valid--;
-          else rows[r].fine_valid--;
-        end
-        if (rows[r].is_coarse(i) && i == rows[r].first_shot + rows[r].cfg.coarse_shots - 1)
-          rows[r].last_coarse_fire = s.fire_cycle;
-        if (rows[r].is_fine(i) && i == rows[r].first_shot + rows[r].cfg.coarse_shots)
-          rows[r].first_fine_fire = s.fire_cycle;
-        if (rows[r].is_fine(i)) rows[r].last_fine_fire = s.fire_cycle;
-      end
-    end
-
-    // events the block received
-    foreach (u_sensor.sent[i]) begin
-      event_t e;
-      e = u_sensor.sent[i];
-      if (e.lost || e.shot >= u_laser.shots.size() || shot_invalid(e.shot)) continue;
-      foreach (rows[r])
-      if (rows[r].is_coarse(e.shot) || rows[r].is_fine(e.shot))
-        rows[r].bin_event(e, u_laser.shots[e.shot]);
-    end
-  endfunction
-
-  // ===========================================================================
-  // Checks
-  // ===========================================================================
-  function automatic int dump_bin(longint addr);
-    return int'({
-      u_axi.mem.exists(addr + 1) ? u_axi.mem[addr+1] : 8'h00,
-      u_axi.mem.exists(addr) ? u_axi.mem[addr] : 8'h00
-    });
-  endfunction
-
-  function automatic longint bin_addr(int parity, bit fine, int pixel, int w, int i);
-    longint base;
-    int     bank;
-    int     lpix;
-    bank = pixel % 8;
-    lpix = pixel / 8;
-    base = longint'(DMA_BASE) + parity * 32'h40000 + (fine ? 32'h20000 : 0);
-    return base + lpix * (fine ? 4096 : 8192) + w * 1024 + (i / 2) * 32 + (bank / 4) * 16
-         + ((bank % 4) * 2 + (i % 2)) * 2;
-  endfunction
-
-  // the latest row of each parity owns the dump image of that parity
-  function automatic bit owns_dump(int r);
-    return r + 2 >= num_rows;
-  endfunction
-
-  function automatic void check_coarse_dump(mlh_row row);
-    int bad;
+  // LFSR value of every fire and the dither mask of its row
+  function automatic void check_dither();
+    mlh_dither_model d;
+    longint          at;
+    int              bad;
+    d   = new();
+    at  = u_pins.log.reset_end;
     bad = 0;
-    for (int p = 0; p < NUM_PIXELS; p++) begin
-      for (int b = 0; b < row.cfg.coarse_bins; b++) begin
-        int seen;
-        seen = dump_bin(bin_addr(row.number % 2, 1'b0, p, 0, b));
-        if (seen != row.coarse_hist[p][b]) begin
-          bad++;
-          if (bad <= 10)
-            board.miss(row.number, p, $sformatf("coarse dump bin %0d", b), row.coarse_hist[p][b],
-                       seen);
-        end
+    foreach (model.shots[i]) begin
+      int expected;
+      while (at < model.shots[i].fire) begin
+        d.step();
+        at++;
       end
-    end
-    if (bad > 0) errors++;
-  endfunction
-
-  // Finds the start of every dumped fine window from the events of the pixel
-  // and checks the whole window against bin mapping.
-  function automatic void check_fine_dump(mlh_row row);
-    int span;
-    int fwid;
-    span = row.cfg.fine_span();
-    fwid = 1 << row.cfg.fine_width;
-    for (int p = 0; p < NUM_PIXELS; p++) begin
-      for (int w = 0; w < row.cfg.num_windows && w < NUM_ECHOES; w++) begin
-        int dumped[64];
-        int model[64];
-        int first_bin;
-        bit found;
-        first_bin = -1;
-        row.fine_found[p][w] = 1'b0;
-        for (int i = 0; i < 64; i++) begin
-          dumped[i] = (i < row.cfg.fine_bins) ? dump_bin(bin_addr(row.number % 2, 1'b1, p, w, i)) :
-              0;
-          if (dumped[i] != 0 && first_bin < 0) first_bin = i;
-        end
-        if (first_bin < 0) continue;
-        // a start of the zoom placement rule is tried first, because a
-        // window with few counts matches several starts
-        found = 1'b0;
-        for (int pass = 0; pass < 2 && !found; pass++)
-        foreach (row.fine_events[p][k]) begin
-          for (int o = 0; o < fwid && !found; o++) begin
-            int s;
-            int cw;
-            s  = row.fine_events[p][k] - first_bin * fwid - o;
-            cw = row.cfg.coarse_step();
-            if (s < 0 || s + span > row.cfg.coarse_range()) continue;
-            if (pass == 0 && ((s + span / 2 - cw / 2) % cw) != 0) continue;
-            row.fine_hist(p, s, model);
-            if (model == dumped) begin
-              found = 1'b1;
-              row.fine_start[p][w] = s;
-              row.fine_found[p][w] = 1'b1;
-            end
-          end
-          if (found) break;
-        end
-        if (!found) begin
-          errors++;
-          board.miss(row.number, p, $sformatf("fine dump window %0d, no start binning the events", w
-                     ), 1, 0);
-        end
+      expected = int'(d.lfsr[7:0]) & model.rows[model.shots[i].row].cfg.dither_mask;
+      if (expected != model.shots[i].dither) begin
+        bad++;
+        if (bad <= 5)
+          board.miss(model.shots[i].row, -1, $sformatf("dither of shot %0d", i), expected,
+                     model.shots[i].dither);
       end
     end
   endfunction
 
-  task automatic check_stats();
-    int shots;
-    int binned;
-    int oow;
-    int orphans;
-    int discards;
-    int late;
-    int received;
-    int overruns;
-    read_stat(STAT_SHOTS, shots);
-    read_stat(STAT_BINNED, binned);
-    read_stat(STAT_OUT_OF_WINDOW, oow);
-    read_stat(STAT_ORPHANS, orphans);
-    read_stat(STAT_DISCARDS, discards);
-    read_stat(STAT_LATE_EVENTS, late);
-    check(shots == u_laser.shots.size(), $sformatf(
-          "STATS SHOTS %0d, %0d fired", shots, u_laser.shots.size()));
-    received = 0;
-    foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
-    begin
-      int invalid_events;
-      int invalid_shots;
-      read_stat(76, invalid_events);
-      read_stat(STAT_INVALID_SHOTS, invalid_shots);
-      overruns = 0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        int value;
-        read_stat(8 * port + 6, value);
-        overruns += value;
+  // Every observed dump burst against the predicted ones, in address order.
+  // A burst of a row whose dump was stopped by an error response may be
+  // missing or carry strobes low, as the DMA section allows.
+  int dma_lost_rows = 0;
+
+  function automatic void check_dma();
+    int next;
+    bit stopped[int];
+    next = 0;
+    foreach (u_axi.bursts[j]) begin
+      int       k;
+      mlh_burst bu;
+      k = -1;
+      for (int i = next; i < model.bursts.size(); i++) begin
+        mlh_burst c;
+        c = model.bursts[i];
+        if (c.addr == u_axi.bursts[j].addr && c.beats == u_axi.bursts[j].beats
+            && c.id == u_axi.bursts[j].id) begin
+          k = i;
+          break;
+        end
+        if (!stopped.exists(c.row)) break;
       end
-      $display(
-          "%s: statistics shots %0d binned %0d out of window %0d orphans %0d discards %0d late %0d invalid shots %0d invalid events %0d overruns %0d",
-          test_name, shots, binned, oow, orphans, discards, late, invalid_shots, invalid_events,
-          overruns);
+      if (k < 0) begin
+        board.miss(-1, -1, $sformatf(
+                   "dump burst %0d at 0x%08h of %0d beats, ID %0d, not the next predicted",
+                   j,
+                   u_axi.bursts[j].addr,
+                   u_axi.bursts[j].beats,
+                   u_axi.bursts[j].id
+                   ), (next < model.bursts.size()) ? model.bursts[next].addr : 0,
+                   u_axi.bursts[j].addr);
+        continue;
+      end
+      bu = model.bursts[k];
+      for (int b = 0; b < bu.beats && u_axi.bursts[j].first_beat >= 0; b++) begin
+        logic [127:0] data;
+        logic [ 15:0] strb;
+        data = u_axi.beat_data[u_axi.bursts[j].first_beat+b];
+        strb = u_axi.beat_strb[u_axi.bursts[j].first_beat+b];
+        board.compared++;
+        if (strb == 16'hffff) begin
+          for (int lane = 0; lane < 8; lane++)
+          board.field(bu.row, 4 * (b % 2) + lane / 2, $sformatf(
+                      "%s dump word %0d lane %0d",
+                      bu.pass ? "fine" : "coarse",
+                      (bu.addr[12:0] / 32) + b / 2,
+                      lane
+                      ), bu.data[b][16*lane+:16], data[16*lane+:16]);
+        end else if (strb != 0 || !stopped.exists(bu.row)) begin
+          board.miss(bu.row, -1, $sformatf("strobes of dump beat %0d at 0x%08h", b, bu.addr),
+                     16'hffff, strb);
+        end
+      end
+      if (u_axi.bursts[j].resp != 2'b00) begin
+        model.stats[STAT_DMA_ERRORS]++;
+        model.regs.irq_set[IRQ_DMA_ERROR].push_back(u_axi.bursts[j].b_cycle);
+        if (!stopped.exists(bu.row)) begin
+          mlh_err_rec e;
+          stopped[bu.row] = 1'b1;
+          e = new(
+              u_axi.bursts[j].b_cycle + 1,
+              SRC_DMA,
+              int'(u_axi.bursts[j].resp),
+              int'(u_axi.bursts[j].id[0]),
+              int'(u_axi.bursts[j].id),
+              0
+          );
+          model.errs.push_back(e);
+        end
+      end
+      next = k + 1;
     end
-    if (expect_clean) begin
-      check(binned + oow == received, $sformatf(
-            "binned %0d + out of window %0d, %0d events received", binned, oow, received));
-      check(orphans == 0 && discards == 0 && late == 0 && overruns == 0, $sformatf(
-            "orphans %0d, discards %0d, late %0d, overruns %0d on clean traffic",
-            orphans,
-            discards,
-            late,
-            overruns
-            ));
+    for (int i = next; i < model.bursts.size(); i++)
+    if (!stopped.exists(model.bursts[i].row))
+      board.miss(model.bursts[i].row, -1, $sformatf(
+                 "dump burst at 0x%08h never written", model.bursts[i].addr), 1, 0);
+    dma_lost_rows = stopped.size();
+  endfunction
+
+  // error records of each packet, by parity and the cycle of its snapshot
+  function automatic void check_packets(ref int lost_total);
+    mlh_err_rec per_packet[] [$];
+    int         lost      [];
+    per_packet = new[u_sink.packets];
+    lost       = new[u_sink.packets];
+    lost_total = 0;
+    model.errs.sort() with (item.cycle);
+    foreach (model.errs[i]) begin
+      mlh_err_rec e;
+      e = model.errs[i];
+      for (int r = 0; r < u_sink.packets; r++) begin
+        longint snap;
+        if (r % 2 != e.parity) continue;
+        snap = u_sink.beat_cycle[u_sink.packet_start[r]+2*NUM_PIXELS];
+        if (snap <= e.cycle - MARGIN) continue;
+        e.loose = (snap <= e.cycle + MARGIN);
+        per_packet[r].push_back(e);
+        break;
+      end
     end
+    for (int r = 0; r < u_sink.packets && r < model.rows.size(); r++) begin
+      int definite;
+      definite = 0;
+      foreach (per_packet[r][i]) definite += !per_packet[r][i].loose;
+      lost[r] = 0;
+      if (definite > ERR_QUEUE_DEPTH) begin
+        lost[r] = definite - ERR_QUEUE_DEPTH;
+        while (per_packet[r].size() > ERR_QUEUE_DEPTH) void'(per_packet[r].pop_back());
+      end
+      lost_total += lost[r];
+      board.check_packet(model.rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
+                         packet_beats(r), per_packet[r], lost[r]);
+      if (r + 2 < u_sink.packets)
+        foreach (per_packet[r][i]) per_packet[r+2].push_front(per_packet[r][i]);
+    end
+  endfunction
+
+  task automatic score();
+    logic [31:0] irq_status;
+    logic [31:0] status;
+    logic [31:0] commit_row_seen;
+    logic [31:0] commit_rules_seen;
+    int          lost_total;
+    logic [ 7:0] irq_expected;
+    int          rows_expected;
+
+    read_results(irq_status, status, commit_row_seen, commit_rules_seen);
+    model.run(u_pins.log);
+    check_dither();
+    check_dma();
+
+    // packets
+    rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
+    check(u_sink.packets == rows_expected && model.rows.size() == rows_expected, $sformatf(
+          "%0d packets on the stream and %0d rows fired, %0d rows run",
+          u_sink.packets,
+          model.rows.size(),
+          rows_expected
+          ));
+    check_packets(lost_total);
+    model.stats[STAT_ROWS]        = u_sink.packets;
+    model.stats[STAT_ERR_DROPPED] = lost_total;
+
+    // statistics, every slot
+    for (int s = 0; s < NUM_STAT_SLOTS; s++)
+      board.field(-1, -1, $sformatf("statistic slot %0d", s), model.stats[s], stat_seen[s]);
+
+    // interrupt status
+    for (int r = 0; r < u_sink.packets; r++)
+      model.regs.irq_set[IRQ_ROW_DONE].push_back(
+          u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
+    if (model.regs.row_count != 0 && u_sink.packets == model.regs.row_count)
+      model.regs.irq_set[IRQ_RUN_DONE].push_back(u_sink.beat_cycle[u_sink.beats.size()-1]);
+    if (lost_total > 0) model.regs.irq_set[IRQ_ERR_OVERFLOW].push_back(0);
+    for (int b = 0; b < 8; b++) begin
+      longint set_last;
+      longint clear_last;
+      set_last   = -1;
+      clear_last = -1;
+      foreach (model.regs.irq_set[b][i])
+      if (model.regs.irq_set[b][i] > set_last) set_last = model.regs.irq_set[b][i];
+      foreach (model.regs.irq_clear[b][i])
+      if (model.regs.irq_clear[b][i] > clear_last) clear_last = model.regs.irq_clear[b][i];
+      irq_expected[b] = set_last >= 0 && set_last >= clear_last;
+      board.field(-1, -1, $sformatf("IRQ_STATUS bit %0d", b), irq_expected[b], irq_status[b]);
+    end
+
+    // status and commit registers
+    board.field(-1, -1, "STATUS RUN_BUSY", 0, status[STATUS_RUN_BUSY]);
+    board.field(-1, -1, "STATUS COMMIT_CHECKING", 0, status[STATUS_COMMIT_CHECKING]);
+    board.field(-1, -1, "STATUS COMMIT_PENDING", model.regs.pending, status[STATUS_COMMIT_PENDING]);
+    board.field(-1, -1, "STATUS COMMIT_REFUSED", model.regs.commit_refused,
+                status[STATUS_COMMIT_REFUSED]);
+    for (int p = 0; p < NUM_PORTS; p++)
+      board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
+                  status[8+p]);
+    board.field(-1, -1, "STATUS ROW_NUMBER", model.rows.size() - 1, status[31:16]);
+    board.field(-1, -1, "COMMIT_ROW", model.regs.commit_row, commit_row_seen[15:0]);
+    board.field(-1, -1, "COMMIT_RULES", model.regs.commit_rules, commit_rules_seen);
+
+    // APB answers
+    foreach (model.regs.slverr_notes[i]) begin
+      board.mismatches++;
+      $error("%s", model.regs.slverr_notes[i]);
+    end
+
+    foreach (model.notes[i]) $display("%s: model note: %s", test_name, model.notes[i]);
+    $display(
+        "%s: %0d shots, %0d rows, %0d packets, %0d beats, %0d dump bursts, %0d echoes, %0d fields compared, %0d mismatches",
+        test_name, model.shots.size(), model.rows.size(), u_sink.packets, u_sink.beats.size(),
+        u_axi.bursts.size(), model.stats[STAT_ECHOES], board.compared, board.mismatches);
+    check(board.mismatches == 0, $sformatf("%0d mismatches against the model", board.mismatches));
+  endtask
+
+  task automatic check_rows();
+    score();
+    sample_records();
+    check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
+    check(u_sink.protocol_errors == 0, "stream protocol errors");
+    check(u_axi.protocol_errors == 0, "AXI protocol errors");
   endtask
 
   // dump of histograms and echoes for the floating-point model
@@ -606,22 +647,21 @@ module tb_top;
               row.cfg.taps[2], row.cfg.taps[3], row.cfg.taps[4], row.cfg.taps[5], row.cfg.taps[6],
               row.cfg.taps[7]);
     $fdisplay(fd, "cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", row.cfg.coarse_bins,
-              row.cfg.coarse_width, row.cfg.fine_bins, row.cfg.fine_width, row.coarse_valid,
-              row.fine_valid, row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
+              row.cfg.coarse_width, row.cfg.fine_bins, row.cfg.fine_width, row.valid[0],
+              row.valid[1], row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
               row.cfg.coarse_dead_span, row.cfg.fine_dead_span, row.cfg.num_taps,
               row.cfg.interp_parabola, NUM_PIXELS);
     for (int p = 0; p < NUM_PIXELS; p++) begin
       string line;
       line = $sformatf("coarse %0d", p);
       for (int b = 0; b < row.cfg.coarse_bins; b++)
-      line = {line, $sformatf(" %0d", row.coarse_hist[p][b])};
+      line = {line, $sformatf(" %0d", row.hist[p][b])};
       $fdisplay(fd, "%s", line);
-      for (int w = 0; w < 4; w++) begin
-        int h[64];
-        if (!row.fine_found[p][w]) continue;
-        row.fine_hist(p, row.fine_start[p][w], h);
-        line = $sformatf("fine %0d %0d %0d", p, w, row.fine_start[p][w]);
-        for (int i = 0; i < row.cfg.fine_bins; i++) line = {line, $sformatf(" %0d", h[i])};
+      for (int w = 0; w < row.cfg.windows(); w++) begin
+        if (!row.zoom[p].win_valid[w]) continue;
+        line = $sformatf("fine %0d %0d %0d", p, w, row.zoom[p].win_start[w]);
+        for (int i = 0; i < row.cfg.fine_bins; i++)
+        line = {line, $sformatf(" %0d", row.fine[p][w][i])};
         $fdisplay(fd, "%s", line);
       end
       foreach (u_sensor.scene.targets[p][k])
@@ -652,45 +692,6 @@ module tb_top;
     return name;
   endfunction
 
-  task automatic check_rows();
-    build_rows();
-    check(u_sink.packets == num_rows, $sformatf(
-          "%0d packets on the stream, %0d rows run", u_sink.packets, num_rows));
-    for (int r = 0; r < num_rows && r < u_sink.packets; r++) begin
-      int first;
-      int count;
-      first = u_sink.packet_start[r];
-      count = ((r + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[r + 1] : u_sink.beats.size()) - first;
-      board.check_packet(rows[r], u_sink.beats, u_sink.lasts, first, count);
-      if (check_dumps && owns_dump(r) && rows[r].cfg.dump_coarse) check_coarse_dump(rows[r]);
-      if (check_dumps && owns_dump(r) && rows[r].cfg.dump_fine) check_fine_dump(rows[r]);
-    end
-    begin
-      int received;
-      int windows;
-      int echoes;
-      received = 0;
-      windows  = 0;
-      echoes   = 0;
-      foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
-      foreach (rows[r])
-      foreach (rows[r].fine_found[p])
-      foreach (rows[r].fine_found[p][w]) windows += rows[r].fine_found[p][w];
-      for (int r = 0; r < u_sink.packets; r++)
-      for (int p = 0; p < NUM_PIXELS; p++) echoes += record_beat(r, p, 0) [120:118];
-      $display(
-          "%s: %0d shots, %0d events received, %0d packets, %0d beats, %0d fine windows found, %0d echoes",
-          test_name, u_laser.shots.size(), received, u_sink.packets, u_sink.beats.size(), windows,
-          echoes);
-    end
-    sample_records();
-    check(board.mismatches == 0, $sformatf("%0d record mismatches", board.mismatches));
-    check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
-    check(u_sink.protocol_errors == 0, "stream protocol errors");
-    check(u_axi.protocol_errors == 0, "AXI protocol errors");
-    check_stats();
-  endtask
-
   // ===========================================================================
   // Measurements
   // ===========================================================================
@@ -707,9 +708,9 @@ module tb_top;
     int  last;
     // zoom decision seen as the first fine fire, which follows the pass start
     // by one cycle, so the figure is at most two cycles long
-    zoom_us = real'(rows[r].first_fine_fire - rows[r].last_coarse_fire) * CLK_PERIOD_NS / 1000.0;
+    zoom_us = real'(model.rows[r].first_fire[1] - model.rows[r].last_fire[0]) * CLK_PERIOD_NS / 1000.0;
     last    = ((r + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[r + 1] : u_sink.beats.size()) - 1;
-    row_us = real'(u_sink.beat_cycle[last] - rows[r].last_fine_fire) * CLK_PERIOD_NS / 1000.0;
+    row_us = real'(u_sink.beat_cycle[last] - model.rows[r].last_fire[1]) * CLK_PERIOD_NS / 1000.0;
     measure($sformatf("%s_zoom_latency", test_name), zoom_us, "us", 12.0, 1'b1);
     measure($sformatf("%s_row_latency", test_name), row_us, "us", 15.0, 1'b1);
   endfunction
@@ -717,7 +718,7 @@ module tb_top;
   task automatic measure_accuracy(int r, bit only_measure);
     string name;
     int    code;
-    name = write_accuracy_file(rows[r], r);
+    name = write_accuracy_file(model.rows[r], r);
     code = $system(
         $sformatf(
             "python3 dv/model/accuracy.py %s--name %s_accuracy %s",
@@ -1074,8 +1075,7 @@ module tb_top;
       check(!pixel_flags(0, p) [FLAG_LINK_ERR], $sformatf(
             "pixel %0d of a live port has a link flag", p));
     end
-    build_rows();
-    board.check_packet(rows[0], u_sink.beats, u_sink.lasts, 0, packet_beats(0));
+    check_rows();
 `elsif MLH_TEST_DR08
     // error responses on the first outstanding burst and in mid-dump
     test_name = "top_dr08_dma_error";
@@ -1089,10 +1089,7 @@ module tb_top;
     num_rows = 3;
     start_run(3);
     wait_packets(3);
-    build_rows();
-    for (int r = 0; r < 3; r++)
-    board.check_packet(rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r], packet_beats(r
-                       ));
+    check_rows();
     // each DMA record names the burst ID, whose bit 0 is the row parity
     check(error_records(0, 8, -1) >= 1, "no DMA error record in row 0");
     for (int r = 0; r < 3; r++) begin
@@ -1105,8 +1102,6 @@ module tb_top;
     end
     check(error_records(2, 8, -1) == 0 || u_axi.bursts[40].id[0] == 1'b0,
           "DMA error record in row 2");
-    check_coarse_dump(rows[2]);
-    check_fine_dump(rows[2]);
     begin
       logic [31:0] status;
       u_apb.read(REG_IRQ_STATUS, status);
@@ -1129,6 +1124,7 @@ module tb_top;
     u_sensor.inject(0, INJ_SLIP);
     u_sensor.inject(0, INJ_MULTI);
     wait_packets(1);
+    check_rows();
     begin
       int single;
       int multi;
