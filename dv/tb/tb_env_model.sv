@@ -31,7 +31,7 @@ module tb_env_model;
     check(c.word(REG_ROW_FINE) == 32'h00404120, "ROW_FINE default word");
     check(c.word(REG_ROW_TIMING) == 32'h04000708, "ROW_TIMING default word");
     check(c.word(REG_ROW_REF) == 32'h04000040, "ROW_REF default word");
-    check(c.word(REG_ROW_SHOT) == 32'h000020FF, "ROW_SHOT default word");
+    check(c.word(REG_ROW_SHOT) == 32'h000030FF, "ROW_SHOT default word");
     check(c.word(REG_ROW_PILEUP) == 32'h00000000, "ROW_PILEUP default word");
     check(c.word(REG_ROW_AMBIENT) == 32'h00000020, "ROW_AMBIENT default word");
     check(c.word(REG_ROW_PEAK) == 32'h04000003, "ROW_PEAK default word");
@@ -63,102 +63,97 @@ module tb_env_model;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Binning
+  // Event path from hand-made pin records
   // ---------------------------------------------------------------------------
-  task automatic check_binning();
-    mlh_row_cfg c;
-    mlh_row     row;
-    event_t     e;
-    shot_t      s;
-    int         h   [64];
-    c              = new(NUM_PIXELS, NUM_ECHOES);
-    c.coarse_bins  = 128;
-    c.coarse_width = 0;
-    c.coarse_shots = 16;
-    c.fine_shots   = 16;
-    c.cal[3]       = -5;
-    row            = new(0, c, NUM_PIXELS, 0);
-    s.dither       = 200;
-    s.ref_delay    = 40;
-    e.pixel        = 3;
-    e.shot         = 0;
-    e.tot          = 10;
+  mlh_pin_log log;
+  mlh_model   model;
 
-    // corrected time 245 + 5 = 250, bin 15
-    e.stamp        = 485;
-    row.bin_event(e, s);
-    check(row.coarse_hist[3][15] == 1, "coarse bin of a corrected time");
+  function automatic void send(int port, longint cycle, logic [31:0] w, bit bad_lower = 1'b0);
+    log.halves.push_back('{cycle, port, 1'b0, w[31:16], ^w[31:16]});
+    log.halves.push_back('{cycle + 1, port, 1'b1, w[15:0], (^w[15:0]) ^ bad_lower});
+  endfunction
 
-    // below zero and at the window end
-    e.stamp = 234;
-    row.bin_event(e, s);
-    e.stamp = 240 + 2048 - 5;
-    row.bin_event(e, s);
-    check(row.coarse_oow[3] == 2, $sformatf("out-of-window total %0d, 2 expected", row.coarse_oow[3]
+  task automatic check_event_path();
+    log   = new();
+    model = new(NUM_PIXELS, 2, NUM_ECHOES);
+
+    // one shot, dither 10, reference 40, default row of 2 ns coarse bins
+    log.fires.push_back('{100, 10});
+    log.strobes.push_back('{105, 40});
+
+    // corrected time 250 is bin 7, -5 is out of window
+    send(0, 120, event_word(3, 300, 20, 0, 1'b1));
+    send(0, 124, event_word(3, 45, 20, 0, 1'b0));
+    send(1, 120, event_word(20, 50 + 3200, 9, 0, 1'b1));
+    // lower half with bad parity names pixel 21, good lower half alone slips
+    send(1, 130, event_word(21, 400, 9, 0, 1'b1), 1'b1);
+    log.halves.push_back('{140, 1, 1'b1, 16'h0000, 1'b0});
+    // pixel 22 loses its first event, so its next one is an orphan
+    send(1, 150, event_word(22, 600, 9, 0, 1'b0));
+    // a stray strobe long after the shot
+    log.strobes.push_back('{400, 40});
+    model.run(log);
+
+    check(model.rows.size() == 1 && model.rows[0].valid[0] == 1, "one row with one valid shot");
+    check(model.rows[0].hist[3][7] == 1, "coarse bin of a corrected time");
+    check(model.rows[0].hist[20][100] == 1, "coarse bin on port 1");
+    check(model.stats[STAT_BINNED] == 2 && model.stats[STAT_OUT_OF_WINDOW] == 1, $sformatf(
+          "binned %0d, out of window %0d", model.stats[STAT_BINNED], model.stats[STAT_OUT_OF_WINDOW]
           ));
-    e.stamp = 240 + 2047 - 5;
-    row.bin_event(e, s);
-    check(row.coarse_hist[3][127] == 1, "last coarse bin");
+    check(model.stats[8+STAT_P_SINGLE] == 1 && model.stats[8+STAT_P_SLIP] == 1, $sformatf(
+          "port 1 single %0d slip %0d", model.stats[8+STAT_P_SINGLE], model.stats[8+STAT_P_SLIP]));
+    check(model.rows[0].link_err[0][21] && !model.rows[0].link_err[0][20],
+          "link flag of the pixel of a dropped upper half");
+    check(model.stats[STAT_ORPHANS] == 1 && model.stats[STAT_DISCARDS] == 1,
+          "orphan and its pixel-shot discard");
+    check(model.rows[0].discards[0][22] == 1, "discard count of the orphan pixel");
+    check(model.stats[STAT_STRAY_STROBES] == 1 && model.errs.size() == 1, "stray strobe record");
 
-    // saturation
-    e.stamp = 485;
-    for (int i = 0; i < 5000; i++) row.bin_event(e, s);
-    check(row.coarse_hist[3][15] == 4095 && row.saturated[3], "bin does not saturate at 4095");
-
-    // fine window
-    e.shot = 20;
-    foreach (h[i]) h[i] = 0;
-    e.stamp = 240 - 5 + 1000;
-    row.bin_event(e, s);
-    e.stamp = 240 - 5 + 1003;
-    row.bin_event(e, s);
-    row.fine_hist(3, 996, h);
-    check(h[2] == 1 && h[3] == 1, "fine bins of a window at 996");
+    // a second shot with no strobe is invalid by timeout
+    log.fires.push_back('{3000, 20});
+    model.run(log);
+    check(model.stats[STAT_INVALID_SHOTS] == 1 && model.rows[0].valid[0] == 1, "timed-out shot");
   endtask
 
   // ---------------------------------------------------------------------------
   // Scoreboard on a packet built from the model
   // ---------------------------------------------------------------------------
   task automatic check_scoreboard();
-    mlh_row_cfg            c;
-    mlh_row                row;
     mlh_scoreboard         board;
     logic          [127:0] beats [$];
     bit                    lasts [$];
-    c     = new(NUM_PIXELS, NUM_ECHOES);
-    row   = new(5, c, NUM_PIXELS, 0);
+    mlh_err_rec            errs  [$];
+    mlh_row                row;
     board = new(NUM_PIXELS, NUM_ECHOES);
+    row   = model.rows[0];
     beats.push_back(header_beat(row, NUM_PIXELS, NUM_ECHOES));
     lasts.push_back(1'b0);
     for (int p = 0; p < NUM_PIXELS; p++) begin
-      logic [127:0] b;
-      b = '0;
-      b[127:121] = 7'(p);
-      b[117:110] = 8'(5);
-      beats.push_back(b);
+      beats.push_back(row.rec0[p]);
       lasts.push_back(1'b0);
-      beats.push_back('0);
+      beats.push_back(row.rec1[p]);
       lasts.push_back(1'b0);
     end
-    beats.push_back({4'hF, 16'd5, 16'd0, 16'd0, 76'd0});
+    beats.push_back({4'hF, 16'd0, 16'd0, 16'd0, 76'd0});
     lasts.push_back(1'b1);
-    board.check_packet(row, beats, lasts, 0, beats.size());
+    board.check_packet(row, beats, lasts, 0, beats.size(), errs, 0);
     check(board.mismatches == 0, $sformatf("%0d mismatches on a model packet", board.mismatches));
 
-    // one wrong pixel number and a missing TLAST are both caught
+    // a wrong range, a wrong flag and a missing TLAST are each caught
     board.quiet = 1'b1;
-    beats[1+2*7][127:121] = 7'd8;
+    beats[1+2*7][51:33] = beats[1+2*7][51:33] ^ 19'd1;
+    beats[2+2*9][104+FLAG_LINK_ERR] = ~beats[2+2*9][104+FLAG_LINK_ERR];
     lasts[lasts.size()-1] = 1'b0;
-    board.check_packet(row, beats, lasts, 0, beats.size());
-    check(board.mismatches == 2, $sformatf(
-          "%0d mismatches on a corrupted packet, 2 expected", board.mismatches));
+    board.check_packet(row, beats, lasts, 0, beats.size(), errs, 0);
+    check(board.mismatches == 3, $sformatf(
+          "%0d mismatches on a corrupted packet, 3 expected", board.mismatches));
   endtask
 
   initial begin
     int code;
     check_words();
     check_dither();
-    check_binning();
+    check_event_path();
     check_scoreboard();
     void'($system("mkdir -p build/dv_dumps"));
     code = $system("python3 dv/model/accuracy.py --selftest build/dv_dumps");
