@@ -267,35 +267,34 @@ module tb_top;
   // ===========================================================================
   // Fire monitor
   // ===========================================================================
+  // outputs are only defined after the first edge in reset, as the stream
+  // sink and the AXI slave also take them
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
     if (fire) begin
       fire_cycles.push_back(u_watchdog.cycle);
-      if (rst_n !== 1'b1) check(0, "o_fire high in reset");
+      if (rst_n !== 1'b1 && reset_edge_seen)
+        check(0, $sformatf("o_fire high in reset, cycle %0d", u_watchdog.cycle));
     end
+    reset_edge_seen = (rst_n !== 1'b1);
   end
+
 
   // ===========================================================================
   // Register access
   // ===========================================================================
+  // shadow set as written so far, so that only changed table entries are sent
+  mlh_row_cfg shadow_image;
+
   task automatic program_set(mlh_row_cfg c);
-    logic [11:0] row_regs[11] = '{
-        REG_ROW_COARSE,
-        REG_ROW_FINE,
-        REG_ROW_TIMING,
-        REG_ROW_REF,
-        REG_ROW_SHOT,
-        REG_ROW_PILEUP,
-        REG_ROW_AMBIENT,
-        REG_ROW_PEAK,
-        REG_ROW_TAPS_LO,
-        REG_ROW_TAPS_HI,
-        REG_ROW_DUMP
-    };
-    foreach (row_regs[i]) u_apb.write(row_regs[i], c.word(row_regs[i]));
+    if (shadow_image == null) shadow_image = new(NUM_PIXELS, NUM_ECHOES);
+    foreach (ROW_REGS[i]) u_apb.write(ROW_REGS[i], c.word(ROW_REGS[i]));
     for (int p = 0; p < NUM_PIXELS; p++)
-      if (c.cal[p] != 0) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
+      if (c.cal[p] != shadow_image.cal[p]) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
     for (int i = 0; i < 64; i++)
-      if (c.walk[i] != 0) u_apb.write(REG_WALK + 12'(4 * i), 32'(c.walk[i]));
+      if (c.walk[i] != shadow_image.walk[i]) u_apb.write(REG_WALK + 12'(4 * i), 32'(c.walk[i]));
+    shadow_image = c.copy();
   endtask
 
   task automatic commit(bit expect_refused = 1'b0);
@@ -366,6 +365,7 @@ module tb_top;
   // Reset and run
   // ===========================================================================
   task automatic apply_reset(int cycles);
+    shadow_image = null;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     u_laser.shots.delete();
@@ -619,6 +619,40 @@ module tb_top;
     end
 
     foreach (model.notes[i]) $display("%s: model note: %s", test_name, model.notes[i]);
+    begin
+      longint link[6];
+      foreach (link[i]) link[i] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) for (int k = 0; k < 6; k++) link[k] += model.stats[8*p+k];
+      $display(
+          "%s: single %0d multi %0d slip %0d down %0d prbs %0d/%0d, invalid shots %0d stray %0d late %0d orphans %0d discards %0d out of window %0d saturations %0d DMA errors %0d, error records %0d",
+          test_name, link[0], link[1], link[2], link[3], link[4], link[5],
+          model.stats[STAT_INVALID_SHOTS], model.stats[STAT_STRAY_STROBES],
+          model.stats[STAT_LATE_EVENTS], model.stats[STAT_ORPHANS], model.stats[STAT_DISCARDS],
+          model.stats[STAT_OUT_OF_WINDOW], model.stats[STAT_SATURATIONS],
+          model.stats[STAT_DMA_ERRORS], model.errs.size());
+    end
+    foreach (model.rows[r])
+      $display(
+          "%s: row %0d coarse %0d x %0d, fine %0d x %0d in %0d windows, %0d+%0d shots, taps %0d, spads %0d/%0d, dead %0d/%0d, threshold %0d, parabola %0d, dumps %0d/%0d",
+          test_name,
+          r,
+          model.rows[r].cfg.coarse_bins,
+          model.rows[r].cfg.coarse_width,
+          model.rows[r].cfg.fine_bins,
+          model.rows[r].cfg.fine_width,
+          model.rows[r].cfg.num_windows,
+          model.rows[r].cfg.coarse_shots,
+          model.rows[r].cfg.fine_shots,
+          model.rows[r].cfg.num_taps,
+          model.rows[r].cfg.coarse_spads_log2,
+          model.rows[r].cfg.fine_spads_log2,
+          model.rows[r].cfg.coarse_dead_span,
+          model.rows[r].cfg.fine_dead_span,
+          model.rows[r].cfg.queue_threshold,
+          model.rows[r].cfg.interp_parabola,
+          model.rows[r].cfg.dump_coarse,
+          model.rows[r].cfg.dump_fine
+      );
     $display(
         "%s: %0d shots, %0d rows, %0d packets, %0d beats, %0d dump bursts, %0d echoes, %0d fields compared, %0d mismatches",
         test_name, model.shots.size(), model.rows.size(), u_sink.packets, u_sink.beats.size(),
@@ -626,7 +660,20 @@ module tb_top;
     check(board.mismatches == 0, $sformatf("%0d mismatches against the model", board.mismatches));
   endtask
 
+  // events still on the ports would count after the statistics are read
+  task automatic wait_sensor_idle();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (u_sensor.queue_of[p].size() > 0 || u_sensor.second_pending[p]) busy = 1'b1;
+    end while (busy);
+    repeat (20) @(posedge clk);
+  endtask
+
   task automatic check_rows();
+    wait_sensor_idle();
     score();
     sample_records();
     check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
@@ -805,6 +852,7 @@ module tb_top;
   task automatic first_access_after_reset();
     // setup phase in the last reset cycle, access phase from the first cycle after
     logic [31:0] id;
+    shadow_image = null;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     fork
@@ -815,6 +863,138 @@ module tb_top;
       u_apb.read(REG_ID, id);
     join
     check(id == ID_VALUE, $sformatf("ID read in the first cycle after reset 0x%08h", id));
+  endtask
+
+
+  // ===========================================================================
+  // Random rows
+  // ===========================================================================
+  mlh_tb_rng rand_rng;
+
+  function automatic int pick(int lo, int hi);
+    return rand_rng.range(lo, hi);
+  endfunction
+
+  // a legal row set drawn over the whole range; short shot counts
+  function automatic mlh_row_cfg draw_cfg();
+    mlh_row_cfg c;
+    int         room;
+    c              = new(NUM_PIXELS, NUM_ECHOES);
+    c.coarse_width = pick(0, 3);
+    c.dither_mask  = (pick(0, 3) == 0) ? 255 : pick(0, 255);
+    c.ref_limit    = pick(64, 1024);
+    foreach (c.cal[p]) c.cal[p] = (pick(0, 4) == 0) ? pick(-300, 300) : pick(-20, 20);
+    room = (32768 - c.dither_mask - c.ref_limit - c.cal_max()) >> (4 + c.coarse_width);
+    if (room > 512) room = 512;
+    c.coarse_bins = pick(128, room);
+    do begin
+      c.fine_width = pick(0, 3);
+      c.fine_bins  = pick(16, 64);
+    end while ((c.fine_bins << c.fine_width) < (16 << c.coarse_width));
+    c.num_windows  = pick(1, NUM_ECHOES);
+    c.coarse_shots = pick(16, 20);
+    c.fine_shots   = pick(16, 20);
+    c.num_taps     = pick(1, 8);
+    foreach (c.taps[k]) c.taps[k] = (k < c.num_taps) ? pick(0, 12) : 0;
+    c.taps[(c.num_taps-1)/2] = pick(4, 15);
+    c.k_thresh               = pick(256, 2048);
+    c.interp_parabola        = pick(0, 1);
+    foreach (c.walk[i]) c.walk[i] = pick(-1500, 1500);
+    c.coarse_spads_log2 = pick(0, 4);
+    c.fine_spads_log2   = pick(0, 4);
+    c.coarse_dead_span  = (pick(0, 2) == 0) ? 0 : pick(1, 128);
+    c.fine_dead_span    = (pick(0, 2) == 0) ? 0 : pick(1, 64);
+    c.ambient_min_bins  = pick(0, 160);
+    c.queue_threshold   = (pick(0, 9) == 0) ? 0 : pick(48, 63);
+    c.dump_coarse       = pick(0, 2) == 0;
+    c.dump_fine         = pick(0, 1);
+    c.ref_timeout       = pick(24, 100);
+    c.retire_time       = c.retire_minimum(LINK_LATENCY) + pick(0, 200);
+    c.shot_period       = c.retire_time / 8 + 1;
+    if (c.shot_period < 450) c.shot_period = 450;
+    c.shot_period += pick(0, 100);
+    return c;
+  endfunction
+
+  function automatic int gate_of(mlh_row_cfg c);
+    return c.coarse_range() + c.dither_mask + c.ref_limit + c.cal_max();
+  endfunction
+
+  // targets, ambient, pulse shape and dead time of a random scene; the
+  // ambient stays below six events a pixel-shot, inside the sensor contract
+  function automatic void random_scene(mlh_row_cfg a, mlh_row_cfg b);
+    int range;
+    range = (a.coarse_range() < b.coarse_range()) ? a.coarse_range() : b.coarse_range();
+    u_sensor.scene.clear_targets();
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      int n;
+      u_sensor.scene.ambient[p] = real'(pick(0, 60)) / 10.0 / real'(gate_of(a));
+      u_sensor.scene.cal[p]     = a.cal[p];
+      n                         = pick(0, 3);
+      for (int k = 0; k < n; k++)
+      u_sensor.scene.add_target(p, real'(pick(0, range - 1)), real'(pick(3, 80)) / 10.0);
+    end
+    u_sensor.scene.spads        = 1 << pick(0, 4);
+    u_sensor.scene.dead_steps   = pick(16, 240);
+    u_sensor.scene.pulse_sigma  = real'(pick(5, 80)) / 10.0;
+    u_sensor.scene.link_latency = LINK_LATENCY;
+    u_sensor.scene.burst_pixel  = (pick(0, 2) == 0) ? pick(0, NUM_PIXELS - 1) : -1;
+    u_sensor.scene.burst_start  = pick(0, range - 64);
+    u_sensor.scene.burst_every  = pick(1, 4);
+    begin
+      int ga;
+      int gb;
+      ga = a.coarse_range() + a.dither_mask + a.ref_limit + a.cal_max();
+      gb = b.coarse_range() + b.dither_mask + b.ref_limit + b.cal_max();
+      u_sensor.scene.gate_steps = (ga < gb) ? ga : gb;
+    end
+    u_laser.ref_limit       = (a.ref_limit < b.ref_limit) ? a.ref_limit : b.ref_limit;
+    u_monitor.retire_cycles = (a.retire_time < b.retire_time) ? a.retire_time : b.retire_time;
+  endfunction
+
+  // link faults of every class at random times on random ports
+  task automatic random_faults(int count, bit with_down);
+    for (int i = 0; i < count; i++) begin
+      int port;
+      int kind;
+      repeat (pick(200, 3000)) @(posedge clk);
+      port = pick(0, NUM_PORTS - 1);
+      kind = (with_down && i == 1) ? 4 : pick(0, 3);
+      case (kind)
+        0: u_sensor.inject(port, INJ_SINGLE_HI);
+        1: u_sensor.inject(port, INJ_SINGLE_LO);
+        2: u_sensor.inject(port, INJ_MULTI);
+        3: u_sensor.inject(port, INJ_SLIP);
+        default: u_sensor.inject(port, INJ_DOWN, pick(100, 400));
+      endcase
+    end
+  endtask
+
+  // rows of one run with a commit landing mid-row
+  task automatic random_run(int count, bit faults);
+    mlh_row_cfg next;
+    int         watch;
+    cfg  = draw_cfg();
+    next = draw_cfg();
+    random_scene(cfg, next);
+    watch = 0;
+    watch += (cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 60_000;
+    watch += (count - 1) * ((next.coarse_shots + next.fine_shots) * next.shot_period + 60_000);
+    u_watchdog.limit = u_watchdog.cycle + watch;
+    start_run(count);
+    fork
+      if (faults) random_faults(pick(2, 6), `MLH_RAND_SEED % 3 == 0);
+      begin
+        // the commit waits for a few shots of the first row, so it lands
+        // in mid-row, away from the row start
+        int shots_now;
+        shots_now = u_laser.shots.size();
+        while (u_laser.shots.size() < shots_now + pick(2, cfg.coarse_shots - 4)) @(posedge clk);
+        program_set(next);
+        commit();
+      end
+    join
+    wait_packets(count);
   endtask
 
   initial begin
@@ -1205,6 +1385,65 @@ module tb_top;
         check(e.clamped && e.range_mm == 0, $sformatf(
               "pixel %0d echo range %0d clamped %0d", p, e.range_mm, e.clamped));
     end
+`elsif MLH_TEST_RANDOM
+    // a random legal row set, scene, faults and backpressure for each seed
+    test_name = $sformatf("top_rand_%0d", `MLH_RAND_SEED);
+    rand_rng  = new(64'h7a3d_5eed_0000_0000 + `MLH_RAND_SEED);
+    u_sensor.reseed(64'h5eed_5a11_0000_0000 + `MLH_RAND_SEED);
+    expect_clean = 1'b0;
+    u_monitor.check_contract = 1'b0;
+    u_sink.stall_percent = pick(0, 50);
+    if (pick(0, 3) == 0) begin
+      u_sink.long_every  = pick(500, 4000);
+      u_sink.long_length = pick(20, 300);
+    end
+    u_axi.aw_ready_percent = pick(30, 100);
+    u_axi.w_ready_percent  = pick(30, 100);
+    u_axi.b_delay_max      = pick(0, 40);
+    if (pick(0, 2) == 0) u_axi.inject(pick(0, 60), pick(0, 1) ? 2'b10 : 2'b11);
+    repeat (pick(0, 3)) u_laser.drop_strobe.push_back(pick(0, 50));
+    if (pick(0, 3) == 0) begin
+      u_laser.late_shot.push_back(pick(0, 50));
+      u_laser.late_cycles = 160;
+    end
+    apply_reset(8);
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    if (`MLH_RAND_SEED % 4 == 3) begin
+      cfg = draw_cfg();
+      random_scene(cfg, cfg);
+      start_run(1);
+      while (u_laser.shots.size() < pick(3, 12)) @(posedge clk);
+      first_access_after_reset();
+      u_sink.beats.delete();
+      u_sink.lasts.delete();
+      u_sink.beat_cycle.delete();
+      u_sink.packet_start.delete();
+      u_sink.packets = 0;
+      u_laser.shots.delete();
+      u_sensor.sent.delete();
+      fire_cycles.delete();
+    end
+
+    // a PRBS run, pattern words instead of events, single and multi-bit words
+    if (`MLH_RAND_SEED % 5 == 2) begin
+      u_apb.write(REG_GLB_LINK, 32'h0020_0801);
+      u_sensor.enable = 1'b0;
+      repeat (4) @(posedge clk);
+      u_sensor.prbs_mode = 1'b1;
+      fork
+        random_run(pick(1, 2), 1'b0);
+        begin
+          repeat (pick(50, 500)) @(posedge clk);
+          u_sensor.inject(pick(0, NUM_PORTS - 1), INJ_SINGLE_HI);
+          repeat (pick(50, 500)) @(posedge clk);
+          u_sensor.inject(pick(0, NUM_PORTS - 1), INJ_MULTI);
+        end
+      join
+    end else begin
+      random_run(2, 1'b1);
+    end
+    check_rows();
 `elsif MLH_TEST_MEAS
     // throughput, zoom and row latency and accuracy in one run
     test_name =
