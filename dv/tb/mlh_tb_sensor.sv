@@ -30,6 +30,12 @@ module mlh_tb_sensor
   bit                 prbs_mode = 1'b0;
   int                 retire_cycles = 4600;
 
+  // pixel-shots sent without their first flag, so the router counts them as
+  // orphans and discards: pixel, first shot and spacing
+  int                 strip_pixel = -1;
+  int                 strip_from = 0;
+  int                 strip_every = 1;
+
   event_t             sent                           [        $];
   longint             cycle = 0;
 
@@ -98,7 +104,8 @@ module mlh_tb_sensor
         e.port = p / TB_PIX_PER_PORT;
         e.stamp = stamps[i];
         e.tot = scene.tot_of(rng, kinds[i]);
-        e.first = (i == 0);
+        e.first = (i == 0) && !(p == strip_pixel && s.index >= strip_from
+            && (s.index - strip_from) % strip_every == 0);
         e.kind = kinds[i];
         e.ready_cycle = s.fire_cycle + longint'($ceil(real'(stamps[i]) / STEPS_PER_CYCLE)) +
             scene.link_latency;

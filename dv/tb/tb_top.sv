@@ -8,6 +8,7 @@ module tb_top;
 
   import mlh_tb_pkg::*;
   import mlh_model_pkg::*;
+  import mlh_lane_model_pkg::*;
 
 `ifdef MLH_SMALL
   localparam int NUM_PIXELS = 32;
@@ -870,6 +871,7 @@ module tb_top;
   // Random rows
   // ===========================================================================
   mlh_tb_rng rand_rng;
+  int        rand_seed = 0;
 
   function automatic int pick(int lo, int hi);
     return rand_rng.range(lo, hi);
@@ -983,7 +985,7 @@ module tb_top;
     u_watchdog.limit = u_watchdog.cycle + watch;
     start_run(count);
     fork
-      if (faults) random_faults(pick(2, 6), `MLH_RAND_SEED % 3 == 0);
+      if (faults) random_faults(pick(2, 6), rand_seed % 3 == 0);
       begin
         // the commit waits for a few shots of the first row, so it lands
         // in mid-row, away from the row start
@@ -1384,6 +1386,138 @@ module tb_top;
       if (record_beat(0, p, 0) [120:118] > 0)
         check(e.clamped && e.range_mm == 0, $sformatf(
               "pixel %0d echo range %0d clamped %0d", p, e.range_mm, e.clamped));
+    end
+`elsif MLH_TEST_DR02_DISCARDS
+    // every pixel-shot of row 1 refused while row 0 is read out, both rows
+    // against the model, then row 2 back to the default threshold
+    test_name = "top_dr02_discards";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0015, 3.0);
+    expect_clean = 1'b0;
+    apply_reset(8);
+    start_run(3);
+    begin
+      mlh_row_cfg refuse_all;
+      mlh_row_cfg admit_all;
+      refuse_all = cfg.copy();
+      admit_all = cfg.copy();
+      refuse_all.queue_threshold = 0;
+      while (u_laser.shots.size() < 4) @(posedge clk);
+      program_set(refuse_all);
+      commit();
+      while (u_laser.shots.size() < 32 + 4) @(posedge clk);
+      program_set(admit_all);
+      commit();
+    end
+    wait_packets(3);
+    check_rows();
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      check(pixel_flags(1, p) [FLAG_DISCARDED] && pixel_flags(1, p) [FLAG_NO_DENOM], $sformatf(
+            "row 1 pixel %0d flags 0x%02h with every pixel-shot refused", p, pixel_flags(1, p)));
+      check(!pixel_flags(0, p) [FLAG_DISCARDED] && !pixel_flags(2, p) [FLAG_DISCARDED], $sformatf(
+            "pixel %0d of row 0 or 2 flagged discarded", p));
+    end
+`elsif MLH_TEST_DR04
+    // three quarters of one pixel's fine pixel-shots discarded as orphans,
+    // so its fine denominator is a quarter of the coarse one
+    test_name = "top_dr04_fine_discards";
+    quick_cfg(128, 0, 16);
+    cfg.coarse_dead_span = 8;
+    cfg.fine_dead_span   = 0;
+    default_scene(0.0004, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      u_sensor.scene.add_target(p, 700.0 + 13.0 * (p % 16), 5.0);
+      u_sensor.scene.add_target(p, 760.0 + 13.0 * (p % 16), 3.0);
+    end
+    u_sensor.scene.spads      = 2;
+    u_sensor.scene.dead_steps = 200;
+    u_sensor.strip_pixel      = 9;
+    u_sensor.strip_from       = 16 + 4;
+    u_sensor.strip_every      = 1;
+    expect_clean              = 1'b0;
+    u_monitor.check_contract  = 1'b0;
+    apply_reset(8);
+    run_rows(1);
+    check(model.rows[0].denom[1][9] == 4 && model.rows[0].denom[0][9] == 16, $sformatf(
+          "pixel 9 denominators %0d and %0d, 16 and 4 intended",
+          model.rows[0].denom[0][9],
+          model.rows[0].denom[1][9]
+          ));
+    check(pixel_flags(0, 9) [FLAG_DISCARDED], "pixel 9 not flagged discarded");
+`elsif MLH_TEST_DR15
+    // the same return time on every pixel, so every bank takes one word
+    test_name = "top_dr15_flat";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0002, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) u_sensor.scene.add_target(p, 900.0, 8.0);
+    u_sensor.scene.pulse_sigma = 2.0;
+    cfg.shot_period = cfg.retire_time;
+    apply_reset(8);
+    run_rows(1);
+`elsif MLH_TEST_DR16
+    // a strong return just before a fine window, with the dead time of one
+    // SPAD reaching into the window
+    test_name = "top_dr16_seed";
+    quick_cfg(128, 0, 16);
+    cfg.num_windows      = (NUM_ECHOES > 1) ? 2 : 1;
+    cfg.coarse_dead_span = 12;
+    cfg.fine_dead_span   = 40;
+    default_scene(0.0003, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      u_sensor.scene.add_target(p, 800.0 + 7.0 * p, 6.0);
+      u_sensor.scene.add_target(p, 870.0 + 7.0 * p, 2.0);
+    end
+    u_sensor.scene.spads      = 1;
+    u_sensor.scene.dead_steps = 128;
+    apply_reset(8);
+    run_rows(1);
+`elsif MLH_TEST_ERR_OVERFLOW
+    // twenty invalid shots in one row, more error records than a queue holds
+    test_name = "top_err_overflow";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0004, 3.0);
+    for (int i = 1; i <= 20; i++) u_laser.drop_strobe.push_back(i);
+    expect_clean = 1'b0;
+    u_monitor.check_contract = 1'b0;
+    apply_reset(8);
+    run_rows(1);
+    check(stat_seen[STAT_ERR_DROPPED] == 4, $sformatf(
+          "%0d error records lost, 4 intended", stat_seen[STAT_ERR_DROPPED]));
+`elsif MLH_TEST_DR14_PLATEAU
+    // A 64-step burst every shot with one SPAD and whole-window dead spans:
+    // the coarse seed alone exceeds the fine live count, so every fine bin
+    // of the window clamps, the filtered values are equal and the parabola
+    // denominator is zero. The centroid must take over.
+    test_name = "top_dr14_plateau";
+    quick_cfg(128, 0, 16);
+    cfg.interp_parabola   = 1'b1;
+    cfg.num_taps          = 1;
+    cfg.taps              = '{1, 0, 0, 0, 0, 0, 0, 0};
+    cfg.fine_bins         = 16;
+    cfg.fine_width        = 1;
+    cfg.coarse_dead_span  = 0;
+    cfg.fine_dead_span    = 0;
+    cfg.coarse_spads_log2 = 0;
+    cfg.fine_spads_log2   = 0;
+    cfg.shot_period       = cfg.retire_time;
+    default_scene(0.0002, 3.0);
+    u_sensor.scene.ambient[4] = 0.0;
+    u_sensor.scene.targets[4].delete();
+    u_sensor.scene.burst_pixel = 4;
+    u_sensor.scene.burst_start = 640;
+    u_sensor.scene.burst_every = 1;
+    apply_reset(8);
+    run_rows(1);
+    begin
+      mlh_lane_echo e;
+      e = model.rows[0].record[4].window[0];
+      check(e.found && e.y_prev == e.y_peak && e.y_next == e.y_peak, $sformatf(
+            "pixel 4 window 0 is no plateau: found %0d, filtered %0d %0d %0d",
+            e.found,
+            e.y_prev,
+            e.y_peak,
+            e.y_next
+            ));
     end
 `elsif MLH_TEST_RANDOM
     // a random legal row set, scene, faults and backpressure for each seed
