@@ -972,6 +972,39 @@ module tb_top;
     end
   endtask
 
+
+  // refused transfers and a refused commit, each answer against the model
+  task automatic random_apb_probes();
+    logic       [31:0] data;
+    bit                error;
+    mlh_row_cfg        bad;
+    logic       [11:0] addr  [5] = '{REG_ID, 12'h030, 12'h042, REG_STATS + 12'h010, 12'h900};
+    foreach (addr[i]) begin
+      u_apb.transfer(1'b1, addr[i], 32'(pick(0, 65535)), 4'hf, data, error);
+      u_apb.transfer(1'b0, addr[i], '0, '0, data, error);
+    end
+    // a commit still pending from the run refuses every shadow write
+    u_apb.read(REG_STATUS, data);
+    if (data[STATUS_COMMIT_PENDING] || data[STATUS_COMMIT_CHECKING]) begin
+      u_apb.transfer(1'b1, REG_ROW_PEAK, 32'h0400_0003, 4'hf, data, error);
+      return;
+    end
+    bad = cfg.copy();
+    case (pick(
+        0, 3
+    ))
+      0: bad.coarse_bins = 600;
+      1: bad.num_taps = 0;
+      2: bad.coarse_dead_span = 129;
+      default: bad.fine_bins = 8;
+    endcase
+    program_set(bad);
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_COMMIT));
+    // a shadow write while the commit is checked is refused
+    u_apb.transfer(1'b1, REG_ROW_PEAK, 32'h0400_0003, 4'hf, data, error);
+    repeat (NUM_PIXELS + 10) @(posedge clk);
+  endtask
+
   // rows of one run with a commit landing mid-row
   task automatic random_run(int count, bit faults);
     mlh_row_cfg next;
@@ -1577,6 +1610,7 @@ module tb_top;
     end else begin
       random_run(2, 1'b1);
     end
+    random_apb_probes();
     check_rows();
 `elsif MLH_TEST_MEAS
     // throughput, zoom and row latency and accuracy in one run
