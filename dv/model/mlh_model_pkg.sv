@@ -155,7 +155,7 @@ package mlh_model_pkg;
     int fine_dead_span         = 0;
     int coarse_dead_span       = 0;
     int ambient_min_bins       = 32;
-    int min_signal             = 0;
+    int min_signal             = 1;
     int num_taps               = 3;
     bit interp_parabola        = 1'b0;
     int k_thresh               = 1024;
@@ -336,6 +336,7 @@ package mlh_model_pkg;
       if (retire_time <= ref_timeout) r |= 1 << 9;
       if ((fine_bins << fine_width) < (16 << coarse_width)) r |= 1 << 10;
       if (coarse_dead_span > 128) r |= 1 << 11;
+      if (min_signal == 0) r |= 1 << 12;
       return r;
     endfunction
 
@@ -471,6 +472,8 @@ package mlh_model_pkg;
       this.pixel_ok = pixel_ok;
       this.pixel    = pixel;
       this.loose    = 1'b0;
+      this.unordered = 1'b0;
+      this.optional  = 1'b0;
     endfunction
 
     function logic [127:0] beat();
@@ -1039,6 +1042,14 @@ package mlh_model_pkg;
       return f;
     endfunction
 
+    // fine bins of the used window that starts at a step
+    function void fine_hist(int p, int start, ref int h[64]);
+      foreach (h[i]) h[i] = 0;
+      for (int w = 0; w < cfg.windows(); w++)
+      if (zoom[p].win_valid[w] && zoom[p].win_start[w] == start)
+        foreach (h[i]) h[i] = fine[p][w][i];
+    endfunction
+
     // window of a fine corrected time, -1 when outside every window
     function int window_of(int p, int t);
       int span;
@@ -1546,6 +1557,18 @@ package mlh_model_pkg;
           row.rec1[p] = b1;
         end
         stats[STAT_ECHOES] += row.found_items;
+
+        // zero denominators, one event a pixel and pass during its readout;
+        // the readout goes by local pixel, so that orders the groups
+        for (int pass = 0; pass < 2; pass++)
+        for (int p = 0; p < num_pixels; p++) begin
+          mlh_err_rec e;
+          if (row.denom[pass][p] != 0 || row.fired[pass] == 0) continue;
+          e = new(row.last_fire[pass] + row.cfg.retire_time + 8 + (p / 8), SRC_LANE, 1,
+                  row.parity, p % 8, pass, 1'b1, p);
+          e.unordered = 1'b1;
+          errs.push_back(e);
+        end
       end
     endfunction
 
@@ -1775,11 +1798,14 @@ package mlh_model_pkg;
           // the next expected record, or one presented within the margin of it
           for (int k = 0; k < errs.size() && !hit; k++) begin
             if (used[k] || errs[k].beat() != beats[i]) continue;
-            if (k > next && !errs[k].loose && errs[k].cycle > errs[next].cycle + MARGIN) continue;
+            if (k > next && next < errs.size() && !errs[k].loose && !errs[k].unordered
+                && !errs[k].optional && errs[k].cycle > errs[next].cycle + MARGIN)
+              continue;
             used[k] = 1'b1;
             hit = 1'b1;
           end
-          while (next < errs.size() && used[next]) next++;
+          while (next < errs.size() && (used[next] || errs[next].unordered || errs[next].optional))
+            next++;
           compared++;
           if (!hit) begin
             mismatches++;
@@ -1789,12 +1815,12 @@ package mlh_model_pkg;
         end
       end
       foreach (errs[k]) begin
-        if (used[k] || errs[k].loose) continue;
+        if (used[k] || errs[k].loose || errs[k].optional) continue;
         mismatches++;
         if (!quiet && mismatches <= max_print)
           $error("row %0d error record missing: %s", r, errs[k].name());
       end
-      for (int k = errs.size() - 1; k >= 0; k--) if (used[k]) errs.delete(k);
+      for (int k = errs.size() - 1; k >= 0; k--) if (used[k] || errs[k].optional) errs.delete(k);
 
       // trailer
       h = beats[first+count-1];
