@@ -37,6 +37,8 @@ in the same testbench. The models are listed below.
    AXI4 write slave         ``mlh_tb_axi_slave``        byte memory, random ready, SLVERR and DECERR by
                                                         burst, protocol checks
    Watchdog                 ``mlh_tb_watchdog``         ends a run with an error past its cycle limit
+   Pin log                  ``mlh_tb_pin_log``          records every event half, strobe, fire and
+                                                        completed APB transfer after the last reset
    =======================  ==========================  ==================================================
 
 Photon draws use a xorshift generator of their own with a fixed seed, so a
@@ -61,7 +63,9 @@ in the order they become ready, so the events of a pixel-shot stay in stamp
 order and the first is flagged. The link monitor checks every rule on the
 pins. A test that injects faults switches the contract check off.
 
-The error classes are injected on the next event a port sends. The injected
+The sensor can also withhold the ``first`` flag of one pixel's pixel-shots
+from a given shot on (``strip_pixel``), so that the router discards them as
+orphans. The error classes are injected on the next event a port sends. The injected
 faults and the receiver outcome they are meant to give are listed below.
 
 .. table:: Injected link faults
@@ -81,143 +85,257 @@ faults and the receiver outcome they are meant to give are listed below.
 Transaction model
 =================
 
-The transaction model (``mlh_model_pkg``) is built in layers. The table below
-gives the state of each layer.
+The transaction model (``mlh_model_pkg``) predicts every output of the block
+from what crossed its input pins: the event halves, the reference strobes, the
+fire requests with their dither, and the APB transfers. It runs once a test
+has ended, over the records of ``mlh_tb_pin_log``, and the records start again
+at every reset, so a test that resets in mid-traffic is predicted from the
+reset on. The lane fields come from the lane model (``mlh_lane_model_pkg``),
+which the transaction model calls for every pixel of every row. The layers
+are listed below in the order in which they run.
 
 .. table:: Model layers
 
-   ===========================  ======================================================  ============
-   Layer                        Content                                                 State
-   ===========================  ======================================================  ============
-   Register map                 addresses, row set words, commit rules, retire minimum  built
-   Dither                       16-bit LFSR of the sequencer, checked on every fire     built
-   Valid shots                  strobe timeout and reference limit of each shot         built
-   Coarse binning               corrected time, window, bin, 12-bit saturation          built
-   Fine binning                 window start and bin, exact against the fine dump       built
-   Framing                      header, record positions, error records, trailer        built
-   Denominators                 valid shots minus discards                              valid shots
-                                                                                        only
-   Pile-up, filter, candidates  Coates live count, matched filter, suppression          not built
-   Zoom placement               window centring, clipping and overlap resolution        not built
-   Range                        offset, walk, millimetres, intensity, confidence        not built
-   ===========================  ======================================================  ============
+   ======================  ==================================================================
+   Layer                   Content
+   ======================  ==================================================================
+   Register block          shadow set with byte strobes, PSLVERR of every transfer, commit
+                           check, pending commit taken at a row start, the two active sets,
+                           ``COMMIT_ROW``, ``COMMIT_RULES``, global settings by cycle
+   Rows and shots          rows from the fires and the active set of each row, tags, retire
+                           and timeout cycles, the LFSR dither of every fire
+   Receivers               segment states, parity, slips, other-port events, lock and
+                           relock, PRBS15 checker, link-error pulses, port counters
+   Shot table              strobes matched to waiting shots, stray strobes, invalid shots by
+                           timeout, early event or reference limit, with their reason
+   Time correction         late, invalid and forwarded events, corrected time
+   Admission               pixel-shot states, orphans, refusals at threshold 0, port-down
+                           marking, discards at retire, down shots, link flags, denominators
+   Bin mapping             calibration, coarse bins, fine windows from the lane model's zoom
+                           placement, out-of-window totals, 12-bit saturation, ToT sums
+   Lanes                   the lane model: pile-up, filter, candidates, ambient, threshold,
+                           zoom windows, seeds, echo fields, ambient field and lane flags
+   Records                 header, both beats of every pixel record, error records with
+                           their packet, trailer counts
+   Statistics, interrupts  all 96 slots, ``IRQ_STATUS``, ``STATUS`` after the run
+   Dump                    every burst of every dumped pass in readout order, address,
+                           length, ID and every 16-bit bin
+   ======================  ==================================================================
 
-Because the windows chosen by the zoom controller are not yet predicted, the
-fine dump is checked by search: for every dumped window the testbench finds
-the start at which the fine events of the pixel give exactly the dumped bins.
-A window that matches no start is a mismatch. The found starts also feed the
-floating-point model.
+Some decisions depend on the cycle in which a signal inside the block
+changes, which the pins show only up to a pipeline offset. The model uses the
+offsets of the specification where it gives them (two cycles from the lower
+half to the lookup and two more to the router) and nominal ones otherwise:
+three cycles from the half that changes a port's lock state to the router's
+marking, and three cycles from a row start to its first fire. It prints a
+note for every shot span, commit or error record whose outcome lies within
+four cycles of such an edge. No test in the list has printed one.
 
-Admission discards depend on bank queue levels that the model does not track.
-Tests that expect clean traffic use a queue threshold of 48, below which the
-router section states no pixel-shot is refused, and check that the discard,
-orphan and late counters stay at zero.
+Two parts of the event path are predicted only at the ends of their range.
+The admission threshold is predicted for 0, which refuses every pixel-shot,
+and for 48 and above, which the router section states refuses none inside the
+sensor contract. The random rows draw from these. Port overrun cannot happen
+inside the sensor contract, so the model predicts none and the overrun
+statistics, flags and interrupt are compared against zero.
 
-The scoreboard compares each packet field by field and prints every mismatch
-with row, pixel, field, expected and seen value. Echo fields are checked only
-for their format (echo count, empty slots zero, a range present) until the
-range layer exists.
+Scoreboard
+==========
+
+The scoreboard compares every field bit for bit and prints each mismatch with
+its row, pixel, field, expected and seen value. The comparisons are listed
+below.
+
+.. table:: Scoreboard comparisons
+
+   ===================  =========================================================================
+   Output               Fields
+   ===================  =========================================================================
+   Header               type, row, parity, both valid-shot counts, bin counts and widths,
+                        pixels, echoes, interpolation, reserved bits, TLAST
+   Pixel record         pixel, echo count, row bits, reserved bits, every field of all four
+                        echo slots (range, intensity, pulse width, confidence, edge, clamped,
+                        saturated), ambient, each of the eight flags, TLAST
+   Error records        every beat, in order, in the packet of its row parity whose last pixel
+                        beat follows it; receiver, sequencer, lane and DMA records
+   Trailer              type, row, records sent, records lost, reserved bits, TLAST
+   Dump                 address, length and ID of every burst, and every bin of every beat
+   Statistics           all 96 slots, read after the sensor has gone idle
+   Registers            ``IRQ_STATUS``, ``STATUS`` (run, commit and port-down bits, row),
+                        ``COMMIT_ROW``, ``COMMIT_RULES``, PSLVERR of every transfer
+   Fire                 the dither of every ``o_fire`` against the LFSR and the row's mask
+   ===================  =========================================================================
+
+Three relaxations follow from the specification and are applied only where it
+leaves the outcome open. An error record whose event falls within four cycles
+of its packet's snapshot may come in that packet or the next one of its
+parity. The zero-denominator records of the lanes may come in any order inside
+their packet, because the order of the eight lanes in their merge is not
+visible at the pins, and where a full queue cuts through one local pixel's
+group, which of that group are sent is open while their number is not. After
+a DMA error response, bursts of the stopped row may be missing or carry
+strobes low, and every beat with strobes high is still compared.
 
 Floating-point model
 ====================
 
 ``dv/model/accuracy.py`` reads a file that the testbench writes under
 ``build/dv_dumps``. It holds the row settings, the coarse histograms and
-fine windows that the transaction model binned, the scene, and the echoes and
-ambient fields the block reported. It applies the Coates correction in
-floating point, estimates the ambient from the coarse bins outside the fine
-windows, and locates each echo by the ambient-subtracted centroid, or the
-parabola vertex, around the filtered maximum of its window. It passes when
-99% of the echoes lie within a quarter of a fine bin of the model and every
-ambient field is within 10% (at least half a count) of the model. It exits 0
-on a pass, 1 on a miss and 2 when nothing can be measured. With
-``--measure`` a miss exits 0, so a measurement test fails only when it cannot
-measure. It needs NumPy only.
+the fine windows that the transaction model binned, the scene, and the
+echoes and ambient fields the block reported. Its method and pass rule are
+described in the model itself.
 
 Tests
 =====
 
 Every test prints ``TEST PASSED`` only when all its checks passed and has a
 cycle watchdog. Top-level tests run with assertions on and from a random
-initial state of ``mlh_top``. The common checks of every top-level row test
-are the sensor contract on the pins, the stream and AXI handshakes, the
-dither of every fire, every packet through the scoreboard, the coarse and fine
-dumps of the latest row of each parity, the shot count, and on clean traffic
-``BINNED + OUT_OF_WINDOW`` against the events received. The model self-tests
+initial state of ``mlh_top``. Every top-level test that runs a row ends with
+the full scoreboard, and also checks the sensor contract on the pins where
+it injects no fault, and the stream and AXI handshakes. The model self-tests
 run without the block.
-
-A fine window with few counts matches several starts. The search tries first
-the starts that the zoom placement gives to a window centred on a coarse bin,
-and then any start.
 
 .. table:: Model self-tests
 
-   ================  ================================================================  =========
-   Test              Checks                                                            State
-   ================  ================================================================  =========
-   ``env_sensor``    loopback of every event through the link monitor, contract,       passes
+   ================  ================================================================
+   Test              Checks
+   ================  ================================================================
+   ``env_sensor``    loopback of every event through the link monitor, contract,
                      ambient and signal counts of one pixel against the scene within
                      five standard deviations, fault classes counted once each
-   ``env_stream``    loopback of 270 packets, stall share of 25% within 3%, long       passes
+   ``env_stream``    loopback of 270 packets, stall share of 25% within 3%, long
                      stalls, no protocol error on a legal source
-   ``env_axi``       40 bursts with 8 outstanding, memory image, SLVERR and DECERR     passes
+   ``env_axi``       40 bursts with 8 outstanding, memory image, SLVERR and DECERR
                      on chosen bursts leave memory unwritten
-   ``env_apb``       300 random accesses with byte strobes and wait states, PSLVERR    passes
-   ``env_model``     register words against the reset values, commit rules, dither     passes
-                     LFSR, binning, saturation, scoreboard on a good and a corrupted
-                     packet, floating-point model on exact and shifted echoes
-   ================  ================================================================  =========
+   ``env_apb``       300 random accesses with byte strobes and wait states, PSLVERR
+   ``env_model``     register words against the reset values, commit rules, dither
+                     LFSR, the event path from hand-made pin records (binning, out of
+                     window, parity and slip counts, link flag, orphan and its
+                     discard, stray strobe, zero-denominator record, timeout), the
+                     scoreboard on a model packet and on one with three faults
+   ================  ================================================================
 
-The top-level tests are listed below with the requirement or design review
-row they cover. The tests that fail, or cannot yet measure, are marked known
-in the list and given in the section on known failures.
+Directed rows
+-------------
 
-.. table:: Top-level tests
+The directed top-level tests are listed below with the requirement or design
+review row they cover.
 
-   ==========================  ===============================================================  ===============
-   Test                        Stimulus and checks                                              Covers
-   ==========================  ===============================================================  ===============
-   ``top_row_large``           one row, 128 bins of 1 ns, 16 shots, large build                 one row end to
-                                                                                                end
-   ``top_row_small``           the same in the small build                                      small build
-   ``top_rows_overlap``        three rows back to back, coarse pass over the fine readout       row overlap
-   ``top_stall``               two rows, stream stalled 25%, AXI ready 70%                      backpressure
-   ``top_hits``                one event a step on one pixel every shot                         two hits on one
-                                                                                                bin
-   ``top_dither_edges``        targets at 2 steps and one bin before the window end             dither past
-                                                                                                either end
-   ``top_edge_bins``           echoes in the first and last coarse bin                          first and last
-                                                                                                bin
-   ``top_saturate``            64 events a shot in one 8 ns bin for 72 shots                    bin saturating
-                                                                                                mid-pass
-   ``top_shadow``              commit during the first row's coarse pass                        shadow update
-                                                                                                mid-row
-   ``top_all_overflow``        queue threshold 0, every record empty and flagged                every pixel
-                                                                                                overflowed
-   ``top_reset_mid``           reset during the coarse pass, ID read in the first cycle         reset in
-                               after reset, then a full row                                     traffic
-   ``top_apb_first``           ID, BUILD and a row register read from the first cycle           access after
-                                                                                                reset
-   ``top_dr01_retire``         246 bins of 8 ns, dither 255, reference 1,024, echoes and a      DR-1
-                               burst in the last bins, then an over-long range refused
-   ``top_dr02_halves``         three rows with heavy out-of-window traffic                      DR-2, partly
-   ``top_dr03_suppression``    flat-topped return, eight returns with an 8-tap template         DR-3
-   ``top_dr05_error_rows``     missing strobe in row 1's coarse pass during row 0's readout     DR-5
-   ``top_dr06_shadow``         commit mid-row changing calibration, fine width, walk, template  DR-6
-   ``top_dr07_port_down``      port 1 down for 300 cycles in the coarse pass                    DR-7
-   ``top_dr08_dma_error``      SLVERR on the first burst, DECERR on burst 40, three rows        DR-8
-   ``top_dr09_link_classes``   one fault of each class, then PRBS single and multi-bit words    DR-9
-   ``top_dr10_coarse_dump``    the 512-bin measurement of 2 ns with the coarse dump on, zoom    DR-10
-                               latency with a coarse dump and row latency with a fine dump
-   ``top_dr12_spads16``        SPADS 16, weak echoes, through the floating-point model          DR-12
-   ``top_dr13_intensity``      64-event burst every shot for 1,024 shots                        DR-13
-   ``top_dr14_clamp``          echoes in the first fine bin with the largest walk entry         DR-14, clamp
-                                                                                                only
-   ``top_meas_*``              400 kHz, 8 events a pixel-shot on average, 64-event bursts,      throughput,
-                               stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
-                               of 8 ns, with 16 and 1,024 shots                                 accuracy,
-                                                                                                DR-11
-   ==========================  ===============================================================  ===============
+.. table:: Directed top-level tests
+
+   ============================  ===============================================================  ================
+   Test                          Stimulus                                                         Covers
+   ============================  ===============================================================  ================
+   ``top_row_large``             one row, 128 bins of 1 ns, 16 shots, large build                 one row end to
+                                                                                                  end
+   ``top_row_small``             the same in the small build                                      small build
+   ``top_rows_overlap``          three rows back to back, coarse pass over the fine readout       row overlap
+   ``top_stall``                 two rows, stream stalled 25%, AXI ready 70%                      backpressure
+   ``top_hits``                  one event a step on one pixel every shot                         two hits on one
+                                                                                                  bin
+   ``top_dither_edges``          targets at 2 steps and one bin before the window end             dither past
+                                                                                                  either end
+   ``top_edge_bins``             echoes in the first and last coarse bin                          first and last
+                                                                                                  bin
+   ``top_saturate``              64 events a shot in one 8 ns bin for 72 shots                    bin saturating
+                                                                                                  mid-pass
+   ``top_shadow``                commit during the first row's coarse pass                        shadow update
+                                                                                                  mid-row
+   ``top_all_overflow``          queue threshold 0, every record empty and flagged                every pixel
+                                                                                                  overflowed
+   ``top_reset_mid``             reset during the coarse pass, ID read in the first cycle         reset in
+                                 after reset, then a full row                                     traffic
+   ``top_apb_first``             ID, BUILD and a row register read from the first cycle           access after
+                                                                                                  reset
+   ``top_err_overflow``          twenty invalid shots in one row, four records lost               error queue
+                                                                                                  full
+   ``top_dr01_retire``           246 bins of 8 ns, dither 255, reference 1,024, echoes and a      DR-1
+                                 burst in the last bins, then an over-long range refused
+   ``top_dr02_halves``           three rows with heavy out-of-window traffic                      DR-2
+   ``top_dr02_discards``         commit in row 0 refuses every pixel-shot of row 1, whose         DR-2
+                                 coarse pass runs during row 0's readout; commit in row 1
+                                 restores row 2
+   ``top_dr03_suppression``      flat-topped return, eight returns with an 8-tap template         DR-3
+   ``top_dr04_fine_discards``    three quarters of one pixel's fine pixel-shots discarded as      DR-4
+                                 orphans, fine denominator a quarter of the coarse one, strong
+                                 returns and a coarse dead span
+   ``top_dr05_error_rows``       missing strobe in row 1's coarse pass during row 0's readout     DR-5
+   ``top_dr06_shadow``           commit mid-row changing calibration, fine width, walk, template  DR-6
+   ``top_dr07_port_down``        port 1 down for 300 cycles in the coarse pass                    DR-7
+   ``top_dr08_dma_error``        SLVERR on the first burst, DECERR on burst 40, three rows        DR-8
+   ``top_dr09_link_classes``     one fault of each class, then PRBS single and multi-bit words    DR-9
+   ``top_dr10_coarse_dump``      the 512-bin measurement of 2 ns with the coarse dump on          DR-10
+   ``top_dr12_spads16``          SPADS 16, weak echoes, through the floating-point model          DR-12
+   ``top_dr13_intensity``        64-event burst every shot for 1,024 shots                        DR-13
+   ``top_dr14_clamp``            echoes in the first fine bin with the largest walk entry         DR-14, clamp
+   ``top_dr14_plateau``          parabola mode, a 64-step burst whose fine window clamps in       DR-14, plateau
+                                 every bin, so three equal filtered values give a zero
+                                 denominator and the centroid takes over
+   ``top_dr15_flat``             the same return time on every pixel of the large build           DR-15
+   ``top_dr16_seed``             a strong return 70 steps before a weaker one, one SPAD, coarse   DR-16
+                                 and fine dead spans reaching into the second window
+   ``top_dr16_seed_leave``       strong return 6 ns before a weaker one, every corrected fine     DR-16
+                                 bin at the pile-up outputs against the per-bin seed
+   ``top_lane_zero_denom``       every pixel-shot refused, one zero-denominator record a pixel    zero
+                                 and pass                                                         denominator
+   ``top_empty_window``          no ambient, targets on even pixels only, minimum signal count,   MIN_SIGNAL
+                                 then a commit with a minimum of 0 refused
+   ``top_meas_*``                400 kHz, 8 events a pixel-shot on average, 64-event bursts,      throughput,
+                                 stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
+                                 of 8 ns, with 16 and 1,024 shots                                 accuracy,
+                                                                                                  DR-11
+   ============================  ===============================================================  ================
+
+Random rows
+-----------
+
+The random rows (``top_rand_large_1`` to ``_10`` and ``top_rand_small_11`` to
+``_20``) each take a fixed seed from their list line (``MLH_RAND_SEED``),
+which draws everything below, and a different initial state of the block. A
+row set is drawn as follows, always legal:
+
+* coarse bins from 128 to the largest that the range rule allows (at most
+  512), at 1, 2, 4 or 8 ns,
+* 16 to 20 shots in each pass, so that a test stays short,
+* 1 to ``NUM_ECHOES`` fine windows of 16 to 64 bins at 62.5 to 500 ps, with
+  the window at least one coarse bin wide,
+* 1 to 8 taps, ``k_thresh`` from 1.0 to 8.0, a random walk table, random
+  calibration offsets, centroid or parabola,
+* SPADS 1 to 16 in each pass, dead spans of 0 to 128 coarse and 0 to 64 fine
+  bins, minimum ambient bins 0 to 160,
+* dither mask 0 to 255, reference limit 64 to 1,024, reference timeout 24 to
+  100 cycles, the retire time from the sequencer minimum, and a shot period
+  at or above one eighth of it and at least 1 MHz,
+* queue threshold 0 in one row set in ten, otherwise 48 to 63,
+* coarse and fine dumps on or off.
+
+The scene gives every pixel 0 to 3 targets of 0.3 to 8 photons a shot, an
+ambient of up to six events a pixel-shot, 1 to 16 SPADs with a dead time of
+1 to 15 ns, a pulse of 0.5 to 8 steps and, on about one seed in three, a
+64-event burst on one pixel. Each test runs two rows, with a second row set committed
+in mid-row of the first, and then the checks below.
+
+.. table:: Stimulus of the random rows
+
+   ===========================  ===================================================================
+   Stimulus                     Where
+   ===========================  ===================================================================
+   Link faults                  2 to 6 of single-bit upper and lower, multi-bit and slip on random
+                                ports; a port-down interval on seeds divisible by 3, except
+                                the PRBS runs
+   Strobe faults                up to three dropped strobes, a late strobe on about one seed in four
+                                (invalid shot by timeout, then a stray strobe)
+   PRBS rows                    seeds 2, 7, 12 and 17: a PRBS run of one or two rows with one
+                                single-bit and one multi-bit word
+   Stream backpressure          0 to 50% of cycles, long stalls on about one seed in four
+   AXI backpressure and errors  address and data ready 30 to 100%, responses delayed up to 40
+                                cycles, SLVERR or DECERR on one burst of the first 60 on about
+                                one seed in three
+   Commit in mid-row            every run
+   Reset in mid-traffic         seeds 3, 7, 11, 15 and 19: reset during the first coarse pass with
+                                an ID read in the first cycle after it, then the run
+   Refused accesses             writes and reads of read-only, unmapped and misaligned addresses,
+                                a shadow write during a commit check, a commit that breaks a rule
+   ===========================  ===================================================================
 
 Cover points
 ------------
@@ -260,7 +378,8 @@ cannot measure does. The figures are taken from the ports as follows.
 Known failures
 --------------
 
-The listed tests below fail or cannot measure. Each stays in the list.
+The tests below fail or cannot measure. Each stays in the list, marked
+known.
 
 .. table:: Known failures
 
@@ -272,32 +391,20 @@ The listed tests below fail or cannot measure. Each stays in the list.
    ``top_meas_b246_w3_s1024``  as above
    ==========================  ==============================================================
 
-The accuracy figure of ``top_meas_b512_w1_s16`` (97.7%) and
-``top_meas_b246_w3_s16`` (98.3%) misses the 99% target. The floating-point
-model approximates the dead-span seed of the fine pass and the candidate set
-of the ambient estimate, so part of the gap may lie in the model.
-
-Not yet built
+Not predicted
 -------------
 
-The items below do not exist yet.
+The items below are not predicted, or are predicted only in part.
 
-* Bit-exact prediction of pile-up correction, filtering, candidates, zoom
-  windows and echo fields. Echo fields are checked for format only, and
-  DR-4 has no test because it needs the fine live counts.
-* A test of DR-2 with threshold discards, because the model does not predict
-  which pixel-shots the router refuses.
-* The plateau case of DR-14 in parabola mode.
-* Cover points other than those of the pixel records. The planned points
-  are the injected fault class by port half, the stall pattern, the bin width
-  and count ends, a commit in each row phase, and an echo in each window
-  position (first bin, last bin, inside).
-* Verilator runs of the top level in the coverage flow. The register block
-  assertion that stopped ``top_row_small`` in Verilator was rewritten with
-  registered copies, and the top-level tests have not been run in Verilator
-  since.
-* The measurement tests at 1,024 shots end on the watchdog, so the targets
-  are not yet measured at the upper end of the shot-count range.
+* Admission at queue thresholds 1 to 47, which depends on bank queue levels.
+  No test uses them.
+* Which of a group of zero-denominator records a full error queue keeps, and
+  their order inside a packet (their number and content are compared).
+* A DMA error response that returns after the next row of its parity has
+  started its dump, which the DMA section says stops that row instead.
+* The random rows draw 16 to 20 shots a pass, so the upper end of the
+  shot-count range is reached only by ``top_dr13_intensity`` and the
+  measurement tests at 1,024 shots.
 
 Open questions
 ==============
@@ -312,18 +419,14 @@ reading given in the last column.
    ===  ==============================================================  ======================================
    1    How does the sensor die learn the tag of a shot? The ports      the sensor counts ``o_fire`` from
         carry no tag toward it.                                         reset, tag is that count mod 8
-   2    The budgets section gives the retire-time example as about      the sequencer formula is used
-        2.05 us "or 4,600 cycles", but 2.05 us is 922 cycles at
-        450 MHz, and its backlog term (432 cycles) differs from the
-        sequencer formula (464 cycles).
-   3    The ambient field is called counts a coarse bin. Is it the      the coarse ambient, in both passes
-        coarse-pass value in every record, or scaled in the fine pass?
-   4    Is a dump write of a bin whose ``bin_ok`` is low always         written as zero and compared as zero
-        written, or may it be skipped?
-   5    The register section gives ``BUILD`` as 0x00604280 in the       the value is built from the fields
-        large build, but its own fields (8 ports in bits 11:8) give
-        0x00604880.
-   6    With an ambient estimate of zero the fine threshold is zero,    echoes of windows without counts are
-        so a placed window with no counts reports an echo. Is that      left out of the accuracy figure
-        intended?
+   2    Where does the lane source stand in the same-cycle order of     lane records may come anywhere in
+        the error queues? The stream section lists the receivers,       their packet
+        sequencer, router and DMA only.
+   3    What are ``unit``, ``pixel`` and ``pixel_ok`` of the receiver   all zero
+        and sequencer records?
+   4    What is the parity of a stray strobe between the fine pass      the row of the latest pass start
+        end of one row and the start of the next?
+   5    An event checked in the last live cycle of its tag is           the router section is followed, the
+        forwarded, but reaches the router after the retire, where it    event is an orphan
+        is an orphan with no discard counted.
    ===  ==============================================================  ======================================

@@ -459,19 +459,21 @@ package mlh_model_pkg;
     int            pixel;
     int            unit;
     logic   [31:0] info;
-    bit            loose;  // presented within MARGIN cycles of a packet's snapshot
+    bit            loose;  // within MARGIN cycles of a snapshot, here or in the next packet
+    bit            unordered;  // its cycle is not known from the pins, any place in the packet
+    bit            optional;  // may be lost to a full queue or sent
 
     function new(longint cycle, int source, int code, int parity, int unit, logic [31:0] info,
                  bit pixel_ok = 1'b0, int pixel = 0);
-      this.cycle    = cycle;
-      this.source   = source;
-      this.code     = code;
-      this.parity   = parity;
-      this.unit     = unit;
-      this.info     = info;
-      this.pixel_ok = pixel_ok;
-      this.pixel    = pixel;
-      this.loose    = 1'b0;
+      this.cycle     = cycle;
+      this.source    = source;
+      this.code      = code;
+      this.parity    = parity;
+      this.unit      = unit;
+      this.info      = info;
+      this.pixel_ok  = pixel_ok;
+      this.pixel     = pixel;
+      this.loose     = 1'b0;
       this.unordered = 1'b0;
       this.optional  = 1'b0;
     endfunction
@@ -1564,8 +1566,16 @@ package mlh_model_pkg;
         for (int p = 0; p < num_pixels; p++) begin
           mlh_err_rec e;
           if (row.denom[pass][p] != 0 || row.fired[pass] == 0) continue;
-          e = new(row.last_fire[pass] + row.cfg.retire_time + 8 + (p / 8), SRC_LANE, 1,
-                  row.parity, p % 8, pass, 1'b1, p);
+          e = new(
+              row.last_fire[pass] + row.cfg.retire_time + 8 + (p / 8),
+              SRC_LANE,
+              1,
+              row.parity,
+              p % 8,
+              pass,
+              1'b1,
+              p
+          );
           e.unordered = 1'b1;
           errs.push_back(e);
         end
@@ -1805,7 +1815,7 @@ package mlh_model_pkg;
             hit = 1'b1;
           end
           while (next < errs.size() && (used[next] || errs[next].unordered || errs[next].optional))
-            next++;
+          next++;
           compared++;
           if (!hit) begin
             mismatches++;

@@ -107,7 +107,18 @@ module tb_env_model;
     check(model.stats[STAT_ORPHANS] == 1 && model.stats[STAT_DISCARDS] == 1,
           "orphan and its pixel-shot discard");
     check(model.rows[0].discards[0][22] == 1, "discard count of the orphan pixel");
-    check(model.stats[STAT_STRAY_STROBES] == 1 && model.errs.size() == 1, "stray strobe record");
+    begin
+      int stray;
+      int lane;
+      stray = 0;
+      lane  = 0;
+      foreach (model.errs[i]) begin
+        stray += model.errs[i].source == SRC_SEQ && model.errs[i].code == 2;
+        lane += model.errs[i].source == SRC_LANE && model.errs[i].pixel == 22;
+      end
+      check(model.stats[STAT_STRAY_STROBES] == 1 && stray == 1, "stray strobe record");
+      check(lane == 1, "zero-denominator record of the pixel with its only shot discarded");
+    end
 
     // a second shot with no strobe is invalid by timeout
     log.fires.push_back('{3000, 20});

@@ -549,8 +549,8 @@ module tb_top;
             per_packet[r][i].optional = 1'b1;
           else if (i >= ERR_QUEUE_DEPTH) per_packet[r].delete(i);
         end
-        board.field(r, -1, "error records sent from a full queue", ERR_QUEUE_DEPTH,
-                    packet_beats(r) - 2 - 2 * NUM_PIXELS);
+        board.field(r, -1, "error records sent from a full queue", ERR_QUEUE_DEPTH, packet_beats(r
+                    ) - 2 - 2 * NUM_PIXELS);
       end
       lost_total += lost[r];
       board.check_packet(model.rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
