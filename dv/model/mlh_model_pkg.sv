@@ -1109,6 +1109,13 @@ package mlh_model_pkg;
       notes.push_back(s);
     endfunction
 
+    function void raise(longint cycle, int source, int code, int parity, int unit,
+                        logic [31:0] info);
+      mlh_err_rec e;
+      e = new(cycle, source, code, parity, unit, info);
+      errs.push_back(e);
+    endfunction
+
     function int pix_per_bank();
       return num_pixels / 8;
     endfunction
@@ -1227,16 +1234,12 @@ package mlh_model_pkg;
         port_down_end[p]              = !rx[p].up;
         foreach (rx[p].down_at[k]) begin
           pass_at(rx[p].down_at[k] + DOWN_DELAY, row, pass);
-          errs.push_back(
-              mlh_err_rec::new(
-              rx[p].down_at[k] + DOWN_DELAY, SRC_RX, 1, (row < 0) ? 0 : rows[row].parity, p, 0));
+          raise(rx[p].down_at[k] + DOWN_DELAY, SRC_RX, 1, (row < 0) ? 0 : rows[row].parity, p, 0);
           regs.irq_set[IRQ_PORT_DOWN].push_back(rx[p].down_at[k] + DOWN_DELAY);
         end
         foreach (rx[p].up_at[k]) begin
           pass_at(rx[p].up_at[k] + DOWN_DELAY, row, pass);
-          errs.push_back(
-              mlh_err_rec::new(
-              rx[p].up_at[k] + DOWN_DELAY, SRC_RX, 2, (row < 0) ? 0 : rows[row].parity, p, 0));
+          raise(rx[p].up_at[k] + DOWN_DELAY, SRC_RX, 2, (row < 0) ? 0 : rows[row].parity, p, 0);
         end
       end
     endfunction
@@ -1265,8 +1268,7 @@ package mlh_model_pkg;
           int pass;
           stats[STAT_STRAY_STROBES]++;
           pass_at(st.cycle, row, pass);
-          errs.push_back(mlh_err_rec::new(
-                         st.cycle + 1, SRC_SEQ, 2, (row < 0) ? 0 : rows[row].parity, 0, 0));
+          raise(st.cycle + 1, SRC_SEQ, 2, (row < 0) ? 0 : rows[row].parity, 0, 0);
         end
       end
 
@@ -1360,9 +1362,7 @@ package mlh_model_pkg;
         mlh_shot s;
         s = shots[k];
         if (s.invalid)
-          errs.push_back(
-              mlh_err_rec::new(
-              s.invalid_at + 1, SRC_SEQ, 1, s.parity, 0, 32'(s.tag) | (32'(s.reason) << 4)));
+          raise(s.invalid_at + 1, SRC_SEQ, 1, s.parity, 0, 32'(s.tag) | (32'(s.reason) << 4));
         else rows[s.row].valid[s.pass]++;
       end
 

@@ -619,7 +619,8 @@ module tb_top;
     for (int p = 0; p < NUM_PORTS; p++)
       board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
                   status[8+p]);
-    board.field(-1, -1, "STATUS ROW_NUMBER", model.rows.size() - 1, status[31:16]);
+    board.field(-1, -1, "STATUS ROW_NUMBER", (model.rows.size() > 0) ? model.rows.size() - 1 : 0,
+                status[31:16]);
     board.field(-1, -1, "COMMIT_ROW", model.regs.commit_row, commit_row_seen[15:0]);
     board.field(-1, -1, "COMMIT_RULES", model.regs.commit_rules, commit_rules_seen);
 
@@ -1319,6 +1320,8 @@ module tb_top;
     first_access_after_reset();
     u_apb.read_check(REG_BUILD, {8'd0, 8'd96, 1'b0, 3'(NUM_ECHOES), 4'(NUM_PORTS), 8'(NUM_PIXELS)});
     u_apb.read_check(REG_ROW_TIMING, 32'h04000708);
+    // statistics, interrupts and status of a block that has not run
+    check_rows();
 `elsif MLH_TEST_DR01
     // longest legal coarse range, largest dither and reference delay, echoes
     // and a burst in the last coarse bin
