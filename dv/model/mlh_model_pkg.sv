@@ -535,6 +535,7 @@ package mlh_model_pkg;
     logic       [31:0] link_value         [$];
     int                row_count;
     logic       [31:0] dma_base;
+    logic       [31:0] irq_enable;
     longint            run_start_cycle;
     longint            stats_clear_cycle;
 
@@ -565,6 +566,7 @@ package mlh_model_pkg;
       commit_row        = 0;
       row_count         = 0;
       dma_base          = '0;
+      irq_enable        = '0;
       run_start_cycle   = -1;
       stats_clear_cycle = -1;
       slverr_errors     = 0;
@@ -645,6 +647,27 @@ package mlh_model_pkg;
                                t.slverr
                                ));
       end
+      if (!t.write && !refuse) begin
+        logic [31:0] expected;
+        bit          known;
+        read_value(a, expected, known);
+        if (known && expected !== t.rdata) begin
+          slverr_errors++;
+          slverr_notes.push_back($sformatf(
+                                 "read of 0x%03h in cycle %0d: 0x%08h expected, 0x%08h seen",
+                                 a,
+                                 t.cycle,
+                                 expected,
+                                 t.rdata
+                                 ));
+        end
+      end
+      if (refuse && !t.write) begin
+        if (t.rdata !== '0) begin
+          slverr_errors++;
+          slverr_notes.push_back($sformatf("refused read of 0x%03h returned 0x%08h", a, t.rdata));
+        end
+      end
       if (!t.write || refuse) return;
 
       if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) begin
@@ -691,10 +714,32 @@ package mlh_model_pkg;
             link_value.push_back(merge(link_value[$], t.wdata, t.strb));
           end
           REG_GLB_ROWS: row_count = int'(merge(32'(row_count), t.wdata, t.strb) & 32'hffff);
+          REG_IRQ_ENABLE: irq_enable = merge(irq_enable, t.wdata, t.strb) & 32'hff;
           REG_GLB_DMA_BASE: dma_base = merge(dma_base, t.wdata, t.strb) & 32'hffff_fff0;
           default: ;
         endcase
       end
+    endfunction
+
+    // read data of the registers whose value does not depend on the datapath
+    function void read_value(logic [11:0] a, output logic [31:0] v, output bit known);
+      known = 1'b1;
+      v     = '0;
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) v = shadow.word(a);
+      else if (a >= REG_WALK && a < REG_WALK + 12'h100) v = 32'(shadow.walk[int'(a-REG_WALK)/4]);
+      else if (a >= REG_CAL && int'(a) < int'(REG_CAL) + 4 * num_pixels)
+        v = 32'(shadow.cal[int'(a-REG_CAL)/4]);
+      else
+        case (a)
+          REG_ID:           v = 32'h4D4C_4801;
+          REG_BUILD:        v = {8'd0, 8'd96, 1'b0, 3'(num_echoes), 4'(num_ports), 8'(num_pixels)};
+          REG_CTRL:         v = '0;
+          REG_IRQ_ENABLE:   v = irq_enable;
+          REG_GLB_LINK:     v = link_value[$] & 32'h00ff_ff01;
+          REG_GLB_ROWS:     v = 32'(row_count);
+          REG_GLB_DMA_BASE: v = dma_base;
+          default:          known = 1'b0;
+        endcase
     endfunction
 
     // every transfer that completed before cycle c

@@ -1122,10 +1122,19 @@ module tb_top;
 
   // refused transfers and a refused commit, each answer against the model
   task automatic random_apb_probes();
-    logic       [31:0] data;
-    bit                error;
-    mlh_row_cfg        bad;
-    logic       [11:0] addr  [5] = '{REG_ID, 12'h030, 12'h042, REG_STATS + 12'h010, 12'h900};
+    logic [31:0] data;
+    bit error;
+    mlh_row_cfg bad;
+    logic [11:0] addr[5] = '{REG_ID, 12'h030, 12'h042, REG_STATS + 12'h010, 12'h900};
+    logic [11:0] glb_regs[7] = '{
+        REG_ID,
+        REG_BUILD,
+        REG_CTRL,
+        REG_IRQ_ENABLE,
+        REG_GLB_LINK,
+        REG_GLB_ROWS,
+        REG_GLB_DMA_BASE
+    };
     foreach (addr[i]) begin
       u_apb.transfer(1'b1, addr[i], 32'(pick(0, 65535)), 4'hf, data, error);
       u_apb.transfer(1'b0, addr[i], '0, '0, data, error);
@@ -1136,10 +1145,28 @@ module tb_top;
       u_apb.transfer(1'b1, REG_ROW_PEAK, 32'h0400_0003, 4'hf, data, error);
       return;
     end
+    // read back every row register and a few table and global words
+    foreach (ROW_REGS[i]) u_apb.transfer(1'b0, ROW_REGS[i], '0, '0, data, error);
+    for (int i = 0; i < 4; i++) begin
+      u_apb.transfer(1'b0, REG_WALK + 12'(4 * pick(0, 63)), '0, '0, data, error);
+      u_apb.transfer(1'b0, REG_CAL + 12'(4 * pick(0, NUM_PIXELS - 1)), '0, '0, data, error);
+    end
+    foreach (glb_regs[i]) u_apb.transfer(1'b0, glb_regs[i], '0, '0, data, error);
     bad = cfg.copy();
     case (pick(
-        0, 3
+        0, 4
     ))
+      4: begin
+        // the largest calibration offset is not the last pixel's
+        bad.coarse_width = 3;
+        bad.coarse_bins  = 246;
+        bad.fine_bins    = 64;
+        bad.fine_width   = 1;
+        bad.dither_mask  = 255;
+        bad.ref_limit    = 1024;
+        foreach (bad.cal[p]) bad.cal[p] = 0;
+        bad.cal[pick(0, NUM_PIXELS-2)] = 2047;
+      end
       0: bad.coarse_bins = 600;
       1: bad.num_taps = 0;
       2: bad.coarse_dead_span = 129;
