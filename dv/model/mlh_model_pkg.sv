@@ -723,13 +723,19 @@ package mlh_model_pkg;
 
     // read data of the registers whose value does not depend on the datapath
     function void read_value(logic [11:0] a, output logic [31:0] v, output bit known);
+      int entry;
+      int value;
       known = 1'b1;
       v     = '0;
+      entry = (int'(a) & 12'h1ff) / 4;
       if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) v = shadow.word(a);
-      else if (a >= REG_WALK && a < REG_WALK + 12'h100) v = 32'(shadow.walk[int'(a-REG_WALK)/4]);
-      else if (a >= REG_CAL && int'(a) < int'(REG_CAL) + 4 * num_pixels)
-        v = 32'(shadow.cal[int'(a-REG_CAL)/4]);
-      else
+      else if (a >= REG_WALK && a < REG_WALK + 12'h100) begin
+        value = shadow.walk[entry];
+        v     = value;
+      end else if (a >= REG_CAL && int'(a) < int'(REG_CAL) + 4 * num_pixels) begin
+        value = shadow.cal[entry];
+        v     = value;
+      end else
         case (a)
           REG_ID:           v = 32'h4D4C_4801;
           REG_BUILD:        v = {8'd0, 8'd96, 1'b0, 3'(num_echoes), 4'(num_ports), 8'(num_pixels)};

@@ -687,6 +687,19 @@ module tb_top;
   task automatic check_rows();
     wait_sensor_idle();
     score();
+    foreach (model.rows[r]) begin
+      longint link;
+      longint down;
+      link = 0;
+      down = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        link += model.stats[8*p+STAT_P_SINGLE] + model.stats[8*p+STAT_P_SLIP];
+        down += model.stats[8*p+STAT_P_DOWN];
+      end
+      row_cover.sample(model.rows[r].cfg, model.rows[r].valid[0], model.rows[r].valid[1], link > 0,
+                       down > 0, model.stats[STAT_DMA_ERRORS] > 0,
+                       model.stats[STAT_INVALID_SHOTS] > 0);
+    end
     sample_records();
     check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
     check(u_sink.protocol_errors == 0, "stream protocol errors");
@@ -808,6 +821,39 @@ module tb_top;
   endgroup
 
   record_cg record_cover = new();
+
+  // row sets and conditions of every scored row
+  covergroup row_cg with function sample (
+      mlh_row_cfg c,
+      int valid_coarse,
+      int valid_fine,
+      bit link_fault,
+      bit port_down,
+      bit dma_error,
+      bit invalid_shot
+  );
+    cp_coarse_width: coverpoint (c.coarse_width) {bins code[] = {[0 : 3]};}
+    cp_coarse_bins: coverpoint (c.coarse_bins) {
+      bins low = {[128 : 191]}; bins mid = {[192 : 447]}; bins high = {[448 : 512]};
+    }
+    cp_fine_width: coverpoint (c.fine_width) {bins code[] = {[0 : 3]};}
+    cp_fine_bins: coverpoint (c.fine_bins) {bins low = {[16 : 31]}; bins high = {[32 : 64]};}
+    cp_windows: coverpoint (c.num_windows) {bins count[] = {[1 : 4]};}
+    cp_taps: coverpoint (c.num_taps) {bins count[] = {[1 : 8]};}
+    cp_spads: coverpoint (c.fine_spads_log2) {bins log2[] = {[0 : 4]};}
+    cp_threshold: coverpoint (c.queue_threshold) {bins refuse = {0}; bins admit = {[48 : 63]};}
+    cp_parabola: coverpoint (c.interp_parabola);
+    cp_shots: coverpoint (valid_coarse) {
+      bins few = {[1 : 31]}; bins many = {[32 : 1023]}; bins all = {1024};
+    }
+    cp_link_fault: coverpoint (link_fault);
+    cp_port_down: coverpoint (port_down);
+    cp_dma_error: coverpoint (dma_error);
+    cp_invalid_shot: coverpoint (invalid_shot);
+    x_widths: cross cp_coarse_width, cp_fine_width;
+  endgroup
+
+  row_cg row_cover = new();
 
   function automatic void sample_records();
     for (int r = 0; r < u_sink.packets; r++) begin
