@@ -161,7 +161,10 @@ below.
    Dump                 address, length and ID of every burst, and every bin of every beat
    Statistics           all 96 slots, read after the sensor has gone idle
    Registers            ``IRQ_STATUS``, ``STATUS`` (run, commit and port-down bits, row),
-                        ``COMMIT_ROW``, ``COMMIT_RULES``, PSLVERR of every transfer
+                        ``COMMIT_ROW``, ``COMMIT_RULES``, PSLVERR of every transfer, and
+                        the read data of every transfer to a register whose value does
+                        not depend on the datapath (identifier, build, control, global
+                        settings, interrupt enable, row registers and table entries)
    Fire                 the dither of every ``o_fire`` against the LFSR and the row's mask
    ===================  =========================================================================
 
@@ -340,19 +343,35 @@ in mid-row of the first, and then the checks below.
 Cover points
 ------------
 
-Every pixel record of every top-level test is sampled into one covergroup
-(``record_cg``), listed below. No coverage goal is checked yet.
+Every pixel record of every top-level test is sampled into ``record_cg``, and
+every scored row into ``row_cg``, with the row set it ran and the conditions
+the model saw. Both are listed below. No coverage goal is checked yet.
 
-.. table:: Record cover points
+.. table:: Cover points
 
-   ================  ====================================================
-   Point             Bins
-   ================  ====================================================
-   ``cp_echoes``     echoes in the record, 0 to 4
-   ``cp_edge``       edge bit of the first echo
-   ``cp_clamped``    clamped bit of the first echo
-   ``cp_no_denom``   to ``cp_truncated``, each pixel flag set and clear
-   ================  ====================================================
+   =====================  ==============================================================
+   Point                  Bins
+   =====================  ==============================================================
+   ``cp_echoes``          echoes in the record, 0 to 4
+   ``cp_edge``            edge bit of the first echo
+   ``cp_clamped``         clamped bit of the first echo
+   ``cp_no_denom`` and    each pixel flag set and clear
+   the other flags
+   ``cp_coarse_width``    coarse bin width code, 0 to 3, crossed with the fine one
+   ``cp_coarse_bins``     128 to 191, 192 to 447, 448 to 512
+   ``cp_fine_width``      fine bin width code, 0 to 3
+   ``cp_fine_bins``       16 to 31, 32 to 64
+   ``cp_windows``         windows a pixel, 1 to 4
+   ``cp_taps``            template taps, 1 to 8
+   ``cp_spads``           fine SPADS, 1 to 16
+   ``cp_threshold``       queue threshold 0, or 48 to 63
+   ``cp_parabola``        centroid or parabola
+   ``cp_shots``           valid coarse shots, under 32, 32 to 1,023, 1,024
+   ``cp_link_fault``,     a parity or slip fault, a port down, a DMA error response, an
+   ``cp_port_down``,      invalid shot in the run
+   ``cp_dma_error``,
+   ``cp_invalid_shot``
+   =====================  ==============================================================
 
 Measurements
 ------------
