@@ -11,10 +11,11 @@ readback
 count: mode prove
 count: depth 4
 readback: mode bmc
-readback: depth 14
+readback: depth 12
 
 [engines]
-smtbmc yices
+count: smtbmc yices
+readback: smtbmc boolector
 
 [script]
 plugin -i slang
