@@ -1658,7 +1658,7 @@ package mlh_model_pkg;
             n = (words - first > 8) ? 8 : words - first;
             bu.row = r;
             bu.pass = pass;
-            bu.id = {2'b00, 1'(pass), 1'(row.parity)};
+            bu.id = {1'b0, 1'(row.number >> 1), 1'(pass), 1'(row.number)};
             bu.addr = base + 32'(row.parity * 32'h40000) + ((pass == 1) ? 32'h20000 : 0)
                 + 32'(((pass == 0) ? lpix * 256 : lpix * 128 + w * 32) + first) * 32;
             bu.beats = 2 * n;

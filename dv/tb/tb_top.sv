@@ -498,7 +498,7 @@ module tb_top;
               int'(u_axi.bursts[j].resp),
               int'(u_axi.bursts[j].id[0]),
               int'(u_axi.bursts[j].id),
-              0
+              32'(bu.row)
           );
           model.errs.push_back(e);
         end
@@ -1574,17 +1574,13 @@ module tb_top;
       start_run(3);
       wait_packets(3);
       check(u_axi.bursts[last_fine].id == 4'b0010, $sformatf(
-            "held burst %0d has ID %0d, row 0 fine expected", last_fine, u_axi.bursts[last_fine].id));
+            "held burst %0d has ID %0d, row 0 fine expected", last_fine, u_axi.bursts[last_fine].id
+            ));
       found = -1;
       foreach (u_axi.bursts[i]) if (found < 0 && u_axi.bursts[i].id == 4'b0100) found = i;
       check(found >= 0 && u_axi.bursts[last_fine].b_cycle > u_axi.bursts[found].aw_cycle,
             "the error response did not return after row 2 started its dump");
-      build_rows();
-      for (int r = 0; r < 3; r++)
-      board.check_packet(rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
-                         packet_beats(r));
-      check_coarse_dump(rows[2]);
-      check_fine_dump(rows[2]);
+      check_rows();
       check(error_records(0, 8, -1) == 0 && error_records(1, 8, -1) == 0,
             "DMA error record in row 0 or row 1");
       check(error_records(2, 8, 2) == 1, $sformatf(
@@ -1593,8 +1589,10 @@ module tb_top;
       for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(2) - 1; i++)
       if (u_sink.beats[i][123:120] == 4'd8)
         check(u_sink.beats[i][95:64] == 32'd0 && u_sink.beats[i][103:96] == 8'h02, $sformatf(
-              "DMA record names row %0d ID %0d, row 0 ID 2 expected", u_sink.beats[i][95:64],
-              u_sink.beats[i][103:96]));
+              "DMA record names row %0d ID %0d, row 0 ID 2 expected",
+              u_sink.beats[i][95:64],
+              u_sink.beats[i][103:96]
+              ));
       read_stat(STAT_DMA_ERRORS, dma_errors);
       check(dma_errors == 1, $sformatf("DMA_ERRORS %0d", dma_errors));
     end
@@ -1613,10 +1611,10 @@ module tb_top;
     repeat (60) @(posedge clk);
     run_rows(1);
     begin
-      int          strays;
-      int          dropped;
+      int           strays;
+      int           dropped;
       logic [127:0] trailer;
-      logic [31:0] status;
+      logic [ 31:0] status;
       read_stat(STAT_STRAY_STROBES, strays);
       read_stat(74, dropped);  // ERR_DROPPED
       trailer = u_sink.beats[u_sink.packet_start[0]+packet_beats(0)-1];
