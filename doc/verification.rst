@@ -156,9 +156,11 @@ below.
                         echo slots (range, intensity, pulse width, confidence, edge, clamped,
                         saturated), ambient, each of the eight flags, TLAST
    Error records        every beat, in order, in the packet of its row parity whose last pixel
-                        beat follows it; receiver, sequencer, lane and DMA records
+                        beat follows it; receiver, sequencer, lane and DMA records, the DMA
+                        record naming the row of its burst
    Trailer              type, row, records sent, records lost, reserved bits, TLAST
-   Dump                 address, length and ID of every burst, and every bin of every beat
+   Dump                 address, length and ID (row bits 1:0 and pass) of every burst, and
+                        every bin of every beat
    Statistics           all 96 slots, read after the sensor has gone idle
    Registers            ``IRQ_STATUS``, ``STATUS`` (run, commit and port-down bits, row),
                         ``COMMIT_ROW``, ``COMMIT_RULES``, PSLVERR of every transfer, and
@@ -251,6 +253,8 @@ review row they cover.
                                                                                                   reset
    ``top_err_overflow``          twenty invalid shots in one row, four records lost               error queue
                                                                                                   full
+   ``top_err_strays``            twenty stray strobes before the run, four records lost           error queue
+                                                                                                  full
    ``top_dr01_retire``           246 bins of 8 ns, dither 255, reference 1,024, echoes and a      DR-1
                                  burst in the last bins, then an over-long range refused
    ``top_dr02_halves``           three rows with heavy out-of-window traffic                      DR-2
@@ -265,6 +269,9 @@ review row they cover.
    ``top_dr06_shadow``           commit mid-row changing calibration, fine width, walk, template  DR-6
    ``top_dr07_port_down``        port 1 down for 300 cycles in the coarse pass                    DR-7
    ``top_dr08_dma_error``        SLVERR on the first burst, DECERR on burst 40, three rows        DR-8
+   ``top_dr08_next_row``         the error response of row 0's last fine burst held until row 2   DR-8
+                                 has started its dump; only row 0 stops, and the record comes
+                                 in row 2's packet naming row 0
    ``top_dr09_link_classes``     one fault of each class, then PRBS single and multi-bit words    DR-9
    ``top_dr10_coarse_dump``      the 512-bin measurement of 2 ns with the coarse dump on          DR-10
    ``top_dr12_spads16``          SPADS 16, weak echoes, through the floating-point model          DR-12
@@ -419,8 +426,10 @@ The items below are not predicted, or are predicted only in part.
   No test uses them.
 * Which of a group of zero-denominator records a full error queue keeps, and
   their order inside a packet (their number and content are compared).
-* A DMA error response that returns after the next row of its parity has
-  started its dump, which the DMA section says stops that row instead.
+* Error events that a source loses before the queues (an invalid shot whose
+  tag's previous event still waits, a stray strobe beyond 15 of its parity).
+  The model counts every such event as written to the queue. No test reaches
+  these losses.
 * The random rows draw 16 to 20 shots a pass, so the upper end of the
   shot-count range is reached only by ``top_dr13_intensity`` and the
   measurement tests at 1,024 shots.
