@@ -22,6 +22,12 @@ high an item appears on ``o_valid`` 31 cycles after the cycle in which it left
 the buffer, which is 32 cycles after it was taken when the buffer was empty.
 Nothing is dropped.
 
+The fields that are constant over a pixel (``lpix``, ``ctx``, the pixel
+context and ``D << G``) are kept once a pixel, in one of eight records, while
+its items are in the pipeline. The first items of two pixels must therefore be
+at least eight items apart, which every readout meets (a pixel holds at least
+64 coarse words or one window of 8 fine words).
+
 A reset empties the pipeline and the input buffer, and the items in them are
 lost. ``o_valid`` and ``o_ready`` are low while ``i_rst_n`` is low, and an item
 can be taken in the first cycle after the reset ends. The first item after a
@@ -69,8 +75,7 @@ includes the even bin of the same word whenever ``L`` is at least 1, and the
 even bin ``L`` places back when ``L`` is larger than 1. A dead span of 1 counts
 only the bin before, which for an odd bin is the even bin of its own word.
 
-The sum is at most 511 x 4,095 and is passed on unscaled as ``dead[b]`` of the
-output item, for the candidate seeds of the peak detector.
+The sum is at most 511 x 4,095.
 
 Coarse record
 -------------
@@ -216,9 +221,9 @@ listed below.
 The first items of two pixels of one lane are at least eight items apart, so
 the merge always passes every event before the lane can raise another.
 
-The output item carries, per bin, ``cbins[b] = c_i``, ``raw[b] = h_i`` and
-``dead[b] = E_i``. ``live_clamp`` of the item is set when either bin of the item
-was clamped. All other fields are copied from the input item.
+The output item carries, per bin, ``cbins[b] = c_i`` and ``raw[b] = h_i``.
+``live_clamp`` of the item is set when either bin of the item was clamped.
+All other fields are copied from the input item.
 
 Reciprocal
 ----------
