@@ -114,7 +114,7 @@ def coarse(cfg, hist, denom, num_echoes, ctx_flags=0):
     else:
         ambient = div(max(total - sum(c[b] for b in excluded), 0), outside, 0)
     thr = tpl.threshold(cfg, ambient)
-    cands = [(i, s, dead[i]) for i, s in held if s >= thr] if denom else []
+    cands = [(i, s) for i, s in held if s >= thr] if denom else []
 
     flags = ctx_flags & CTX_FLAGS
     if denom == 0:

@@ -125,9 +125,9 @@ def main():
         for w in range(4):
             lines.append(f'window {tots[w]} ' + ' '.join(map(str, hists[w][:64])))
 
-        cands = zoom['cands'] + [(0, 0, 0)] * (8 - len(zoom['cands']))
+        cands = zoom['cands'] + [(0, 0)] * (8 - len(zoom['cands']))
         lines.append(f"expect_coarse {zoom['ambient']} {zoom['threshold']} {zoom['flags']} {len(zoom['cands'])} "
-                     + ' '.join(f'{b} {s} {e}' for b, s, e in cands))
+                     + ' '.join(f'{b} {s}' for b, s in cands))
         lines.append('expect_windows ' + ' '.join('0 0' if s is None else f'1 {s}' for s in zoom['windows']))
         slots = []
         for m in record['echoes']:

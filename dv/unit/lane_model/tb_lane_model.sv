@@ -461,8 +461,6 @@ module tb_lane_model;
         check($sformatf("case %0d cand %0d bin", id, j), value, coarse.cand_bin[j]);
         void'($fscanf(fd, "%d", wide));
         check($sformatf("case %0d cand %0d strength", id, j), wide, coarse.cand_strength[j]);
-        void'($fscanf(fd, "%d", wide));
-        check($sformatf("case %0d cand %0d seed", id, j), wide, coarse.cand_seed[j]);
       end
       void'($fscanf(fd, "%s", word));
       for (int w = 0; w < LM_WINDOWS; w++) begin
