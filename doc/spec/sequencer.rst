@@ -147,7 +147,9 @@ several things meet in one cycle, the outcome is as follows.
    ======  ==========  ==================================================  ======================
 
 Code 1 is an invalid shot and code 2 a stray strobe. The parity of a stray
-strobe is that of the current row in the cycle the strobe arrives. The events
+strobe is that of the current row in the cycle the strobe arrives. The current
+row is the row of the latest ``o_row_start`` since reset, also after its fine
+pass has ended and across a run end, and row 0 before the first row start. The events
 are presented on ``o_err_valid`` and ``o_err`` one a cycle, two cycles after
 the shot turns invalid or the strobe arrives at the earliest. Invalid shots
 wait one for each tag and leave lowest tag first. Stray strobes wait as a

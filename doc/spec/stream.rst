@@ -125,6 +125,10 @@ The error record and trailer beats are laid out as shown below.
    63:0        64     Reserved
    ==========  =====  ============================================
 
+The section of the unit that raises an event defines its code, pixel, index
+and information fields. A field that section does not give is zero, and so is
+the pixel field valid bit of an event without a pixel.
+
 .. table:: Trailer beat
 
    ==========  =====  ============================================
@@ -205,7 +209,9 @@ event is never refused: in the cycle it is presented it is either written to
 the queue of its ``parity`` field or counted as lost. The events of one cycle
 are taken in ascending source index. At the top level the sources are, in
 this order, the event receivers of ports 0 to ``NUM_PORTS`` - 1, the shot
-sequencer, the router and the DMA. An entry stays in its queue until the
+sequencer, the router, the DMA and the lanes' merge of zero denominator
+events (section Pile-up Correction). The order in which that merge passes
+the events of several lanes raised in the same cycle is free. An entry stays in its queue until the
 edge after which its beat is first presented on the stream. An event is lost
 when the entries present at the start of its cycle, together with the events
 of the same parity written ahead of it in that cycle, fill all 16 places. An
