@@ -72,13 +72,15 @@ module mlh_peak_thr
   // ---------------------------------------------------------------------------
   // Numerator and reciprocal of the divisor
   // ---------------------------------------------------------------------------
-  logic [PROD_W-1:0]    prod_r;
+  logic [  TOTAL_W-1:0] num_a_r;
+  logic [  SHOTS_W-1:0] num_b_r;
   logic [RECIP_X_W-1:0] divisor_r;
   logic [RECIP_Q_W-1:0] quot_q;
   logic [RECIP_L_W-1:0] quot_shift;
 
   always_ff @(posedge i_clk) begin
-    prod_r    <= i_num_a * i_num_b;
+    num_a_r   <= i_num_a;
+    num_b_r   <= i_num_b;
     divisor_r <= i_x;
   end
 
@@ -90,10 +92,15 @@ module mlh_peak_thr
       .o_shift(quot_shift)
   );
 
+  // The operands are registered as they come, because they are chosen in the
+  // cycle of the request, and the product is taken in the next stage.
+  logic [   PROD_W-1:0]             prod;
   logic [RECIP_LAT-1:0][PROD_W-1:0] prod_pipe_r;
 
+  assign prod = num_a_r * num_b_r;
+
   always_ff @(posedge i_clk) begin
-    prod_pipe_r <= {prod_pipe_r[RECIP_LAT-2:0], prod_r};
+    prod_pipe_r <= {prod_pipe_r[RECIP_LAT-2:0], prod};
   end
 
   // ---------------------------------------------------------------------------
@@ -127,32 +134,27 @@ module mlh_peak_thr
   end
 
   // ---------------------------------------------------------------------------
-  // Response and variance, a x W1 and a x W2
+  // Variance, a x W2
   // ---------------------------------------------------------------------------
-  logic [     FILT_W-1:0] response_r;
   logic [  CBIN_W+10-1:0] var_low_r;
   logic [  CBIN_W+10-1:0] var_high_r;
   logic [     CBIN_W-1:0] ambient_var_r;
   logic [SQRT_IN_W-8-1:0] variance_r;
-  logic [     FILT_W-1:0] response_var_r;
   logic [     CBIN_W-1:0] ambient_sum_r;
 
   always_ff @(posedge i_clk) begin
-    response_r     <= ambient_r * meta_r[ST_VAR_P-1].w1;
-    var_low_r      <= ambient_r * meta_r[ST_VAR_P-1].w2[9:0];
-    var_high_r     <= ambient_r * meta_r[ST_VAR_P-1].w2[19:10];
-    ambient_var_r  <= ambient_r;
+    var_low_r     <= ambient_r * meta_r[ST_VAR_P-1].w2[9:0];
+    var_high_r    <= ambient_r * meta_r[ST_VAR_P-1].w2[19:10];
+    ambient_var_r <= ambient_r;
 
-    variance_r     <= (SQRT_IN_W - 8)'(var_low_r) + {var_high_r, 10'd0};
-    response_var_r <= response_r;
-    ambient_sum_r  <= ambient_var_r;
+    variance_r    <= (SQRT_IN_W - 8)'(var_low_r) + {var_high_r, 10'd0};
+    ambient_sum_r <= ambient_var_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Square root and threshold
+  // Square root, response a x W1 and threshold
   // ---------------------------------------------------------------------------
   logic [SQRT_OUT_W-1:0]             root;
-  logic [  SQRT_LAT-1:0][FILT_W-1:0] response_pipe_r;
   logic [  SQRT_LAT-1:0][CBIN_W-1:0] ambient_pipe_r;
 
   logic                              root_valid_unused;
@@ -172,9 +174,9 @@ module mlh_peak_thr
       .o_tag  (root_tag_unused)
   );
 
+  // only the ambient waits for the root, and the response is formed after it
   always_ff @(posedge i_clk) begin
-    response_pipe_r <= {response_pipe_r[SQRT_LAT-2:0], response_var_r};
-    ambient_pipe_r  <= {ambient_pipe_r[SQRT_LAT-2:0], ambient_sum_r};
+    ambient_pipe_r <= {ambient_pipe_r[SQRT_LAT-2:0], ambient_sum_r};
   end
 
   logic [SQRT_OUT_W+16-1:0] margin_r;
@@ -186,7 +188,7 @@ module mlh_peak_thr
 
   always_ff @(posedge i_clk) begin
     margin_r       <= root * meta_r[ST_KR-1].k;
-    response_kr_r  <= response_pipe_r[SQRT_LAT-1];
+    response_kr_r  <= ambient_pipe_r[SQRT_LAT-1] * meta_r[ST_KR-1].w1;
     ambient_kr_r   <= ambient_pipe_r[SQRT_LAT-1];
 
     thr_r          <= THR_W'(response_kr_r) + THR_W'(margin_r >> 8);
