@@ -19,12 +19,14 @@ grants one requesting lane a cycle, starting after the last lane granted, and
 measurements of different lanes leave in the order they were taken.
 
 Every measurement gives exactly one ``range_out_t`` on ``o_valid``,
-``o_echo`` and ``i_ready``, found or not. The output is a FIFO of 32 places,
-and a measurement is taken only when its result has a reserved place, so
-nothing is dropped under backpressure. While all 32 places are reserved,
-``o_ready`` is low for every lane. With ``i_ready`` held high the estimator takes
-one measurement a cycle, and each result is presented on ``o_valid`` 26
-cycles after the cycle in which it was taken.
+``o_echo`` and ``i_ready``, found or not. The results wait in an output
+buffer of 32 places, and a measurement is taken only when its result has a
+reserved place, so nothing is dropped under backpressure. Each group of
+result fields is written into the reserved place as soon as it is computed,
+and the place is presented when the last group is due. While all 32 places are
+reserved, ``o_ready`` is low for every lane. With ``i_ready`` held high the
+estimator takes one measurement a cycle, and each result is presented on
+``o_valid`` 26 cycles after the cycle in which it was taken.
 The output fields are listed below.
 
 .. table:: Output item
@@ -160,6 +162,7 @@ quotient width ``Q`` it gives::
 
 The result leaves ``Q + 1`` cycles after the operands are presented. The
 square root of the confidence comes from ``mlh_isqrt``, the integer square
-root of section Peak Detector, with a root of 13 bits set to a latency of 14
-cycles. Its seven digit stages are followed by seven balance registers so
-that the confidence keeps its place in the pipeline.
+root of section Peak Detector, with a root of 13 bits in its seven digit
+stages. The confidence is then ready a cycle before the range and the
+intensity, and all three wait in the output buffer until their place is
+presented.

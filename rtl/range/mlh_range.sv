@@ -65,13 +65,19 @@ module mlh_range
   localparam int IDX_SUM = IDX_PROD + 1;
   localparam int IDX_RANGE = IDX_SUM + 1;
   localparam int IDX_INT = IDX_PREP + 1 + INTENSITY_W;
-  localparam int IDX_ROOT = IDX_PREP + 1 + ROOT_W;
+  localparam int SQRT_LAT = (ROOT_W + 1) / 2;
+  localparam int IDX_ROOT = IDX_PREP + SQRT_LAT;
   localparam int IDX_CONF = IDX_ROOT + 1 + CONF_W;
-  localparam int IDX_LAST = IDX_CONF;
 
-  // results wait in the FIFO, and a measurement is taken only with a place
+  // A result is presented 26 cycles after its measurement was taken, six
+  // cycles after its last field is ready, to keep the specified latency.
+  localparam int RESULT_LAT = 26;
+  localparam int IDX_LAST = RESULT_LAT - 2;
+
+  // results wait in the buffer, and a measurement is taken only with a place
   localparam int FIFO_DEPTH = 32;
   localparam int PEND_W = $clog2(FIFO_DEPTH + 1);
+  localparam int PTR_W = $clog2(FIFO_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Lane arbitration and credit
@@ -450,7 +456,7 @@ module mlh_range
   mlh_isqrt #(
     .ROOT_W (ROOT_W),
     .TAG_W  (CSUM_W),
-    .LATENCY(ROOT_W + 1)
+    .LATENCY(SQRT_LAT)
   ) u_sqrt (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
@@ -484,115 +490,126 @@ module mlh_range
   assign confidence = conf_zero ? '0 : conf_quo;
 
   // ---------------------------------------------------------------------------
-  // Alignment at the last stage
+  // Result buffer
   // ---------------------------------------------------------------------------
+  // Each group of fields is written into the place that the credit of its
+  // measurement reserved, in the cycle in which it is ready, so no field waits
+  // in a delay line. A place is presented once the last group is due.
   typedef struct packed {
-    logic [BANK_W-1:0]    bank;
-    logic [LPIX_W-1:0]    lpix;
+    logic [PIXEL_W-1:0]   pixel;
     logic [WIN_W-1:0]     window;
     logic                 parity;
     logic                 pix_last;
     logic                 found;
-    logic [6:0]           width;
+    logic [PWIDTH_W-1:0]  pulse_width;
     logic                 at_edge;
     logic [AMBIENT_W-1:0] ambient;
     pix_flags_t           flags;
-  } side_t;
+  } item_t;
 
-  side_t                  side_in;
-  side_t                  side;
-  logic [RANGE_W-1:0]     range_mm;
-  logic                   range_sat;
-  logic                   range_clamp;
-  logic [INTENSITY_W-1:0] intensity_last;
-  logic                   intensity_sat_last;
+  typedef struct packed {
+    logic [RANGE_W-1:0] range_mm;
+    logic               sat;
+    logic               clamp;
+  } range_field_t;
 
-  assign side_in = '{
-      bank: bank_r,
-      lpix: meas_r.lpix,
+  typedef struct packed {
+    logic [INTENSITY_W-1:0] intensity;
+    logic                   sat;
+  } int_field_t;
+
+  item_t        [FIFO_DEPTH-1:0]             item_mem_r;
+  range_field_t [FIFO_DEPTH-1:0]             range_mem_r;
+  int_field_t   [FIFO_DEPTH-1:0]             int_mem_r;
+  logic         [FIFO_DEPTH-1:0][CONF_W-1:0] conf_mem_r;
+
+  logic [PTR_W-1:0]  item_ptr_r;
+  logic [PTR_W-1:0]  range_ptr_r;
+  logic [PTR_W-1:0]  int_ptr_r;
+  logic [PTR_W-1:0]  conf_ptr_r;
+  logic [PTR_W-1:0]  read_ptr_r;
+  logic [PEND_W-1:0] done_r;
+  item_t             item_in;
+
+  assign item_in = '{
+      pixel: {meas_r.lpix, bank_r},
       window: meas_r.window,
       parity: meas_r.parity,
       pix_last: meas_r.pix_last,
       found: meas_r.found,
-      width: meas_r.width,
+      pulse_width: (meas_r.width > 7'd63) ? PWIDTH_W'(63) : meas_r.width[PWIDTH_W-1:0],
       at_edge: meas_r.at_edge,
       ambient: meas_r.ambient,
       flags: meas_r.flags
     };
 
-  mlh_range_delay #(
-    .WIDTH ($bits(side_t)),
-    .DEPTH (IDX_LAST)
-  ) u_dly_side (
-    .i_clk  (i_clk),
-    .i_data (side_in),
-    .o_data (side)
-  );
-
-  mlh_range_delay #(
-    .WIDTH (RANGE_W + 2),
-    .DEPTH (IDX_LAST - IDX_RANGE)
-  ) u_dly_range (
-    .i_clk  (i_clk),
-    .i_data ({range_r, range_sat_r, range_clamp_r}),
-    .o_data ({range_mm, range_sat, range_clamp})
-  );
-
-  mlh_range_delay #(
-    .WIDTH (INTENSITY_W + 1),
-    .DEPTH (IDX_LAST - IDX_INT)
-  ) u_dly_int (
-    .i_clk  (i_clk),
-    .i_data ({intensity, intensity_sat}),
-    .o_data ({intensity_last, intensity_sat_last})
-  );
-
-  // ---------------------------------------------------------------------------
-  // Result and output FIFO
-  // ---------------------------------------------------------------------------
-  range_out_t result;
-  logic       fifo_full;
-  logic       fifo_empty;
-  logic [$clog2(FIFO_DEPTH + 1)-1:0] fifo_level;
-  logic [$bits(range_out_t)-1:0]     fifo_data;
-
-  always_comb begin
-    result          = '0;
-    result.pixel    = {side.lpix, side.bank};
-    result.window   = side.window;
-    result.parity   = side.parity;
-    result.pix_last = side.pix_last;
-    result.found    = side.found;
-    result.ambient  = side.ambient;
-    result.flags    = side.flags;
-    if (side.found) begin
-      result.echo.range_mm    = range_mm;
-      result.echo.intensity   = intensity_last;
-      result.echo.pulse_width = (side.width > 7'd63) ? 6'd63 : side.width[PWIDTH_W-1:0];
-      result.echo.confidence  = confidence;
-      result.echo.at_edge     = side.at_edge;
-      result.echo.clamped     = range_clamp;
-      result.echo.saturated   = range_sat || intensity_sat_last;
+  // pointers wrap at the power-of-two depth
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      item_ptr_r  <= '0;
+      range_ptr_r <= '0;
+      int_ptr_r   <= '0;
+      conf_ptr_r  <= '0;
+      read_ptr_r  <= '0;
+      done_r      <= '0;
+    end else begin
+      if (valid_r[0])         item_ptr_r  <= item_ptr_r + 1'b1;
+      if (valid_r[IDX_RANGE]) range_ptr_r <= range_ptr_r + 1'b1;
+      if (int_valid)          int_ptr_r   <= int_ptr_r + 1'b1;
+      if (conf_valid)         conf_ptr_r  <= conf_ptr_r + 1'b1;
+      if (pop)                read_ptr_r  <= read_ptr_r + 1'b1;
+      done_r <= done_r + PEND_W'(valid_r[IDX_LAST]) - PEND_W'(pop);
     end
   end
 
-  mlh_fifo #(
-    .WIDTH ($bits(range_out_t)),
-    .DEPTH (FIFO_DEPTH)
-  ) u_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_push  (valid_r[IDX_LAST]),
-    .i_data  (result),
-    .o_full  (fifo_full),
-    .i_pop   (pop),
-    .o_data  (fifo_data),
-    .o_empty (fifo_empty),
-    .o_level (fifo_level)
-  );
+  // places are not reset, each is written before it is presented
+  always_ff @(posedge i_clk) begin
+    if (valid_r[0]) begin
+      item_mem_r[item_ptr_r] <= item_in;
+    end
+    if (valid_r[IDX_RANGE]) begin
+      range_mem_r[range_ptr_r] <= '{range_mm: range_r, sat: range_sat_r, clamp: range_clamp_r};
+    end
+    if (int_valid) begin
+      int_mem_r[int_ptr_r] <= '{intensity: intensity, sat: intensity_sat};
+    end
+    if (conf_valid) begin
+      conf_mem_r[conf_ptr_r] <= confidence;
+    end
+  end
 
-  assign o_valid = !fifo_empty;
-  assign o_echo  = range_out_t'(fifo_data);
+  // ---------------------------------------------------------------------------
+  // Output item
+  // ---------------------------------------------------------------------------
+  item_t        head_item;
+  range_field_t head_range;
+  int_field_t   head_int;
+
+  assign head_item  = item_mem_r[read_ptr_r];
+  assign head_range = range_mem_r[read_ptr_r];
+  assign head_int   = int_mem_r[read_ptr_r];
+
+  always_comb begin
+    o_echo          = '0;
+    o_echo.pixel    = head_item.pixel;
+    o_echo.window   = head_item.window;
+    o_echo.parity   = head_item.parity;
+    o_echo.pix_last = head_item.pix_last;
+    o_echo.found    = head_item.found;
+    o_echo.ambient  = head_item.ambient;
+    o_echo.flags    = head_item.flags;
+    if (head_item.found) begin
+      o_echo.echo.range_mm    = head_range.range_mm;
+      o_echo.echo.intensity   = head_int.intensity;
+      o_echo.echo.pulse_width = head_item.pulse_width;
+      o_echo.echo.confidence  = conf_mem_r[read_ptr_r];
+      o_echo.echo.at_edge     = head_item.at_edge;
+      o_echo.echo.clamped     = head_range.clamp;
+      o_echo.echo.saturated   = head_range.sat || head_int.sat;
+    end
+  end
+
+  assign o_valid = (done_r != '0);
   assign pop     = o_valid && i_ready;
 
   // ---------------------------------------------------------------------------
@@ -614,8 +631,9 @@ module mlh_range
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (IDX_WSW < IDX_BASE && IDX_RANGE < IDX_LAST && IDX_INT < IDX_LAST
-            && FIFO_DEPTH > IDX_LAST + 1)
+    assert (IDX_WSW < IDX_BASE && IDX_RANGE <= IDX_LAST && IDX_INT <= IDX_LAST
+            && IDX_CONF <= IDX_LAST && FIFO_DEPTH > IDX_LAST + 1
+            && FIFO_DEPTH == (1 << PTR_W))
     else $error("pipeline positions out of order");
   end
 
@@ -644,10 +662,10 @@ module mlh_range
   a_window_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> 32'(take_meas.window) < NUM_ECHOES);
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[IDX_LAST] |-> !fifo_full);
   a_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_level) <= 32'(pending_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(done_r) <= 32'(pending_r));
+  a_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending_r) <= FIFO_DEPTH);
   a_tot_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tot_valid == valid_r[IDX_TOT]);
   a_off_aligned :
