@@ -472,6 +472,7 @@ module mlh_hist_dma
   // ===========================================================================
   logic       [OUT_W-1:0] outstanding_nxt;
   logic                   err_valid_r;
+  logic                   b_error_r;
   err_event_t             err_r;
   logic                   bid_unused;
 
@@ -535,8 +536,10 @@ module mlh_hist_dma
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
       err_r       <= '0;
+      b_error_r   <= 1'b0;
     end else begin
       err_valid_r <= new_stop;
+      b_error_r   <= b_error;
       if (new_stop) begin
         err_r.source   <= ERR_SRC_DMA;
         err_r.code     <= 8'(i_bresp);
@@ -560,7 +563,7 @@ module mlh_hist_dma
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_stats_clear),
-      .i_inc  (b_error),
+      .i_inc  (b_error_r),
       .o_count(o_stat_errors)
   );
 

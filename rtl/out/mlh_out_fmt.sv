@@ -522,7 +522,7 @@ module mlh_out_fmt
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(i_stats_clear),
-    .i_inc  (closing),
+    .i_inc  (row_closed_r),
     .o_count(o_stat_rows)
   );
 
