@@ -494,6 +494,7 @@ module mlh_out_fmt
   logic               row_closed_parity_r;
   logic               irq_overflow_r;
   logic [ERR_NOW_W:0] lost_now;
+  logic [ERR_NOW_W:0] lost_now_r;
 
   assign lost_now = (ERR_NOW_W + 1)'(err_lost_now[0]) + (ERR_NOW_W + 1)'(err_lost_now[1]);
 
@@ -502,9 +503,11 @@ module mlh_out_fmt
       row_closed_r        <= 1'b0;
       row_closed_parity_r <= 1'b0;
       irq_overflow_r      <= 1'b0;
+      lost_now_r          <= '0;
     end else begin
       row_closed_r   <= closing;
       irq_overflow_r <= (lost_now != '0);
+      lost_now_r     <= lost_now;
       if (closing) begin
         row_closed_parity_r <= cur_parity;
       end
@@ -533,7 +536,7 @@ module mlh_out_fmt
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(i_stats_clear),
-    .i_inc  (lost_now),
+    .i_inc  (lost_now_r),
     .o_count(o_stat_err_dropped)
   );
 
