@@ -8,6 +8,7 @@ module tb_top;
 
   import mlh_tb_pkg::*;
   import mlh_model_pkg::*;
+  import mlh_lane_model_pkg::*;
 
 `ifdef MLH_SMALL
   localparam int NUM_PIXELS = 32;
@@ -210,28 +211,51 @@ module tb_top;
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
 
+  mlh_tb_pin_log #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_pins (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ev_valid   (ev_valid),
+      .i_ev_seg     (ev_seg),
+      .i_ev_data    (ev_data),
+      .i_ev_parity  (ev_parity),
+      .i_ref_valid  (ref_valid),
+      .i_ref_time   (ref_time),
+      .i_fire       (fire),
+      .i_fire_dither(fire_dither),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_prdata     (prdata),
+      .i_pready     (pready),
+      .i_pslverr    (pslverr)
+  );
+
   // ===========================================================================
   // Test state
   // ===========================================================================
-  mlh_row_cfg      cfg;
-  mlh_row_cfg      cfg_next;
-  mlh_scoreboard   board;
-  mlh_dither_model dither_model;
-  mlh_row          rows                [$];
-  int              errors = 0;
-  int              num_rows = 1;
-  int              commit_row = -1;
-  int              commit_at_shot = -1;
-  bit              expect_clean = 1'b1;
-  bit              check_dumps = 1'b1;
-  string           test_name = "top";
-  longint          fire_cycles         [$];
-  int              fire_dithers        [$];
+  mlh_row_cfg    cfg;
+  mlh_row_cfg    cfg_next;
+  mlh_scoreboard board;
+  mlh_model      model;
+  int            errors = 0;
+  int            num_rows = 1;
+  int            commit_row = -1;
+  int            commit_at_shot = -1;
+  bit            expect_clean = 1'b1;
+  bit            check_dumps = 1'b1;
+  string         test_name = "top";
+  longint        fire_cycles         [$];
+  int            fire_dithers        [$];
 
   initial begin
-    cfg          = new(NUM_PIXELS, NUM_ECHOES);
-    board        = new(NUM_PIXELS, NUM_ECHOES);
-    dither_model = new();
+    cfg   = new(NUM_PIXELS, NUM_ECHOES);
+    board = new(NUM_PIXELS, NUM_ECHOES);
+    model = new(NUM_PIXELS, NUM_PORTS, NUM_ECHOES);
   end
 
   function automatic void check(bit ok, string what);
@@ -242,66 +266,36 @@ module tb_top;
   endfunction
 
   // ===========================================================================
-  // Fire monitor and dither source
+  // Fire monitor
   // ===========================================================================
-  // the dither register is loaded while reset is low and steps at every
-  // other edge, so the model follows every edge from time zero
+  // outputs are only defined after the first edge in reset, as the stream
+  // sink and the AXI slave also take them
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
     if (fire) begin
       fire_cycles.push_back(u_watchdog.cycle);
-      fire_dithers.push_back(int'(fire_dither));
-      if (rst_n !== 1'b1) check(0, "o_fire high in reset");
-      else if (cfg != null && (int'(fire_dither) != (int'(dither_model.lfsr[7:0]) & mask_of_fire(
-              fire_cycles.size() - 1
-          ))))
-        check(0, $sformatf(
-              "fire %0d dither 0x%02h, LFSR gives 0x%02h",
-              fire_cycles.size() - 1,
-              fire_dither,
-              int'(dither_model.lfsr[7:0]) & mask_of_fire(
-                  fire_cycles.size() - 1
-              )
-              ));
+      if (rst_n !== 1'b1 && reset_edge_seen)
+        check(0, $sformatf("o_fire high in reset, cycle %0d", u_watchdog.cycle));
     end
-    if (rst_n !== 1'b1) dither_model.reset();
-    else dither_model.step();
+    reset_edge_seen = (rst_n !== 1'b1);
   end
 
-  // dither mask of the row a fire belongs to
-  function automatic int mask_of_fire(int index);
-    int first;
-    first = 0;
-    for (int r = 0; r < 64; r++) begin
-      mlh_row_cfg c;
-      c = (commit_row >= 0 && r >= commit_row) ? cfg_next : cfg;
-      if (index < first + c.coarse_shots + c.fine_shots) return c.dither_mask;
-      first += c.coarse_shots + c.fine_shots;
-    end
-    return cfg.dither_mask;
-  endfunction
 
   // ===========================================================================
   // Register access
   // ===========================================================================
+  // shadow set as written so far, so that only changed table entries are sent
+  mlh_row_cfg shadow_image;
+
   task automatic program_set(mlh_row_cfg c);
-    logic [11:0] row_regs[11] = '{
-        REG_ROW_COARSE,
-        REG_ROW_FINE,
-        REG_ROW_TIMING,
-        REG_ROW_REF,
-        REG_ROW_SHOT,
-        REG_ROW_PILEUP,
-        REG_ROW_AMBIENT,
-        REG_ROW_PEAK,
-        REG_ROW_TAPS_LO,
-        REG_ROW_TAPS_HI,
-        REG_ROW_DUMP
-    };
-    foreach (row_regs[i]) u_apb.write(row_regs[i], c.word(row_regs[i]));
+    if (shadow_image == null) shadow_image = new(NUM_PIXELS, NUM_ECHOES);
+    foreach (ROW_REGS[i]) u_apb.write(ROW_REGS[i], c.word(ROW_REGS[i]));
     for (int p = 0; p < NUM_PIXELS; p++)
-      if (c.cal[p] != 0) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
+      if (c.cal[p] != shadow_image.cal[p]) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
     for (int i = 0; i < 64; i++)
-      if (c.walk[i] != 0) u_apb.write(REG_WALK + 12'(4 * i), 32'(c.walk[i]));
+      if (c.walk[i] != shadow_image.walk[i]) u_apb.write(REG_WALK + 12'(4 * i), 32'(c.walk[i]));
+    shadow_image = c.copy();
   endtask
 
   task automatic commit(bit expect_refused = 1'b0);
@@ -372,6 +366,7 @@ module tb_top;
   // Reset and run
   // ===========================================================================
   task automatic apply_reset(int cycles);
+    shadow_image = null;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     u_laser.shots.delete();
@@ -396,201 +391,319 @@ module tb_top;
   endtask
 
   // ===========================================================================
-  // Model of the rows
+  // Model and scoreboard
   // ===========================================================================
-  // strobe dropped, after the timeout or above the limit
-  function automatic bit shot_invalid(int index);
-    shot_t s;
-    s = u_laser.shots[index];
-    foreach (rows[r])
-    if (rows[r].is_coarse(index) || rows[r].is_fine(index))
-      return s.strobe_dropped || s.strobe_cycle + 1 > s.fire_cycle + rows[r].cfg.ref_timeout - 1
-          || s.ref_delay > rows[r].cfg.ref_limit;
-    return 1'b0;
-  endfunction
+  // Expected values come from the transaction model, which works from the
+  // pin records of u_pins. The statistics, interrupt and status registers are
+  // read first, so that the model replays those reads with the rest.
+  int stat_seen[NUM_STAT_SLOTS];
 
-  function automatic void build_rows();
-    int first;
-    rows.delete();
-    first = 0;
-    for (int r = 0; r < num_rows; r++) begin
-      mlh_row     row;
-      mlh_row_cfg c;
-      c   = (commit_row >= 0 && r >= commit_row) ? cfg_next : cfg;
-      row = new(r, c, NUM_PIXELS, first);
-      rows.push_back(row);
-      first += c.coarse_shots + c.fine_shots;
-    end
+  task automatic read_results(output logic [31:0] irq_status, output logic [31:0] status,
+                              output logic [31:0] commit_row_seen,
+                              output logic [31:0] commit_rules_seen);
+    for (int s = 0; s < NUM_STAT_SLOTS; s++) read_stat(s, stat_seen[s]);
+    u_apb.read(REG_IRQ_STATUS, irq_status);
+    u_apb.read(REG_STATUS, status);
+    u_apb.read(REG_COMMIT_ROW, commit_row_seen);
+    u_apb.read(REG_COMMIT_RULES, commit_rules_seen);
+  endtask
 
-    // valid shots, a strobe inside the timeout and below the limit
-    foreach (u_laser.shots[i]) begin
-      shot_t s;
-      s = u_laser.shots[i];
-      foreach (rows[r]) begin
-        if ((rows[r].is_coarse(i) || rows[r].is_fine(i)) && shot_invalid(i)) begin
-          if (rows[r].is_coarse(i)) rows[r].coarse_valid--;
-          else rows[r].fine_valid--;
-        end
-        if (rows[r].is_coarse(i) && i == rows[r].first_shot + rows[r].cfg.coarse_shots - 1)
-          rows[r].last_coarse_fire = s.fire_cycle;
-        if (rows[r].is_fine(i) && i == rows[r].first_shot + rows[r].cfg.coarse_shots)
-          rows[r].first_fine_fire = s.fire_cycle;
-        if (rows[r].is_fine(i)) rows[r].last_fine_fire = s.fire_cycle;
-      end
-    end
-
-    // events the block received
-    foreach (u_sensor.sent[i]) begin
-      event_t e;
-      e = u_sensor.sent[i];
-      if (e.lost || e.shot >= u_laser.shots.size() || shot_invalid(e.shot)) continue;
-      foreach (rows[r])
-      if (rows[r].is_coarse(e.shot) || rows[r].is_fine(e.shot))
-        rows[r].bin_event(e, u_laser.shots[e.shot]);
-    end
-  endfunction
-
-  // ===========================================================================
-  // Checks
-  // ===========================================================================
-  function automatic int dump_bin(longint addr);
-    return int'({
-      u_axi.mem.exists(addr + 1) ? u_axi.mem[addr+1] : 8'h00,
-      u_axi.mem.exists(addr) ? u_axi.mem[addr] : 8'h00
-    });
-  endfunction
-
-  function automatic longint bin_addr(int parity, bit fine, int pixel, int w, int i);
-    longint base;
-    int     bank;
-    int     lpix;
-    bank = pixel % 8;
-    lpix = pixel / 8;
-    base = longint'(DMA_BASE) + parity * 32'h40000 + (fine ? 32'h20000 : 0);
-    return base + lpix * (fine ? 4096 : 8192) + w * 1024 + (i / 2) * 32 + (bank / 4) * 16
-         + ((bank % 4) * 2 + (i % 2)) * 2;
-  endfunction
-
-  // the latest row of each parity owns the dump image of that parity
-  function automatic bit owns_dump(int r);
-    return r + 2 >= num_rows;
-  endfunction
-
-  function automatic void check_coarse_dump(mlh_row row);
-    int bad;
+  // LFSR value of every fire and the dither mask of its row
+  function automatic void check_dither();
+    mlh_dither_model d;
+    longint          at;
+    int              bad;
+    d   = new();
+    at  = u_pins.log.reset_end;
     bad = 0;
-    for (int p = 0; p < NUM_PIXELS; p++) begin
-      for (int b = 0; b < row.cfg.coarse_bins; b++) begin
-        int seen;
-        seen = dump_bin(bin_addr(row.number % 2, 1'b0, p, 0, b));
-        if (seen != row.coarse_hist[p][b]) begin
-          bad++;
-          if (bad <= 10)
-            board.miss(row.number, p, $sformatf("coarse dump bin %0d", b), row.coarse_hist[p][b],
-                       seen);
-        end
+    foreach (model.shots[i]) begin
+      int expected;
+      while (at < model.shots[i].fire) begin
+        d.step();
+        at++;
       end
-    end
-    if (bad > 0) errors++;
-  endfunction
-
-  // Finds the start of every dumped fine window from the events of the pixel
-  // and checks the whole window against bin mapping.
-  function automatic void check_fine_dump(mlh_row row);
-    int span;
-    int fwid;
-    span = row.cfg.fine_span();
-    fwid = 1 << row.cfg.fine_width;
-    for (int p = 0; p < NUM_PIXELS; p++) begin
-      for (int w = 0; w < row.cfg.num_windows && w < NUM_ECHOES; w++) begin
-        int dumped[64];
-        int model[64];
-        int first_bin;
-        bit found;
-        first_bin = -1;
-        row.fine_found[p][w] = 1'b0;
-        for (int i = 0; i < 64; i++) begin
-          dumped[i] = (i < row.cfg.fine_bins) ? dump_bin(bin_addr(row.number % 2, 1'b1, p, w, i)) :
-              0;
-          if (dumped[i] != 0 && first_bin < 0) first_bin = i;
-        end
-        if (first_bin < 0) continue;
-        // a start of the zoom placement rule is tried first, because a
-        // window with few counts matches several starts
-        found = 1'b0;
-        for (int pass = 0; pass < 2 && !found; pass++)
-        foreach (row.fine_events[p][k]) begin
-          for (int o = 0; o < fwid && !found; o++) begin
-            int s;
-            int cw;
-            s  = row.fine_events[p][k] - first_bin * fwid - o;
-            cw = row.cfg.coarse_step();
-            if (s < 0 || s + span > row.cfg.coarse_range()) continue;
-            if (pass == 0 && ((s + span / 2 - cw / 2) % cw) != 0) continue;
-            row.fine_hist(p, s, model);
-            if (model == dumped) begin
-              found = 1'b1;
-              row.fine_start[p][w] = s;
-              row.fine_found[p][w] = 1'b1;
-            end
-          end
-          if (found) break;
-        end
-        if (!found) begin
-          errors++;
-          board.miss(row.number, p, $sformatf("fine dump window %0d, no start binning the events", w
-                     ), 1, 0);
-        end
+      expected = int'(d.lfsr[7:0]) & model.rows[model.shots[i].row].cfg.dither_mask;
+      if (expected != model.shots[i].dither) begin
+        bad++;
+        if (bad <= 5)
+          board.miss(model.shots[i].row, -1, $sformatf("dither of shot %0d", i), expected,
+                     model.shots[i].dither);
       end
     end
   endfunction
 
-  task automatic check_stats();
-    int shots;
-    int binned;
-    int oow;
-    int orphans;
-    int discards;
-    int late;
-    int received;
-    int overruns;
-    read_stat(STAT_SHOTS, shots);
-    read_stat(STAT_BINNED, binned);
-    read_stat(STAT_OUT_OF_WINDOW, oow);
-    read_stat(STAT_ORPHANS, orphans);
-    read_stat(STAT_DISCARDS, discards);
-    read_stat(STAT_LATE_EVENTS, late);
-    check(shots == u_laser.shots.size(), $sformatf(
-          "STATS SHOTS %0d, %0d fired", shots, u_laser.shots.size()));
-    received = 0;
-    foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
+  // Every observed dump burst against the predicted ones, in address order.
+  // A burst of a row whose dump was stopped by an error response may be
+  // missing or carry strobes low, as the DMA section allows.
+  int dma_lost_rows = 0;
+
+  function automatic void check_dma();
+    int next;
+    bit stopped[int];
+    next = 0;
+    foreach (u_axi.bursts[j]) begin
+      int       k;
+      mlh_burst bu;
+      k = -1;
+      for (int i = next; i < model.bursts.size(); i++) begin
+        mlh_burst c;
+        c = model.bursts[i];
+        if (c.addr == u_axi.bursts[j].addr && c.beats == u_axi.bursts[j].beats
+            && c.id == u_axi.bursts[j].id) begin
+          k = i;
+          break;
+        end
+        if (!stopped.exists(c.row)) break;
+      end
+      if (k < 0) begin
+        board.miss(-1, -1, $sformatf(
+                   "dump burst %0d at 0x%08h of %0d beats, ID %0d, not the next predicted",
+                   j,
+                   u_axi.bursts[j].addr,
+                   u_axi.bursts[j].beats,
+                   u_axi.bursts[j].id
+                   ), (next < model.bursts.size()) ? model.bursts[next].addr : 0,
+                   u_axi.bursts[j].addr);
+        continue;
+      end
+      bu = model.bursts[k];
+      for (int b = 0; b < bu.beats && u_axi.bursts[j].first_beat >= 0; b++) begin
+        logic [127:0] data;
+        logic [ 15:0] strb;
+        data = u_axi.beat_data[u_axi.bursts[j].first_beat+b];
+        strb = u_axi.beat_strb[u_axi.bursts[j].first_beat+b];
+        board.compared++;
+        if (strb == 16'hffff) begin
+          for (int lane = 0; lane < 8; lane++)
+          board.field(bu.row, 4 * (b % 2) + lane / 2, $sformatf(
+                      "%s dump word %0d lane %0d",
+                      bu.pass ? "fine" : "coarse",
+                      (bu.addr[12:0] / 32) + b / 2,
+                      lane
+                      ), bu.data[b][16*lane+:16], data[16*lane+:16]);
+        end else if (strb != 0 || !stopped.exists(bu.row)) begin
+          board.miss(bu.row, -1, $sformatf("strobes of dump beat %0d at 0x%08h", b, bu.addr),
+                     16'hffff, strb);
+        end
+      end
+      if (u_axi.bursts[j].resp != 2'b00) begin
+        model.stats[STAT_DMA_ERRORS]++;
+        model.regs.irq_set[IRQ_DMA_ERROR].push_back(u_axi.bursts[j].b_cycle);
+        if (!stopped.exists(bu.row)) begin
+          mlh_err_rec e;
+          stopped[bu.row] = 1'b1;
+          e = new(
+              u_axi.bursts[j].b_cycle + 1,
+              SRC_DMA,
+              int'(u_axi.bursts[j].resp),
+              int'(u_axi.bursts[j].id[0]),
+              int'(u_axi.bursts[j].id),
+              32'(bu.row)
+          );
+          model.errs.push_back(e);
+        end
+      end
+      next = k + 1;
+    end
+    for (int i = next; i < model.bursts.size(); i++)
+    if (!stopped.exists(model.bursts[i].row))
+      board.miss(model.bursts[i].row, -1, $sformatf(
+                 "dump burst at 0x%08h never written", model.bursts[i].addr), 1, 0);
+    dma_lost_rows = stopped.size();
+  endfunction
+
+  // error records of each packet, by parity and the cycle of its snapshot
+  function automatic void check_packets(ref int lost_total);
+    mlh_err_rec per_packet[] [$];
+    int         lost      [];
+    per_packet = new[u_sink.packets];
+    lost       = new[u_sink.packets];
+    lost_total = 0;
+    model.errs.sort() with (item.cycle);
+    foreach (model.errs[i]) begin
+      mlh_err_rec e;
+      e = model.errs[i];
+      for (int r = 0; r < u_sink.packets; r++) begin
+        longint snap;
+        if (r % 2 != e.parity) continue;
+        snap = u_sink.beat_cycle[u_sink.packet_start[r]+2*NUM_PIXELS];
+        if (snap <= e.cycle - MARGIN) continue;
+        e.loose = (snap <= e.cycle + MARGIN);
+        per_packet[r].push_back(e);
+        break;
+      end
+    end
+    for (int r = 0; r < u_sink.packets && r < model.rows.size(); r++) begin
+      int definite;
+      definite = 0;
+      foreach (per_packet[r][i]) definite += !per_packet[r][i].loose;
+      lost[r] = 0;
+      if (definite > ERR_QUEUE_DEPTH) begin
+        longint cut;
+        // the first sixteen written are sent; where lane events of one group
+        // straddle the cut, which of them are sent is open
+        lost[r] = definite - ERR_QUEUE_DEPTH;
+        cut     = per_packet[r][ERR_QUEUE_DEPTH-1].cycle;
+        for (int i = per_packet[r].size() - 1; i >= 0; i--) begin
+          if (per_packet[r][i].unordered && per_packet[r][i].cycle == cut)
+            per_packet[r][i].optional = 1'b1;
+          else if (i >= ERR_QUEUE_DEPTH) per_packet[r].delete(i);
+        end
+        board.field(r, -1, "error records sent from a full queue", ERR_QUEUE_DEPTH, packet_beats(r
+                    ) - 2 - 2 * NUM_PIXELS);
+      end
+      lost_total += lost[r];
+      board.check_packet(model.rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
+                         packet_beats(r), per_packet[r], lost[r]);
+      if (r + 2 < u_sink.packets)
+        foreach (per_packet[r][i]) per_packet[r+2].push_front(per_packet[r][i]);
+    end
+  endfunction
+
+  task automatic score();
+    logic [31:0] irq_status;
+    logic [31:0] status;
+    logic [31:0] commit_row_seen;
+    logic [31:0] commit_rules_seen;
+    int          lost_total;
+    logic [ 7:0] irq_expected;
+    int          rows_expected;
+
+    read_results(irq_status, status, commit_row_seen, commit_rules_seen);
+    model.run(u_pins.log);
+    check_dither();
+    check_dma();
+
+    // packets
+    rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
+    check(u_sink.packets == rows_expected && model.rows.size() == rows_expected, $sformatf(
+          "%0d packets on the stream and %0d rows fired, %0d rows run",
+          u_sink.packets,
+          model.rows.size(),
+          rows_expected
+          ));
+    check_packets(lost_total);
+    model.stats[STAT_ROWS]        = u_sink.packets;
+    model.stats[STAT_ERR_DROPPED] = lost_total;
+
+    // statistics, every slot
+    for (int s = 0; s < NUM_STAT_SLOTS; s++)
+      board.field(-1, -1, $sformatf("statistic slot %0d", s), model.stats[s], stat_seen[s]);
+
+    // interrupt status
+    for (int r = 0; r < u_sink.packets; r++)
+      model.regs.irq_set[IRQ_ROW_DONE].push_back(
+          u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
+    if (model.regs.row_count != 0 && u_sink.packets == model.regs.row_count)
+      model.regs.irq_set[IRQ_RUN_DONE].push_back(u_sink.beat_cycle[u_sink.beats.size()-1]);
+    if (lost_total > 0) model.regs.irq_set[IRQ_ERR_OVERFLOW].push_back(0);
+    for (int b = 0; b < 8; b++) begin
+      longint set_last;
+      longint clear_last;
+      set_last   = -1;
+      clear_last = -1;
+      foreach (model.regs.irq_set[b][i])
+      if (model.regs.irq_set[b][i] > set_last) set_last = model.regs.irq_set[b][i];
+      foreach (model.regs.irq_clear[b][i])
+      if (model.regs.irq_clear[b][i] > clear_last) clear_last = model.regs.irq_clear[b][i];
+      irq_expected[b] = set_last >= 0 && set_last >= clear_last;
+      board.field(-1, -1, $sformatf("IRQ_STATUS bit %0d", b), irq_expected[b], irq_status[b]);
+    end
+
+    // status and commit registers
+    board.field(-1, -1, "STATUS RUN_BUSY", 0, status[STATUS_RUN_BUSY]);
+    board.field(-1, -1, "STATUS COMMIT_CHECKING", 0, status[STATUS_COMMIT_CHECKING]);
+    board.field(-1, -1, "STATUS COMMIT_PENDING", model.regs.pending, status[STATUS_COMMIT_PENDING]);
+    board.field(-1, -1, "STATUS COMMIT_REFUSED", model.regs.commit_refused,
+                status[STATUS_COMMIT_REFUSED]);
+    for (int p = 0; p < NUM_PORTS; p++)
+      board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
+                  status[8+p]);
+    board.field(-1, -1, "STATUS ROW_NUMBER", (model.rows.size() > 0) ? model.rows.size() - 1 : 0,
+                status[31:16]);
+    board.field(-1, -1, "COMMIT_ROW", model.regs.commit_row, commit_row_seen[15:0]);
+    board.field(-1, -1, "COMMIT_RULES", model.regs.commit_rules, commit_rules_seen);
+
+    // APB answers
+    foreach (model.regs.slverr_notes[i]) begin
+      board.mismatches++;
+      $error("%s", model.regs.slverr_notes[i]);
+    end
+
+    foreach (model.notes[i]) $display("%s: model note: %s", test_name, model.notes[i]);
     begin
-      int invalid_events;
-      int invalid_shots;
-      read_stat(76, invalid_events);
-      read_stat(STAT_INVALID_SHOTS, invalid_shots);
-      overruns = 0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        int value;
-        read_stat(8 * port + 6, value);
-        overruns += value;
-      end
+      longint link[6];
+      foreach (link[i]) link[i] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) for (int k = 0; k < 6; k++) link[k] += model.stats[8*p+k];
       $display(
-          "%s: statistics shots %0d binned %0d out of window %0d orphans %0d discards %0d late %0d invalid shots %0d invalid events %0d overruns %0d",
-          test_name, shots, binned, oow, orphans, discards, late, invalid_shots, invalid_events,
-          overruns);
+          "%s: single %0d multi %0d slip %0d down %0d prbs %0d/%0d, invalid shots %0d stray %0d late %0d orphans %0d discards %0d out of window %0d saturations %0d DMA errors %0d, error records %0d",
+          test_name, link[0], link[1], link[2], link[3], link[4], link[5],
+          model.stats[STAT_INVALID_SHOTS], model.stats[STAT_STRAY_STROBES],
+          model.stats[STAT_LATE_EVENTS], model.stats[STAT_ORPHANS], model.stats[STAT_DISCARDS],
+          model.stats[STAT_OUT_OF_WINDOW], model.stats[STAT_SATURATIONS],
+          model.stats[STAT_DMA_ERRORS], model.errs.size());
     end
-    if (expect_clean) begin
-      check(binned + oow == received, $sformatf(
-            "binned %0d + out of window %0d, %0d events received", binned, oow, received));
-      check(orphans == 0 && discards == 0 && late == 0 && overruns == 0, $sformatf(
-            "orphans %0d, discards %0d, late %0d, overruns %0d on clean traffic",
-            orphans,
-            discards,
-            late,
-            overruns
-            ));
+    foreach (model.rows[r])
+      $display(
+          "%s: row %0d coarse %0d x %0d, fine %0d x %0d in %0d windows, %0d+%0d shots, taps %0d, spads %0d/%0d, dead %0d/%0d, threshold %0d, parabola %0d, dumps %0d/%0d",
+          test_name,
+          r,
+          model.rows[r].cfg.coarse_bins,
+          model.rows[r].cfg.coarse_width,
+          model.rows[r].cfg.fine_bins,
+          model.rows[r].cfg.fine_width,
+          model.rows[r].cfg.num_windows,
+          model.rows[r].cfg.coarse_shots,
+          model.rows[r].cfg.fine_shots,
+          model.rows[r].cfg.num_taps,
+          model.rows[r].cfg.coarse_spads_log2,
+          model.rows[r].cfg.fine_spads_log2,
+          model.rows[r].cfg.coarse_dead_span,
+          model.rows[r].cfg.fine_dead_span,
+          model.rows[r].cfg.queue_threshold,
+          model.rows[r].cfg.interp_parabola,
+          model.rows[r].cfg.dump_coarse,
+          model.rows[r].cfg.dump_fine
+      );
+    $display(
+        "%s: %0d shots, %0d rows, %0d packets, %0d beats, %0d dump bursts, %0d echoes, %0d fields compared, %0d mismatches",
+        test_name, model.shots.size(), model.rows.size(), u_sink.packets, u_sink.beats.size(),
+        u_axi.bursts.size(), model.stats[STAT_ECHOES], board.compared, board.mismatches);
+    check(board.mismatches == 0, $sformatf("%0d mismatches against the model", board.mismatches));
+  endtask
+
+  // events still on the ports would count after the statistics are read
+  task automatic wait_sensor_idle();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (u_sensor.queue_of[p].size() > 0 || u_sensor.second_pending[p]) busy = 1'b1;
+    end while (busy);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic check_rows();
+    wait_sensor_idle();
+    score();
+    foreach (model.rows[r]) begin
+      longint link;
+      longint down;
+      link = 0;
+      down = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        link += model.stats[8*p+STAT_P_SINGLE] + model.stats[8*p+STAT_P_SLIP];
+        down += model.stats[8*p+STAT_P_DOWN];
+      end
+      row_cover.sample(model.rows[r].cfg, model.rows[r].valid[0], model.rows[r].valid[1], link > 0,
+                       down > 0, model.stats[STAT_DMA_ERRORS] > 0,
+                       model.stats[STAT_INVALID_SHOTS] > 0);
     end
+    sample_records();
+    check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
+    check(u_sink.protocol_errors == 0, "stream protocol errors");
+    check(u_axi.protocol_errors == 0, "AXI protocol errors");
   endtask
 
   // dump of histograms and echoes for the floating-point model
@@ -606,22 +719,21 @@ module tb_top;
               row.cfg.taps[2], row.cfg.taps[3], row.cfg.taps[4], row.cfg.taps[5], row.cfg.taps[6],
               row.cfg.taps[7]);
     $fdisplay(fd, "cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", row.cfg.coarse_bins,
-              row.cfg.coarse_width, row.cfg.fine_bins, row.cfg.fine_width, row.coarse_valid,
-              row.fine_valid, row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
+              row.cfg.coarse_width, row.cfg.fine_bins, row.cfg.fine_width, row.valid[0],
+              row.valid[1], row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
               row.cfg.coarse_dead_span, row.cfg.fine_dead_span, row.cfg.num_taps,
               row.cfg.interp_parabola, NUM_PIXELS);
     for (int p = 0; p < NUM_PIXELS; p++) begin
       string line;
       line = $sformatf("coarse %0d", p);
       for (int b = 0; b < row.cfg.coarse_bins; b++)
-      line = {line, $sformatf(" %0d", row.coarse_hist[p][b])};
+      line = {line, $sformatf(" %0d", row.hist[p][b])};
       $fdisplay(fd, "%s", line);
-      for (int w = 0; w < 4; w++) begin
-        int h[64];
-        if (!row.fine_found[p][w]) continue;
-        row.fine_hist(p, row.fine_start[p][w], h);
-        line = $sformatf("fine %0d %0d %0d", p, w, row.fine_start[p][w]);
-        for (int i = 0; i < row.cfg.fine_bins; i++) line = {line, $sformatf(" %0d", h[i])};
+      for (int w = 0; w < row.cfg.windows(); w++) begin
+        if (!row.zoom[p].win_valid[w]) continue;
+        line = $sformatf("fine %0d %0d %0d", p, w, row.zoom[p].win_start[w]);
+        for (int i = 0; i < row.cfg.fine_bins; i++)
+        line = {line, $sformatf(" %0d", row.fine[p][w][i])};
         $fdisplay(fd, "%s", line);
       end
       foreach (u_sensor.scene.targets[p][k])
@@ -652,45 +764,6 @@ module tb_top;
     return name;
   endfunction
 
-  task automatic check_rows();
-    build_rows();
-    check(u_sink.packets == num_rows, $sformatf(
-          "%0d packets on the stream, %0d rows run", u_sink.packets, num_rows));
-    for (int r = 0; r < num_rows && r < u_sink.packets; r++) begin
-      int first;
-      int count;
-      first = u_sink.packet_start[r];
-      count = ((r + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[r + 1] : u_sink.beats.size()) - first;
-      board.check_packet(rows[r], u_sink.beats, u_sink.lasts, first, count);
-      if (check_dumps && owns_dump(r) && rows[r].cfg.dump_coarse) check_coarse_dump(rows[r]);
-      if (check_dumps && owns_dump(r) && rows[r].cfg.dump_fine) check_fine_dump(rows[r]);
-    end
-    begin
-      int received;
-      int windows;
-      int echoes;
-      received = 0;
-      windows  = 0;
-      echoes   = 0;
-      foreach (u_sensor.sent[i]) received += !u_sensor.sent[i].lost;
-      foreach (rows[r])
-      foreach (rows[r].fine_found[p])
-      foreach (rows[r].fine_found[p][w]) windows += rows[r].fine_found[p][w];
-      for (int r = 0; r < u_sink.packets; r++)
-      for (int p = 0; p < NUM_PIXELS; p++) echoes += record_beat(r, p, 0) [120:118];
-      $display(
-          "%s: %0d shots, %0d events received, %0d packets, %0d beats, %0d fine windows found, %0d echoes",
-          test_name, u_laser.shots.size(), received, u_sink.packets, u_sink.beats.size(), windows,
-          echoes);
-    end
-    sample_records();
-    check(board.mismatches == 0, $sformatf("%0d record mismatches", board.mismatches));
-    check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
-    check(u_sink.protocol_errors == 0, "stream protocol errors");
-    check(u_axi.protocol_errors == 0, "AXI protocol errors");
-    check_stats();
-  endtask
-
   // ===========================================================================
   // Measurements
   // ===========================================================================
@@ -707,9 +780,9 @@ module tb_top;
     int  last;
     // zoom decision seen as the first fine fire, which follows the pass start
     // by one cycle, so the figure is at most two cycles long
-    zoom_us = real'(rows[r].first_fine_fire - rows[r].last_coarse_fire) * CLK_PERIOD_NS / 1000.0;
+    zoom_us = real'(model.rows[r].first_fire[1] - model.rows[r].last_fire[0]) * CLK_PERIOD_NS / 1000.0;
     last    = ((r + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[r + 1] : u_sink.beats.size()) - 1;
-    row_us = real'(u_sink.beat_cycle[last] - rows[r].last_fine_fire) * CLK_PERIOD_NS / 1000.0;
+    row_us = real'(u_sink.beat_cycle[last] - model.rows[r].last_fire[1]) * CLK_PERIOD_NS / 1000.0;
     measure($sformatf("%s_zoom_latency", test_name), zoom_us, "us", 12.0, 1'b1);
     measure($sformatf("%s_row_latency", test_name), row_us, "us", 15.0, 1'b1);
   endfunction
@@ -717,7 +790,7 @@ module tb_top;
   task automatic measure_accuracy(int r, bit only_measure);
     string name;
     int    code;
-    name = write_accuracy_file(rows[r], r);
+    name = write_accuracy_file(model.rows[r], r);
     code = $system(
         $sformatf(
             "python3 dv/model/accuracy.py %s--name %s_accuracy %s",
@@ -748,6 +821,39 @@ module tb_top;
   endgroup
 
   record_cg record_cover = new();
+
+  // row sets and conditions of every scored row
+  covergroup row_cg with function sample (
+      mlh_row_cfg c,
+      int valid_coarse,
+      int valid_fine,
+      bit link_fault,
+      bit port_down,
+      bit dma_error,
+      bit invalid_shot
+  );
+    cp_coarse_width: coverpoint (c.coarse_width) {bins code[] = {[0 : 3]};}
+    cp_coarse_bins: coverpoint (c.coarse_bins) {
+      bins low = {[128 : 191]}; bins mid = {[192 : 447]}; bins high = {[448 : 512]};
+    }
+    cp_fine_width: coverpoint (c.fine_width) {bins code[] = {[0 : 3]};}
+    cp_fine_bins: coverpoint (c.fine_bins) {bins low = {[16 : 31]}; bins high = {[32 : 64]};}
+    cp_windows: coverpoint (c.num_windows) {bins count[] = {[1 : 4]};}
+    cp_taps: coverpoint (c.num_taps) {bins count[] = {[1 : 8]};}
+    cp_spads: coverpoint (c.fine_spads_log2) {bins log2[] = {[0 : 4]};}
+    cp_threshold: coverpoint (c.queue_threshold) {bins refuse = {0}; bins admit = {[48 : 63]};}
+    cp_parabola: coverpoint (c.interp_parabola);
+    cp_shots: coverpoint (valid_coarse) {
+      bins few = {[1 : 31]}; bins many = {[32 : 1023]}; bins all = {1024};
+    }
+    cp_link_fault: coverpoint (link_fault);
+    cp_port_down: coverpoint (port_down);
+    cp_dma_error: coverpoint (dma_error);
+    cp_invalid_shot: coverpoint (invalid_shot);
+    x_widths: cross cp_coarse_width, cp_fine_width;
+  endgroup
+
+  row_cg row_cover = new();
 
   function automatic void sample_records();
     for (int r = 0; r < u_sink.packets; r++) begin
@@ -834,8 +940,8 @@ module tb_top;
     k     = t >> cs;
     r     = t - (k << cs);
     total = 0;
-    for (int j = 0; j < k; j++) total += row.coarse_hist[pixel][j];
-    if (r > 0) total += (longint'(row.coarse_hist[pixel][k]) * r) >> cs;
+    for (int j = 0; j < k; j++) total += row.hist[pixel][j];
+    if (r > 0) total += (longint'(row.hist[pixel][k]) * r) >> cs;
     return total;
   endfunction
 
@@ -854,8 +960,8 @@ module tb_top;
     int     leaving;
     int     fw;
     int     x;
-    d     = row.fine_valid;
-    c     = row.coarse_valid;
+    d     = row.valid[1];
+    c     = row.valid[0];
     spads = d << row.cfg.fine_spads_log2;
     fw    = row.cfg.fine_width;
     x     = row.cfg.fine_dead_span << fw;
@@ -940,6 +1046,7 @@ module tb_top;
   task automatic first_access_after_reset();
     // setup phase in the last reset cycle, access phase from the first cycle after
     logic [31:0] id;
+    shadow_image = null;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     fork
@@ -950,6 +1057,199 @@ module tb_top;
       u_apb.read(REG_ID, id);
     join
     check(id == ID_VALUE, $sformatf("ID read in the first cycle after reset 0x%08h", id));
+  endtask
+
+
+  // ===========================================================================
+  // Random rows
+  // ===========================================================================
+  mlh_tb_rng rand_rng;
+  int        rand_seed = 0;
+
+  function automatic int pick(int lo, int hi);
+    return rand_rng.range(lo, hi);
+  endfunction
+
+  // a legal row set drawn over the whole range; short shot counts
+  function automatic mlh_row_cfg draw_cfg();
+    mlh_row_cfg c;
+    int         room;
+    c              = new(NUM_PIXELS, NUM_ECHOES);
+    c.coarse_width = pick(0, 3);
+    c.dither_mask  = (pick(0, 3) == 0) ? 255 : pick(0, 255);
+    c.ref_limit    = pick(64, 1024);
+    foreach (c.cal[p]) c.cal[p] = (pick(0, 4) == 0) ? pick(-300, 300) : pick(-20, 20);
+    room = (32768 - c.dither_mask - c.ref_limit - c.cal_max()) >> (4 + c.coarse_width);
+    if (room > 512) room = 512;
+    c.coarse_bins = pick(128, room);
+    do begin
+      c.fine_width = pick(0, 3);
+      c.fine_bins  = pick(16, 64);
+    end while ((c.fine_bins << c.fine_width) < (16 << c.coarse_width));
+    c.num_windows  = pick(1, NUM_ECHOES);
+    c.coarse_shots = pick(16, 20);
+    c.fine_shots   = pick(16, 20);
+    c.num_taps     = pick(1, 8);
+    foreach (c.taps[k]) c.taps[k] = (k < c.num_taps) ? pick(0, 12) : 0;
+    c.taps[(c.num_taps-1)/2] = pick(4, 15);
+    c.k_thresh               = pick(256, 2048);
+    c.interp_parabola        = pick(0, 1);
+    foreach (c.walk[i]) c.walk[i] = pick(-1500, 1500);
+    c.coarse_spads_log2 = pick(0, 4);
+    c.fine_spads_log2   = pick(0, 4);
+    c.coarse_dead_span  = (pick(0, 2) == 0) ? 0 : pick(1, 128);
+    c.fine_dead_span    = (pick(0, 2) == 0) ? 0 : pick(1, 64);
+    c.ambient_min_bins  = pick(0, 160);
+    c.queue_threshold   = (pick(0, 9) == 0) ? 0 : pick(48, 63);
+    c.dump_coarse       = pick(0, 2) == 0;
+    c.dump_fine         = pick(0, 1);
+    c.ref_timeout       = pick(24, 100);
+    c.retire_time       = c.retire_minimum(LINK_LATENCY) + pick(0, 200);
+    c.shot_period       = c.retire_time / 8 + 1;
+    if (c.shot_period < 450) c.shot_period = 450;
+    c.shot_period += pick(0, 100);
+    return c;
+  endfunction
+
+  function automatic int gate_of(mlh_row_cfg c);
+    return c.coarse_range() + c.dither_mask + c.ref_limit + c.cal_max();
+  endfunction
+
+  // targets, ambient, pulse shape and dead time of a random scene; the
+  // ambient stays below six events a pixel-shot, inside the sensor contract
+  function automatic void random_scene(mlh_row_cfg a, mlh_row_cfg b);
+    int range;
+    range = (a.coarse_range() < b.coarse_range()) ? a.coarse_range() : b.coarse_range();
+    u_sensor.scene.clear_targets();
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      int n;
+      u_sensor.scene.ambient[p] = real'(pick(0, 60)) / 10.0 / real'(gate_of(a));
+      u_sensor.scene.cal[p]     = a.cal[p];
+      n                         = pick(0, 3);
+      for (int k = 0; k < n; k++)
+      u_sensor.scene.add_target(p, real'(pick(0, range - 1)), real'(pick(3, 80)) / 10.0);
+    end
+    u_sensor.scene.spads        = 1 << pick(0, 4);
+    u_sensor.scene.dead_steps   = pick(16, 240);
+    u_sensor.scene.pulse_sigma  = real'(pick(5, 80)) / 10.0;
+    u_sensor.scene.link_latency = LINK_LATENCY;
+    u_sensor.scene.burst_pixel  = (pick(0, 2) == 0) ? pick(0, NUM_PIXELS - 1) : -1;
+    u_sensor.scene.burst_start  = pick(0, range - 64);
+    u_sensor.scene.burst_every  = pick(1, 4);
+    begin
+      int ga;
+      int gb;
+      ga = a.coarse_range() + a.dither_mask + a.ref_limit + a.cal_max();
+      gb = b.coarse_range() + b.dither_mask + b.ref_limit + b.cal_max();
+      u_sensor.scene.gate_steps = (ga < gb) ? ga : gb;
+    end
+    u_laser.ref_limit       = (a.ref_limit < b.ref_limit) ? a.ref_limit : b.ref_limit;
+    u_monitor.retire_cycles = (a.retire_time < b.retire_time) ? a.retire_time : b.retire_time;
+  endfunction
+
+  // link faults of every class at random times on random ports
+  task automatic random_faults(int count, bit with_down);
+    for (int i = 0; i < count; i++) begin
+      int port;
+      int kind;
+      repeat (pick(200, 3000)) @(posedge clk);
+      port = pick(0, NUM_PORTS - 1);
+      kind = (with_down && i == 1) ? 4 : pick(0, 3);
+      case (kind)
+        0: u_sensor.inject(port, INJ_SINGLE_HI);
+        1: u_sensor.inject(port, INJ_SINGLE_LO);
+        2: u_sensor.inject(port, INJ_MULTI);
+        3: u_sensor.inject(port, INJ_SLIP);
+        default: u_sensor.inject(port, INJ_DOWN, pick(100, 400));
+      endcase
+    end
+  endtask
+
+
+  // refused transfers and a refused commit, each answer against the model
+  task automatic random_apb_probes();
+    logic [31:0] data;
+    bit error;
+    mlh_row_cfg bad;
+    logic [11:0] addr[5] = '{REG_ID, 12'h030, 12'h042, REG_STATS + 12'h010, 12'h900};
+    logic [11:0] glb_regs[7] = '{
+        REG_ID,
+        REG_BUILD,
+        REG_CTRL,
+        REG_IRQ_ENABLE,
+        REG_GLB_LINK,
+        REG_GLB_ROWS,
+        REG_GLB_DMA_BASE
+    };
+    foreach (addr[i]) begin
+      u_apb.transfer(1'b1, addr[i], 32'(pick(0, 65535)), 4'hf, data, error);
+      u_apb.transfer(1'b0, addr[i], '0, '0, data, error);
+    end
+    // a commit still pending from the run refuses every shadow write
+    u_apb.read(REG_STATUS, data);
+    if (data[STATUS_COMMIT_PENDING] || data[STATUS_COMMIT_CHECKING]) begin
+      u_apb.transfer(1'b1, REG_ROW_PEAK, 32'h0400_0003, 4'hf, data, error);
+      return;
+    end
+    // read back every row register and a few table and global words
+    foreach (ROW_REGS[i]) u_apb.transfer(1'b0, ROW_REGS[i], '0, '0, data, error);
+    for (int i = 0; i < 4; i++) begin
+      u_apb.transfer(1'b0, REG_WALK + 12'(4 * pick(0, 63)), '0, '0, data, error);
+      u_apb.transfer(1'b0, REG_CAL + 12'(4 * pick(0, NUM_PIXELS - 1)), '0, '0, data, error);
+    end
+    foreach (glb_regs[i]) u_apb.transfer(1'b0, glb_regs[i], '0, '0, data, error);
+    bad = cfg.copy();
+    case (pick(
+        0, 4
+    ))
+      4: begin
+        // the largest calibration offset is not the last pixel's
+        bad.coarse_width = 3;
+        bad.coarse_bins  = 246;
+        bad.fine_bins    = 64;
+        bad.fine_width   = 1;
+        bad.dither_mask  = 255;
+        bad.ref_limit    = 1024;
+        foreach (bad.cal[p]) bad.cal[p] = 0;
+        bad.cal[pick(0, NUM_PIXELS-2)] = 2047;
+      end
+      0: bad.coarse_bins = 600;
+      1: bad.num_taps = 0;
+      2: bad.coarse_dead_span = 129;
+      default: bad.fine_bins = 8;
+    endcase
+    program_set(bad);
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_COMMIT));
+    // a shadow write while the commit is checked is refused
+    u_apb.transfer(1'b1, REG_ROW_PEAK, 32'h0400_0003, 4'hf, data, error);
+    repeat (NUM_PIXELS + 10) @(posedge clk);
+  endtask
+
+  // rows of one run with a commit landing mid-row
+  task automatic random_run(int count, bit faults);
+    mlh_row_cfg next;
+    int         watch;
+    cfg  = draw_cfg();
+    next = draw_cfg();
+    random_scene(cfg, next);
+    watch = 0;
+    watch += (cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 60_000;
+    watch += (count - 1) * ((next.coarse_shots + next.fine_shots) * next.shot_period + 60_000);
+    u_watchdog.limit = u_watchdog.cycle + watch;
+    start_run(count);
+    fork
+      if (faults) random_faults(pick(2, 6), rand_seed % 3 == 0);
+      begin
+        // the commit waits for a few shots of the first row, so it lands
+        // in mid-row, away from the row start
+        int shots_now;
+        shots_now = u_laser.shots.size();
+        while (u_laser.shots.size() < shots_now + pick(2, cfg.coarse_shots - 4)) @(posedge clk);
+        program_set(next);
+        commit();
+      end
+    join
+    wait_packets(count);
   endtask
 
   initial begin
@@ -1093,6 +1393,8 @@ module tb_top;
     first_access_after_reset();
     u_apb.read_check(REG_BUILD, {8'd0, 8'd96, 1'b0, 3'(NUM_ECHOES), 4'(NUM_PORTS), 8'(NUM_PIXELS)});
     u_apb.read_check(REG_ROW_TIMING, 32'h04000708);
+    // statistics, interrupts and status of a block that has not run
+    check_rows();
 `elsif MLH_TEST_DR01
     // longest legal coarse range, largest dither and reference delay, echoes
     // and a burst in the last coarse bin
@@ -1210,8 +1512,7 @@ module tb_top;
       check(!pixel_flags(0, p) [FLAG_LINK_ERR], $sformatf(
             "pixel %0d of a live port has a link flag", p));
     end
-    build_rows();
-    board.check_packet(rows[0], u_sink.beats, u_sink.lasts, 0, packet_beats(0));
+    check_rows();
 `elsif MLH_TEST_DR08
     // error responses on the first outstanding burst and in mid-dump
     test_name = "top_dr08_dma_error";
@@ -1225,10 +1526,7 @@ module tb_top;
     num_rows = 3;
     start_run(3);
     wait_packets(3);
-    build_rows();
-    for (int r = 0; r < 3; r++)
-    board.check_packet(rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r], packet_beats(r
-                       ));
+    check_rows();
     // each DMA record names the burst ID, whose bit 0 is the row parity
     check(error_records(0, 8, -1) >= 1, "no DMA error record in row 0");
     for (int r = 0; r < 3; r++) begin
@@ -1241,8 +1539,6 @@ module tb_top;
     end
     check(error_records(2, 8, -1) == 0 || u_axi.bursts[40].id[0] == 1'b0,
           "DMA error record in row 2");
-    check_coarse_dump(rows[2]);
-    check_fine_dump(rows[2]);
     begin
       logic [31:0] status;
       u_apb.read(REG_IRQ_STATUS, status);
@@ -1278,17 +1574,13 @@ module tb_top;
       start_run(3);
       wait_packets(3);
       check(u_axi.bursts[last_fine].id == 4'b0010, $sformatf(
-            "held burst %0d has ID %0d, row 0 fine expected", last_fine, u_axi.bursts[last_fine].id));
+            "held burst %0d has ID %0d, row 0 fine expected", last_fine, u_axi.bursts[last_fine].id
+            ));
       found = -1;
       foreach (u_axi.bursts[i]) if (found < 0 && u_axi.bursts[i].id == 4'b0100) found = i;
       check(found >= 0 && u_axi.bursts[last_fine].b_cycle > u_axi.bursts[found].aw_cycle,
             "the error response did not return after row 2 started its dump");
-      build_rows();
-      for (int r = 0; r < 3; r++)
-      board.check_packet(rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
-                         packet_beats(r));
-      check_coarse_dump(rows[2]);
-      check_fine_dump(rows[2]);
+      check_rows();
       check(error_records(0, 8, -1) == 0 && error_records(1, 8, -1) == 0,
             "DMA error record in row 0 or row 1");
       check(error_records(2, 8, 2) == 1, $sformatf(
@@ -1297,8 +1589,10 @@ module tb_top;
       for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(2) - 1; i++)
       if (u_sink.beats[i][123:120] == 4'd8)
         check(u_sink.beats[i][95:64] == 32'd0 && u_sink.beats[i][103:96] == 8'h02, $sformatf(
-              "DMA record names row %0d ID %0d, row 0 ID 2 expected", u_sink.beats[i][95:64],
-              u_sink.beats[i][103:96]));
+              "DMA record names row %0d ID %0d, row 0 ID 2 expected",
+              u_sink.beats[i][95:64],
+              u_sink.beats[i][103:96]
+              ));
       read_stat(STAT_DMA_ERRORS, dma_errors);
       check(dma_errors == 1, $sformatf("DMA_ERRORS %0d", dma_errors));
     end
@@ -1317,10 +1611,10 @@ module tb_top;
     repeat (60) @(posedge clk);
     run_rows(1);
     begin
-      int          strays;
-      int          dropped;
+      int           strays;
+      int           dropped;
       logic [127:0] trailer;
-      logic [31:0] status;
+      logic [ 31:0] status;
       read_stat(STAT_STRAY_STROBES, strays);
       read_stat(74, dropped);  // ERR_DROPPED
       trailer = u_sink.beats[u_sink.packet_start[0]+packet_beats(0)-1];
@@ -1350,6 +1644,7 @@ module tb_top;
     u_sensor.inject(0, INJ_SLIP);
     u_sensor.inject(0, INJ_MULTI);
     wait_packets(1);
+    check_rows();
     begin
       int single;
       int multi;
@@ -1430,6 +1725,198 @@ module tb_top;
         check(e.clamped && e.range_mm == 0, $sformatf(
               "pixel %0d echo range %0d clamped %0d", p, e.range_mm, e.clamped));
     end
+`elsif MLH_TEST_DR02_DISCARDS
+    // every pixel-shot of row 1 refused while row 0 is read out, both rows
+    // against the model, then row 2 back to the default threshold
+    test_name = "top_dr02_discards";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0015, 3.0);
+    expect_clean = 1'b0;
+    apply_reset(8);
+    start_run(3);
+    begin
+      mlh_row_cfg refuse_all;
+      mlh_row_cfg admit_all;
+      refuse_all = cfg.copy();
+      admit_all = cfg.copy();
+      refuse_all.queue_threshold = 0;
+      while (u_laser.shots.size() < 4) @(posedge clk);
+      program_set(refuse_all);
+      commit();
+      while (u_laser.shots.size() < 32 + 4) @(posedge clk);
+      program_set(admit_all);
+      commit();
+    end
+    wait_packets(3);
+    check_rows();
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      check(pixel_flags(1, p) [FLAG_DISCARDED] && pixel_flags(1, p) [FLAG_NO_DENOM], $sformatf(
+            "row 1 pixel %0d flags 0x%02h with every pixel-shot refused", p, pixel_flags(1, p)));
+      check(!pixel_flags(0, p) [FLAG_DISCARDED] && !pixel_flags(2, p) [FLAG_DISCARDED], $sformatf(
+            "pixel %0d of row 0 or 2 flagged discarded", p));
+    end
+`elsif MLH_TEST_DR04
+    // three quarters of one pixel's fine pixel-shots discarded as orphans,
+    // so its fine denominator is a quarter of the coarse one
+    test_name = "top_dr04_fine_discards";
+    quick_cfg(128, 0, 16);
+    cfg.coarse_dead_span = 8;
+    cfg.fine_dead_span   = 0;
+    default_scene(0.0004, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      u_sensor.scene.add_target(p, 700.0 + 13.0 * (p % 16), 5.0);
+      u_sensor.scene.add_target(p, 760.0 + 13.0 * (p % 16), 3.0);
+    end
+    u_sensor.scene.spads      = 2;
+    u_sensor.scene.dead_steps = 200;
+    u_sensor.strip_pixel      = 9;
+    u_sensor.strip_from       = 16 + 4;
+    u_sensor.strip_every      = 1;
+    expect_clean              = 1'b0;
+    u_monitor.check_contract  = 1'b0;
+    apply_reset(8);
+    run_rows(1);
+    check(model.rows[0].denom[1][9] == 4 && model.rows[0].denom[0][9] == 16, $sformatf(
+          "pixel 9 denominators %0d and %0d, 16 and 4 intended",
+          model.rows[0].denom[0][9],
+          model.rows[0].denom[1][9]
+          ));
+    check(pixel_flags(0, 9) [FLAG_DISCARDED], "pixel 9 not flagged discarded");
+`elsif MLH_TEST_DR15
+    // the same return time on every pixel, so every bank takes one word
+    test_name = "top_dr15_flat";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0002, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) u_sensor.scene.add_target(p, 900.0, 8.0);
+    u_sensor.scene.pulse_sigma = 2.0;
+    cfg.shot_period = cfg.retire_time;
+    apply_reset(8);
+    run_rows(1);
+`elsif MLH_TEST_DR16_SEED
+    // a strong return just before a fine window, with the dead time of one
+    // SPAD reaching into the window
+    test_name = "top_dr16_seed";
+    quick_cfg(128, 0, 16);
+    cfg.num_windows      = (NUM_ECHOES > 1) ? 2 : 1;
+    cfg.coarse_dead_span = 12;
+    cfg.fine_dead_span   = 40;
+    default_scene(0.0003, 0.0);
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      u_sensor.scene.add_target(p, 800.0 + 7.0 * p, 6.0);
+      u_sensor.scene.add_target(p, 870.0 + 7.0 * p, 2.0);
+    end
+    u_sensor.scene.spads      = 1;
+    u_sensor.scene.dead_steps = 128;
+    apply_reset(8);
+    run_rows(1);
+`elsif MLH_TEST_ERR_OVERFLOW
+    // twenty invalid shots in one row, more error records than a queue holds
+    test_name = "top_err_overflow";
+    quick_cfg(128, 0, 16);
+    default_scene(0.0004, 3.0);
+    for (int i = 1; i <= 20; i++) u_laser.drop_strobe.push_back(i);
+    expect_clean = 1'b0;
+    u_monitor.check_contract = 1'b0;
+    apply_reset(8);
+    run_rows(1);
+    check(stat_seen[STAT_ERR_DROPPED] == 4, $sformatf(
+          "%0d error records lost, 4 intended", stat_seen[STAT_ERR_DROPPED]));
+`elsif MLH_TEST_DR14_PLATEAU
+    // A 64-step burst every shot with one SPAD and whole-window dead spans:
+    // the coarse seed alone exceeds the fine live count, so every fine bin
+    // of the window clamps, the filtered values are equal and the parabola
+    // denominator is zero. The centroid must take over.
+    test_name = "top_dr14_plateau";
+    quick_cfg(128, 0, 16);
+    cfg.interp_parabola   = 1'b1;
+    cfg.num_taps          = 1;
+    cfg.taps              = '{1, 0, 0, 0, 0, 0, 0, 0};
+    cfg.fine_bins         = 16;
+    cfg.fine_width        = 1;
+    cfg.coarse_dead_span  = 0;
+    cfg.fine_dead_span    = 0;
+    cfg.coarse_spads_log2 = 0;
+    cfg.fine_spads_log2   = 0;
+    cfg.shot_period       = cfg.retire_time;
+    default_scene(0.0002, 3.0);
+    u_sensor.scene.ambient[4] = 0.0;
+    u_sensor.scene.targets[4].delete();
+    u_sensor.scene.burst_pixel = 4;
+    u_sensor.scene.burst_start = 640;
+    u_sensor.scene.burst_every = 1;
+    apply_reset(8);
+    run_rows(1);
+    begin
+      mlh_lane_echo e;
+      e = model.rows[0].record[4].window[0];
+      check(e.found && e.y_prev == e.y_peak && e.y_next == e.y_peak, $sformatf(
+            "pixel 4 window 0 is no plateau: found %0d, filtered %0d %0d %0d",
+            e.found,
+            e.y_prev,
+            e.y_peak,
+            e.y_next
+            ));
+    end
+`elsif MLH_TEST_RANDOM
+    // a random legal row set, scene, faults and backpressure for each seed
+    test_name = $sformatf("top_rand_%0d", `MLH_RAND_SEED);
+    rand_rng  = new(64'h7a3d_5eed_0000_0000 + `MLH_RAND_SEED);
+    u_sensor.reseed(64'h5eed_5a11_0000_0000 + `MLH_RAND_SEED);
+    expect_clean = 1'b0;
+    u_monitor.check_contract = 1'b0;
+    u_sink.stall_percent = pick(0, 50);
+    if (pick(0, 3) == 0) begin
+      u_sink.long_every  = pick(500, 4000);
+      u_sink.long_length = pick(20, 300);
+    end
+    u_axi.aw_ready_percent = pick(30, 100);
+    u_axi.w_ready_percent  = pick(30, 100);
+    u_axi.b_delay_max      = pick(0, 40);
+    if (pick(0, 2) == 0) u_axi.inject(pick(0, 60), pick(0, 1) ? 2'b10 : 2'b11);
+    repeat (pick(0, 3)) u_laser.drop_strobe.push_back(pick(0, 50));
+    if (pick(0, 3) == 0) begin
+      u_laser.late_shot.push_back(pick(0, 50));
+      u_laser.late_cycles = 160;
+    end
+    apply_reset(8);
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    if (`MLH_RAND_SEED % 4 == 3) begin
+      cfg = draw_cfg();
+      random_scene(cfg, cfg);
+      start_run(1);
+      while (u_laser.shots.size() < pick(3, 12)) @(posedge clk);
+      first_access_after_reset();
+      u_sink.beats.delete();
+      u_sink.lasts.delete();
+      u_sink.beat_cycle.delete();
+      u_sink.packet_start.delete();
+      u_sink.packets = 0;
+      u_laser.shots.delete();
+      u_sensor.sent.delete();
+      fire_cycles.delete();
+    end
+
+    // a PRBS run, pattern words instead of events, single and multi-bit words
+    if (`MLH_RAND_SEED % 5 == 2) begin
+      u_apb.write(REG_GLB_LINK, 32'h0020_0801);
+      u_sensor.enable = 1'b0;
+      repeat (4) @(posedge clk);
+      u_sensor.prbs_mode = 1'b1;
+      fork
+        random_run(pick(1, 2), 1'b0);
+        begin
+          repeat (pick(50, 500)) @(posedge clk);
+          u_sensor.inject(pick(0, NUM_PORTS - 1), INJ_SINGLE_HI);
+          repeat (pick(50, 500)) @(posedge clk);
+          u_sensor.inject(pick(0, NUM_PORTS - 1), INJ_MULTI);
+        end
+      join
+    end else begin
+      random_run(2, 1'b1);
+    end
+    random_apb_probes();
+    check_rows();
 `elsif MLH_TEST_DR16
     // a strong return 6 ns before a weaker one, inside the dead span of the
     // weaker one's fine window
@@ -1449,7 +1936,7 @@ module tb_top;
     end
     apply_reset(8);
     run_rows(1);
-    check_fine_correction(rows[0]);
+    check_fine_correction(model.rows[0]);
 `elsif MLH_TEST_LANE_ERR
     // every pixel-shot refused, so every pixel has D = 0 in both passes
     test_name = "top_lane_zero_denom";
