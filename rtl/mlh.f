@@ -41,6 +41,7 @@ rtl/accum/mlh_bank_stats.sv
 
 // lanes
 rtl/lane/mlh_recip_seed.sv
+rtl/lane/mlh_recip_step.sv
 rtl/lane/mlh_recip.sv
 rtl/lane/mlh_isqrt.sv
 rtl/lane/mlh_pileup.sv
@@ -52,7 +53,6 @@ rtl/lane/mlh_peak.sv
 // zoom and range
 rtl/zoom/mlh_zoom.sv
 rtl/range/mlh_div.sv
-rtl/range/mlh_range_sqrt.sv
 rtl/range/mlh_range_delay.sv
 rtl/range/mlh_range.sv
 

@@ -125,6 +125,10 @@ The error record and trailer beats are laid out as shown below.
    63:0        64     Reserved
    ==========  =====  ============================================
 
+The section of the unit that raises an event defines its code, pixel, index
+and information fields. A field that section does not give is zero, and so is
+the pixel field valid bit of an event without a pixel.
+
 .. table:: Trailer beat
 
    ==========  =====  ============================================
@@ -133,7 +137,7 @@ The error record and trailer beats are laid out as shown below.
    127:124     4      Beat type, 0xF
    123:108     16     Row number
    107:92      16     Error records sent in this packet
-   91:76       16     Error records lost to a full queue
+   91:76       16     Error events of this parity lost since the previous packet
    75:0        76     Reserved
    ==========  =====  ============================================
 
@@ -205,7 +209,9 @@ event is never refused: in the cycle it is presented it is either written to
 the queue of its ``parity`` field or counted as lost. The events of one cycle
 are taken in ascending source index. At the top level the sources are, in
 this order, the event receivers of ports 0 to ``NUM_PORTS`` - 1, the shot
-sequencer, the router and the DMA. An entry stays in its queue until the
+sequencer, the router, the DMA and the lanes' merge of zero denominator
+events (section Pile-up Correction). The order in which that merge passes
+the events of several lanes raised in the same cycle is free. An entry stays in its queue until the
 edge after which its beat is first presented on the stream. An event is lost
 when the entries present at the start of its cycle, together with the events
 of the same parity written ahead of it in that cycle, fill all 16 places. An
@@ -219,6 +225,12 @@ events sent are those of the queue head, in the order they were written. The
 lost count of a parity counts the events lost since the previous snapshot of
 that parity, and it is taken and restarted at the same edge. An event lost in
 the cycle of that edge counts for the next packet.
+
+A source can also lose an event before it reaches the queues (section Errors
+and Reset). It then reports the loss on ``i_err_lost``, a count for each
+parity, in the cycle in which the event would have been presented, and the
+count is added to the lost count of that parity in that cycle as if the
+events had found the queue full.
 
 The trailer carries the number of error records sent and the lost count,
 which saturates at 65,535. Every lost event also adds one to the lost
@@ -260,10 +272,11 @@ clock and the reset.
    ``o_ready``               out  Item taken when high with ``i_valid``
    ``i_err_valid``           in   One bit a source
    ``i_err``                 in   One ``err_event_t`` a source
+   ``i_err_lost``            in   Events lost before the queues, a count a parity
    ``o_row_closed``          out  One cycle after a trailer is accepted
    ``o_row_closed_parity``   out  Parity of that row
    ``o_stat_rows``           out  Trailers accepted, saturating
-   ``o_stat_err_dropped``    out  Error events lost, saturating
+   ``o_stat_err_dropped``    out  Error events lost, at the queues or before, saturating
    ``o_irq_err_overflow``    out  High after a cycle with a lost event
    ``i_stats_clear``         in   Clears both statistics
    ========================  ===  ====================================================

@@ -43,43 +43,53 @@ module mlh_tb_axi_slave
     longint      aw_cycle;
     longint      b_cycle;
     int          strobed_bytes;
+    int          first_beat;
   } burst_t;
 
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  int                            aw_ready_percent = 100;
-  int                            w_ready_percent = 100;
-  int                            b_delay_max = 4;
-  int                            max_outstanding = 8;
-  int                            max_beats = 16;
-  logic      [              1:0] error_of_burst                 [int];
-  longint                        seed = 64'hae15_0000_0000_0005;
-  mlh_tb_rng                     rng = new(seed);
+  int                              aw_ready_percent = 100;
+  int                              w_ready_percent = 100;
+  int                              b_delay_max = 4;
+  int                              max_outstanding = 8;
+  int                              max_beats = 16;
+  logic      [                1:0] error_of_burst                 [int];
+  // the response of burst hold_index waits until release_count bursts of ID
+  // release_id have been accepted, and responses of other IDs pass it
+  int                              hold_index = -1;
+  int                              release_id = -1;
+  int                              release_count = 0;
+  int                              release_seen = 0;
+  longint                          seed = 64'hae15_0000_0000_0005;
+  mlh_tb_rng                       rng = new(seed);
 
   // ---------------------------------------------------------------------------
   // Record
   // ---------------------------------------------------------------------------
-  logic      [              7:0] mem                            [longint];
-  burst_t                        bursts                         [$];
-  int                            aw_count = 0;
-  int                            b_count = 0;
-  int                            w_beats = 0;
-  int                            outstanding = 0;
-  int                            peak_outstanding = 0;
-  int                            protocol_errors = 0;
-  longint                        cycle = 0;
+  logic      [                7:0] mem                            [longint];
+  burst_t                          bursts                         [$];
+  logic      [  TB_AXI_DATA_W-1:0] beat_data                      [$];
+  logic      [TB_AXI_DATA_W/8-1:0] beat_strb                      [$];
+  int                              aw_count = 0;
+  int                              b_count = 0;
+  int                              w_beats = 0;
+  int                              outstanding = 0;
+  int                              peak_outstanding = 0;
+  int                              protocol_errors = 0;
+  longint                          cycle = 0;
 
-  int                            data_burst = 0;
-  int                            b_wait = 0;
-  int                            b_queue                        [$];
-  logic                          aw_held = 1'b0;
-  logic                          w_held = 1'b0;
-  logic                          b_held = 1'b0;
-  logic      [TB_AXI_ADDR_W-1:0] held_awaddr;
-  logic      [              7:0] held_awlen;
-  logic      [TB_AXI_DATA_W-1:0] held_wdata;
-  bit                            reset_seen = 1'b0;
+  int                              data_burst = 0;
+  int                              b_wait = 0;
+  int                              b_queue                        [$];
+  int                              b_pick = 0;
+  logic                            aw_held = 1'b0;
+  logic                            w_held = 1'b0;
+  logic                            b_held = 1'b0;
+  logic      [  TB_AXI_ADDR_W-1:0] held_awaddr;
+  logic      [                7:0] held_awlen;
+  logic      [  TB_AXI_DATA_W-1:0] held_wdata;
+  bit                              reset_seen = 1'b0;
 
   typedef struct {
     logic [TB_AXI_DATA_W-1:0]   data;
@@ -106,6 +116,19 @@ module mlh_tb_axi_slave
     error_of_burst[burst_index] = resp;
   endfunction
 
+  // first waiting response that is not held and has no held one of its ID ahead
+  function automatic int response_pick();
+    logic [15:0] blocked;
+    blocked = '0;
+    foreach (b_queue[k]) begin
+      burst_t b;
+      b = bursts[b_queue[k]];
+      if (b.index == hold_index && release_seen < release_count) blocked[b.id] = 1'b1;
+      else if (!blocked[b.id]) return k;
+    end
+    return -1;
+  endfunction
+
   function automatic longint word_of(longint addr);
     return addr & ~longint'(15);
   endfunction
@@ -119,14 +142,17 @@ module mlh_tb_axi_slave
       reset_seen = 1'b1;
       w_queue.delete();
       bursts.delete();
+      beat_data.delete();
+      beat_strb.delete();
       b_queue.delete();
-      aw_count    = 0;
-      b_count     = 0;
-      data_burst  = 0;
-      outstanding = 0;
-      aw_held     = 1'b0;
-      w_held      = 1'b0;
-      b_held      = 1'b0;
+      aw_count     = 0;
+      b_count      = 0;
+      release_seen = 0;
+      data_burst   = 0;
+      outstanding  = 0;
+      aw_held      = 1'b0;
+      w_held       = 1'b0;
+      b_held       = 1'b0;
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
       o_bvalid  <= 1'b0;
@@ -146,6 +172,7 @@ module mlh_tb_axi_slave
         b.aw_cycle      = cycle;
         b.b_cycle       = -1;
         b.strobed_bytes = 0;
+        b.first_beat    = -1;
         if (i_awsize != 3'd4) protocol($sformatf("AWSIZE %0d", i_awsize));
         if (i_awburst != 2'b01) protocol("AWBURST is not INCR");
         if (i_awcache != 4'b0011) protocol($sformatf("AWCACHE %b", i_awcache));
@@ -155,6 +182,7 @@ module mlh_tb_axi_slave
         if ((i_awaddr & 32'hfff) + b.beats * 16 > 4096)
           protocol($sformatf("burst at 0x%08h of %0d beats crosses 4 KB", i_awaddr, b.beats));
         bursts.push_back(b);
+        if (int'(i_awid) == release_id) release_seen++;
         aw_count++;
         outstanding++;
         if (outstanding > peak_outstanding) peak_outstanding = outstanding;
@@ -187,6 +215,9 @@ module mlh_tb_axi_slave
           for (int k = 0; k < 16; k++) if (w.strb[k]) mem[a+k] = w.data[8*k+:8];
         end
         for (int k = 0; k < 16; k++) b.strobed_bytes += w.strb[k];
+        if (b.received == 0) b.first_beat = beat_data.size();
+        beat_data.push_back(w.data);
+        beat_strb.push_back(w.strb);
         b.received++;
         w_beats++;
         if (w.last != (b.received == b.beats))
@@ -200,10 +231,10 @@ module mlh_tb_axi_slave
       w_held     = i_wvalid && !o_wready;
       held_wdata = i_wdata;
 
-      // response, in order
+      // response, in order within an ID
       if (o_bvalid && i_bready) begin
-        bursts[b_queue[0]].b_cycle = cycle;
-        void'(b_queue.pop_front());
+        bursts[b_queue[b_pick]].b_cycle = cycle;
+        b_queue.delete(b_pick);
         b_count++;
         outstanding--;
         b_wait = rng.range(0, b_delay_max);
@@ -211,9 +242,12 @@ module mlh_tb_axi_slave
       end else if (!o_bvalid && b_queue.size() > 0) begin
         if (b_wait > 0) b_wait--;
         else begin
-          o_bvalid <= 1'b1;
-          o_bid    <= bursts[b_queue[0]].id;
-          o_bresp  <= bursts[b_queue[0]].resp;
+          b_pick = response_pick();
+          if (b_pick >= 0) begin
+            o_bvalid <= 1'b1;
+            o_bid    <= bursts[b_queue[b_pick]].id;
+            o_bresp  <= bursts[b_queue[b_pick]].resp;
+          end
         end
       end
 

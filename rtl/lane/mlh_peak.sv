@@ -39,7 +39,6 @@ module mlh_peak
     logic                 valid;
     logic [BIN_IDX_W-1:0] bin;
     logic [FILT_W-1:0]    y;
-    logic [SEED_W-1:0]    seed;
     logic [BOX_W-1:0]     box;
     logic [CNT_W-1:0]     count;
   } slot_t;
@@ -47,10 +46,11 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Filter
   // ---------------------------------------------------------------------------
-  logic                enable;
-  logic                filt_valid;
-  word_meta_t          filt_meta;
-  bin_t       [NB-1:0] filt_bin;
+  logic                 enable;
+  logic                 filt_valid;
+  word_meta_t           filt_meta;
+  bin_t        [NB-1:0] filt_bin;
+  block_meta_t [   1:0] blocks;
 
   mlh_peak_filter u_filter (
       .i_clk    (i_clk),
@@ -63,7 +63,8 @@ module mlh_peak
       .o_ready  (o_ready),
       .o_valid  (filt_valid),
       .o_meta   (filt_meta),
-      .o_bins   (filt_bin)
+      .o_bins   (filt_bin),
+      .o_blocks (blocks)
   );
 
   // ---------------------------------------------------------------------------
@@ -129,7 +130,6 @@ module mlh_peak
             valid: 1'b1,
             bin: BIN_IDX_W'(bin_even),
             y: prev_r[0].y,
-            seed: prev_r[0].dead,
             box: prev_r[0].box,
             count: prev_r[0].count
         };
@@ -138,7 +138,6 @@ module mlh_peak
             valid: 1'b1,
             bin: BIN_IDX_W'(bin_odd),
             y: prev_r[1].y,
-            seed: prev_r[1].dead,
             box: prev_r[1].box,
             count: prev_r[1].count
         };
@@ -385,11 +384,13 @@ module mlh_peak
   );
 
   // fine request at the first word of a pixel
+  block_meta_t filt_block;
   zoom_pixel_t filt_zoom;
   row_cfg_t    filt_row;
   logic        fine_start;
 
-  assign filt_zoom = i_zoom[filt_meta.pass.parity][filt_meta.lpix[PIX_W-1:0]];
+  assign filt_block = blocks[filt_meta.slot];
+  assign filt_zoom = i_zoom[filt_meta.pass.parity][filt_block.lpix[PIX_W-1:0]];
   assign filt_row = i_row_cfg[filt_meta.pass.parity];
   assign fine_start = enable && filt_valid && filt_meta.start && filt_meta.pixel_first
                       && filt_meta.pass.pass == PASS_FINE;
@@ -416,7 +417,7 @@ module mlh_peak
     if (fine_start) begin
       fine_parity_r <= filt_meta.pass.parity;
       fine_num_r <= (filt_zoom.coarse_denom == '0) ? '0 : TOTAL_W'(filt_zoom.ambient);
-      fine_denom_r <= filt_meta.ctx.denom;
+      fine_denom_r <= filt_block.ctx.denom;
       fine_div_r <= (filt_zoom.coarse_denom == '0) ? RECIP_X_W'(1) : RECIP_X_W'(filt_zoom.coarse_denom);
       fine_shift_r <= 3'(3'd4 + 3'(filt_row.coarse_width) - 3'(filt_row.fine_width));
     end
@@ -430,23 +431,24 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Coarse finish, ambient outside the exclusion spans
   // ---------------------------------------------------------------------------
-  slot_t      [    NUM_CANDS-1:0]              snap_list_r;
-  word_meta_t                                  snap_meta_r;
-  logic       [              2:0]              coarse_step_r;  // one-hot, sums then request
-  logic       [              3:0][BOX_W+1-1:0] union_pair_r;
-  logic       [              3:0][CNT_W+1-1:0] count_pair_r;
-  logic       [      TOTAL_W-1:0]              union_sum_r;
-  logic       [COARSE_BINS_W-1:0]              union_count_r;
-  logic                                        fallback_r;
+  slot_t       [    NUM_CANDS-1:0]              snap_list_r;
+  block_meta_t                                  snap_meta_r;
+  pass_ctx_t                                    snap_pass_r;
+  logic        [              2:0]              coarse_step_r;  // one-hot, sums then request
+  logic        [              3:0][BOX_W+1-1:0] union_pair_r;
+  logic        [              3:0][CNT_W+1-1:0] count_pair_r;
+  logic        [      TOTAL_W-1:0]              union_sum_r;
+  logic        [COARSE_BINS_W-1:0]              union_count_r;
+  logic                                         fallback_r;
 
-  row_cfg_t                                    snap_cfg;
-  index_t                                      snap_bins;
-  logic       [COARSE_BINS_W-1:0]              outside;
-  logic       [COARSE_BINS_W-1:0]              min_outside;
-  logic                                        fallback;
+  row_cfg_t                                     snap_cfg;
+  index_t                                       snap_bins;
+  logic        [COARSE_BINS_W-1:0]              outside;
+  logic        [COARSE_BINS_W-1:0]              min_outside;
+  logic                                         fallback;
 
-  assign snap_cfg = i_row_cfg[snap_meta_r.pass.parity];
-  assign snap_bins = block_bins(snap_cfg.coarse_bins, snap_cfg.fine_bins, snap_meta_r.pass.pass);
+  assign snap_cfg = i_row_cfg[snap_pass_r.parity];
+  assign snap_bins = block_bins(snap_cfg.coarse_bins, snap_cfg.fine_bins, snap_pass_r.pass);
   assign outside = COARSE_BINS_W'(snap_bins) - union_count_r;
   assign min_outside = (snap_cfg.ambient_min_bins == '0) ? COARSE_BINS_W'(1)
                                                          : snap_cfg.ambient_min_bins;
@@ -469,7 +471,8 @@ module mlh_peak
   always_ff @(posedge i_clk) begin
     if (c_fire_coarse) begin
       snap_list_r <= list_r;
-      snap_meta_r <= c_meta_r;
+      snap_meta_r <= blocks[c_meta_r.slot];
+      snap_pass_r <= c_meta_r.pass;
     end
     for (int pair = 0; pair < 4; pair++) begin
       union_pair_r[pair] <= (snap_list_r[2*pair].valid ? (BOX_W + 1)'(snap_list_r[2*pair].box) : '0)
@@ -485,7 +488,7 @@ module mlh_peak
     union_count_r <= COARSE_BINS_W'(count_pair_r[0]) + COARSE_BINS_W'(count_pair_r[1])
                    + COARSE_BINS_W'(count_pair_r[2]) + COARSE_BINS_W'(count_pair_r[3]);
     if (coarse_step_r[2]) begin
-      req_parity_r <= snap_meta_r.pass.parity;
+      req_parity_r <= snap_pass_r.parity;
       fallback_r   <= fallback;
       if (fallback) begin
         coarse_num_r <= snap_meta_r.total;
@@ -497,13 +500,17 @@ module mlh_peak
     end
   end
 
-  // coarse result, kept candidates are a prefix of the sorted list
-  logic                 result_valid_r;
-  coarse_result_t       result_r;
-  logic                 cand_full;
-  logic                 cand_empty;
-  logic                 cand_push;
-  logic           [1:0] cand_level;
+  // Coarse result, kept candidates are a prefix of the sorted list. The
+  // result is assembled from the snapshot at the push, which holds still
+  // until then because the next coarse pixel waits for the push.
+  logic                           result_valid_r;
+  logic           [NUM_CANDS-1:0] kept_r;
+  logic           [   CBIN_W-1:0] ambient_r;
+  coarse_result_t                 result;
+  logic                           cand_full;
+  logic                           cand_empty;
+  logic                           cand_push;
+  logic           [          1:0] cand_level;
 
   assign cand_push = result_valid_r && !cand_full;
 
@@ -527,30 +534,36 @@ module mlh_peak
 
   always_ff @(posedge i_clk) begin
     if (eng_done && !eng_done_kind) begin
-      result_r        <= '0;
-      result_r.lpix   <= snap_meta_r.lpix;
-      result_r.parity <= snap_meta_r.pass.parity;
-      result_r.denom  <= snap_meta_r.ctx.denom;
       for (int slot = 0; slot < NUM_CANDS; slot++) begin
-        if (snap_list_r[slot].valid && !snap_meta_r.no_denom
-            && THR_W'(snap_list_r[slot].y) >= eng_thr) begin
-          result_r.cands[slot] <= '{
-              valid: 1'b1,
-              bin: snap_list_r[slot].bin,
-              strength: snap_list_r[slot].y,
-              seed: snap_list_r[slot].seed
-          };
-        end
+        kept_r[slot] <= snap_list_r[slot].valid && !snap_meta_r.no_denom
+                        && THR_W'(snap_list_r[slot].y) >= eng_thr;
       end
-      result_r.ambient                <= snap_meta_r.no_denom ? '0 : eng_ambient;
-      result_r.flags.no_denom         <= snap_meta_r.no_denom;
-      result_r.flags.live_clamp       <= snap_meta_r.clamp;
-      result_r.flags.ambient_fallback <= fallback_r && !snap_meta_r.no_denom;
-      result_r.flags.saturated        <= snap_meta_r.ctx.saturated;
-      result_r.flags.discarded        <= snap_meta_r.ctx.discarded;
-      result_r.flags.overrun          <= snap_meta_r.ctx.overrun;
-      result_r.flags.link_err         <= snap_meta_r.ctx.link_err;
+      ambient_r <= snap_meta_r.no_denom ? '0 : eng_ambient;
     end
+  end
+
+  always_comb begin
+    result        = '0;
+    result.lpix   = snap_meta_r.lpix;
+    result.parity = snap_pass_r.parity;
+    result.denom  = snap_meta_r.ctx.denom;
+    for (int slot = 0; slot < NUM_CANDS; slot++) begin
+      if (kept_r[slot]) begin
+        result.cands[slot] = '{
+            valid: 1'b1,
+            bin: snap_list_r[slot].bin,
+            strength: snap_list_r[slot].y
+        };
+      end
+    end
+    result.ambient                = ambient_r;
+    result.flags.no_denom         = snap_meta_r.no_denom;
+    result.flags.live_clamp       = snap_meta_r.clamp;
+    result.flags.ambient_fallback = fallback_r && !snap_meta_r.no_denom;
+    result.flags.saturated        = snap_meta_r.ctx.saturated;
+    result.flags.discarded        = snap_meta_r.ctx.discarded;
+    result.flags.overrun          = snap_meta_r.ctx.overrun;
+    result.flags.link_err         = snap_meta_r.ctx.link_err;
   end
 
   mlh_fifo #(
@@ -560,7 +573,7 @@ module mlh_peak
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (cand_push),
-      .i_data (result_r),
+      .i_data (result),
       .o_full (cand_full),
       .i_pop  (i_cand_ready && !cand_empty),
       .o_data (o_cand),
@@ -574,24 +587,27 @@ module mlh_peak
   // Fine finish, echo measurement
   // ---------------------------------------------------------------------------
   localparam int SPAN_BINS = 2 * HALF_TAPS + 1;
+  localparam int LOW_W = 16;  // y - R is split at this bit over two steps
+  localparam int HIGH_W = FILT_W - LOW_W;
 
-  logic       [          3:0]             fine_step_r;
-  word_meta_t                             w_meta_r;
-  index_t                                 w_bin_r;
-  logic       [   FILT_W-1:0]             w_prev_r;
-  logic       [   FILT_W-1:0]             w_peak_r;
-  logic       [   FILT_W-1:0]             w_next_r;
-  logic                                   w_above_en_r;
-  logic       [SPAN_BINS-1:0][CBIN_W-1:0] w_span_r;
-  logic       [SPAN_BINS-1:0]             w_inside_r;
-  logic       [2*STORE_W-1:0]             w_above_r;
-  logic       [   CBIN_W-1:0]             w_ambient_r;
-  logic       [   FILT_W-1:0]             w_response_r;
-  logic       [    THR_W-1:0]             w_thr_r;
+  logic        [          3:0]             fine_step_r;
+  block_meta_t                             w_meta_r;
+  pass_ctx_t                               w_pass_r;
+  index_t                                  w_bin_r;
+  logic        [   FILT_W-1:0]             w_peak_r;
+  logic        [          2:0][   LOW_W:0] w_low_r;  // prev, peak, next less R, low part
+  logic        [          2:0][HIGH_W-1:0] w_high_r;
+  logic                                    w_above_en_r;
+  logic        [SPAN_BINS-1:0][CBIN_W-1:0] w_span_r;
+  logic        [SPAN_BINS-1:0]             w_inside_r;
+  logic        [2*STORE_W-1:0]             w_above_r;
+  logic        [   CBIN_W-1:0]             w_ambient_r;
+  logic        [   HIGH_W-1:0]             w_response_r;  // high part of R
+  logic        [    THR_W-1:0]             w_thr_r;
 
-  row_cfg_t                               c_cfg;
-  index_t                                 c_bins;
-  logic       [          2:0]             c_half_taps;
+  row_cfg_t                                c_cfg;
+  index_t                                  c_bins;
+  logic        [          2:0]             c_half_taps;
 
   assign c_cfg       = i_row_cfg[c_meta_r.pass.parity];
   assign c_bins      = block_bins(c_cfg.coarse_bins, c_cfg.fine_bins, c_meta_r.pass.pass);
@@ -609,14 +625,19 @@ module mlh_peak
   // the window
   always_ff @(posedge i_clk) begin
     if (c_fire_fine) begin
-      w_meta_r     <= c_meta_r;
+      w_meta_r     <= blocks[c_meta_r.slot];
+      w_pass_r     <= c_meta_r.pass;
       w_bin_r      <= win_bin_r;
-      w_prev_r     <= win_prev_r;
       w_peak_r     <= win_peak_r;
-      w_next_r     <= win_next_r;
+      w_low_r[0]   <= {1'b0, win_prev_r[LOW_W-1:0]} - {1'b0, fine_response_r[LOW_W-1:0]};
+      w_low_r[1]   <= {1'b0, win_peak_r[LOW_W-1:0]} - {1'b0, fine_response_r[LOW_W-1:0]};
+      w_low_r[2]   <= {1'b0, win_next_r[LOW_W-1:0]} - {1'b0, fine_response_r[LOW_W-1:0]};
+      w_high_r[0]  <= win_prev_r[FILT_W-1:LOW_W];
+      w_high_r[1]  <= win_peak_r[FILT_W-1:LOW_W];
+      w_high_r[2]  <= win_next_r[FILT_W-1:LOW_W];
       w_above_en_r <= peak_above_r;
       w_ambient_r  <= fine_ambient_r;
-      w_response_r <= fine_response_r;
+      w_response_r <= fine_response_r[FILT_W-1:LOW_W];
       w_thr_r      <= fine_thr_r;
       for (int offset = 0; offset < SPAN_BINS; offset++) begin
         index_t bin;
@@ -645,6 +666,17 @@ module mlh_peak
   logic signed [     FILT_W:0]             x_next_r;
   logic                                    x_found_r;
   logic        [          6:0]             above_count;
+  logic signed [     FILT_W:0]             x_diff      [3];
+
+  // y - R in two parts, the low part and its borrow from step 0
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      x_diff[k] = {
+        {1'b0, w_high_r[k]} - {1'b0, w_response_r} - (HIGH_W + 1)'(w_low_r[k][LOW_W]),
+        w_low_r[k][LOW_W-1:0]
+      };
+    end
+  end
 
   always_comb begin
     above_count = '0;
@@ -659,9 +691,9 @@ module mlh_peak
                             ? w_span_r[offset] - w_ambient_r : '0;
     end
     x_width_r <= w_above_en_r ? above_count : '0;
-    x_prev_r  <= $signed({1'b0, w_prev_r}) - $signed({1'b0, w_response_r});
-    x_peak_r  <= $signed({1'b0, w_peak_r}) - $signed({1'b0, w_response_r});
-    x_next_r  <= $signed({1'b0, w_next_r}) - $signed({1'b0, w_response_r});
+    x_prev_r  <= x_diff[0];
+    x_peak_r  <= x_diff[1];
+    x_next_r  <= x_diff[2];
     x_found_r <= THR_W'(w_peak_r) >= w_thr_r;
   end
 
@@ -710,8 +742,8 @@ module mlh_peak
   logic        [         2:0] tap_count;
   logic        [CBIN_W+3-1:0] noise;
 
-  assign w_zoom    = i_zoom[w_meta_r.pass.parity][w_meta_r.lpix[PIX_W-1:0]];
-  assign w_cfg     = i_row_cfg[w_meta_r.pass.parity];
+  assign w_zoom    = i_zoom[w_pass_r.parity][w_meta_r.lpix[PIX_W-1:0]];
+  assign w_cfg     = i_row_cfg[w_pass_r.parity];
   assign meas_push = fine_step_r[3];
   assign tap_count = 3'(taps_used(w_cfg.num_taps) - 4'd1);
   assign noise     = (CBIN_W + 3)'(w_ambient_r) * (CBIN_W + 3)'({1'b0, tap_count} + 4'd1);
@@ -720,7 +752,7 @@ module mlh_peak
     meas = '0;
     meas.lpix = w_meta_r.lpix;
     meas.window = w_meta_r.window;
-    meas.parity = w_meta_r.pass.parity;
+    meas.parity = w_pass_r.parity;
     meas.pix_last = w_meta_r.pix_last;
     meas.found = w_zoom.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r
         && (y_den_r >= (CSUM_W'(w_cfg.min_signal) << CBIN_FRAC_W));
@@ -732,7 +764,7 @@ module mlh_peak
     meas.cen_den = y_den_r;
     meas.width = y_width_r;
     meas.at_edge = (w_bin_r == 0) ||
-        (w_bin_r == block_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_meta_r.pass.pass) - 1);
+        (w_bin_r == block_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_pass_r.pass) - 1);
     meas.tot_sum = i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
     meas.tot_count = w_meta_r.tot_count;
     meas.win_start = w_zoom.windows[w_meta_r.window].start;
@@ -786,7 +818,7 @@ module mlh_peak
 
   assign unused_bits = ^{cand_level, d_cfg, snap_cfg, c_cfg, w_cfg,
                          filt_cfg, filt_row, filt_zoom, store_word, w_zoom, eng_cfg, d_taps, noise,
-                         snap_meta_r, w_meta_r};
+                         snap_meta_r, w_meta_r, c_meta_r, filt_block, snap_pass_r, w_pass_r};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -799,6 +831,9 @@ module mlh_peak
   a_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_fire_coarse |-> !snap_busy_r)
     else $error("coarse pixel ended while the previous one is pending");
+  a_result_snapshot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid_r |-> snap_busy_r && !c_fire_coarse && !coarse_step_r[2])
+    else $error("coarse snapshot changed before its result was pushed");
   a_fine_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_fire_fine |-> $past(fine_ok_r))
     else $error("window finished before the threshold of its pixel");

@@ -17,13 +17,17 @@ module mlh_peak_filter
     input  pix_ctx_t   i_ctx,
     output logic       o_ready,
 
-    output logic                           o_valid,
-    output word_meta_t                     o_meta,
-    output bin_t       [BINS_PER_WORD-1:0] o_bins
+    output logic                            o_valid,
+    output word_meta_t                      o_meta,
+    output bin_t        [BINS_PER_WORD-1:0] o_bins,
+    output block_meta_t [              1:0] o_blocks
 );
 
   localparam int NB = BINS_PER_WORD;
   localparam int PROD_W = CBIN_W + TAP_W;
+  localparam int SPLIT_W = 20;  // the eight products are summed in two parts
+  localparam int LOW_W = SPLIT_W + 3;
+  localparam int HIGH_W = FILT_W - SPLIT_W;
 
   typedef struct packed {
     cbin_item_t item;
@@ -61,17 +65,22 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Three padding words follow the last word of every block. They repeat the
   // last bin so that the filter can finish the block and give y at bin N.
-  logic       [       1:0]             pad_left_r;
-  logic       [CBIN_W-1:0]             pad_value_r;
-  index_t                              last_index_r;
-  word_meta_t                          hold_r;
-  logic                                pad_active;
-  cbin_item_t                          head;
-  logic                                pixel_first;
-  logic                                front_valid;
-  word_meta_t                          front_meta;
-  logic       [    NB-1:0][CBIN_W-1:0] front_c;
-  logic       [    NB-1:0][SEED_W-1:0] front_dead;
+  // The context of a block is kept in one of two records, which the words
+  // name by slot. A block is read at its stop word six stages on, while the
+  // next block fills the other record.
+  logic        [       1:0]             pad_left_r;
+  logic        [CBIN_W-1:0]             pad_value_r;
+  index_t                               last_index_r;
+  word_meta_t                           hold_r;
+  logic                                 slot_r;
+  block_meta_t [       1:0]             block_r;
+  logic                                 pad_active;
+  cbin_item_t                           head;
+  logic                                 pixel_first;
+  logic                                 front_valid;
+  word_meta_t                           front_meta;
+  block_meta_t                          front_block;
+  logic        [    NB-1:0][CBIN_W-1:0] front_c;
 
   assign head        = buf_head.item;
   assign pad_active  = (pad_left_r != '0);
@@ -80,9 +89,9 @@ module mlh_peak_filter
   assign pixel_first = head.first && (head.ctx.pass == PASS_COARSE || head.window == '0);
 
   always_comb begin
-    front_meta = hold_r;
-    front_c    = '0;
-    front_dead = '0;
+    front_meta  = hold_r;
+    front_block = block_r[slot_r];
+    front_c     = '0;
     if (pad_active) begin
       front_c          = {pad_value_r, pad_value_r};
       front_meta.start = 1'b0;
@@ -91,29 +100,29 @@ module mlh_peak_filter
     end else begin
       front_c[0]       = head.cbins[0];
       front_c[1]       = head.bin_ok[1] ? head.cbins[1] : head.cbins[0];
-      front_dead       = head.dead;
       front_meta.start = head.first;
       front_meta.stop  = 1'b0;
       front_meta.index = index_t'(head.word);
       if (head.first) begin
         front_meta.pass        = head.ctx;
-        front_meta.lpix        = head.lpix;
-        front_meta.window      = head.window;
-        front_meta.no_denom    = head.no_denom;
         front_meta.pixel_first = pixel_first;
-        front_meta.total       = '0;
-        front_meta.tot_count   = '0;
+        front_meta.slot        = !slot_r;
+        front_block.lpix       = head.lpix;
+        front_block.window     = head.window;
+        front_block.no_denom   = head.no_denom;
+        front_block.total      = '0;
+        front_block.tot_count  = '0;
       end
       if (pixel_first) begin
-        front_meta.ctx   = buf_head.ctx;
-        front_meta.clamp = 1'b0;
+        front_block.ctx   = buf_head.ctx;
+        front_block.clamp = 1'b0;
       end
-      front_meta.pix_last = head.pix_last;
-      front_meta.clamp    = front_meta.clamp | head.live_clamp;
+      front_block.pix_last = head.pix_last;
+      front_block.clamp    = front_block.clamp | head.live_clamp;
       for (int b = 0; b < NB; b++) begin
         if (head.bin_ok[b]) begin
-          front_meta.total     = front_meta.total + TOTAL_W'(head.cbins[b]);
-          front_meta.tot_count = front_meta.tot_count + TOTC_W'(head.raw[b]);
+          front_block.total     = front_block.total + TOTAL_W'(head.cbins[b]);
+          front_block.tot_count = front_block.tot_count + TOTC_W'(head.raw[b]);
         end
       end
     end
@@ -122,31 +131,60 @@ module mlh_peak_filter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pad_left_r <= '0;
+      slot_r     <= 1'b0;
     end else if (i_en) begin
       if (pad_active) begin
         pad_left_r <= pad_left_r - 1'b1;
       end else if (buf_pop && head.last) begin
         pad_left_r <= 2'(PAD_WORDS);
       end
+      if (buf_pop && head.first) begin
+        slot_r <= !slot_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (buf_pop) begin
-      hold_r       <= front_meta;
-      pad_value_r  <= front_c[1];
-      last_index_r <= front_meta.index;
+      hold_r                   <= front_meta;
+      block_r[front_meta.slot] <= front_block;
+      pad_value_r              <= front_c[1];
+      last_index_r             <= front_meta.index;
     end
   end
+
+  assign o_blocks = block_r;
 
   // ---------------------------------------------------------------------------
   // Shift register of corrected bins
   // ---------------------------------------------------------------------------
   // After word w, bins 2w-7 to 2w+1 are held. Bins before the block repeat bin 0.
-  logic                                             s_valid_r;
-  word_meta_t                                       s_meta_r;
-  logic       [NUM_SLOTS:0][CBIN_W-1:0]             window_r;
-  logic       [        2:0][    NB-1:0][SEED_W-1:0] dead_pipe_r;
+  logic                                      s_valid_r;
+  word_meta_t                                s_meta_r;
+  logic       [  NUM_SLOTS:0][   CBIN_W-1:0] window_r;
+  logic       [       NB-1:0][NUM_SLOTS-1:0] s_mask_r;  // slots in the template and the block
+
+  // box mask of the word entering the shift register
+  row_cfg_t                                  front_cfg;
+  logic       [NUM_SLOTS-1:0]                front_used;
+  index_t                                    front_bins;
+  index_t                                    front_first_bin;
+  logic       [       NB-1:0][NUM_SLOTS-1:0] front_mask;
+
+  assign front_cfg = i_row_cfg[front_meta.pass.parity];
+  assign front_used = slot_used(front_cfg.num_taps);
+  assign front_bins = block_bins(front_cfg.coarse_bins, front_cfg.fine_bins, front_meta.pass.pass);
+  assign front_first_bin = index_t'((front_meta.index - index_t'(2)) <<< 1);
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        index_t bin;
+        bin = front_first_bin + index_t'(b + slot - SLOT_PRE);
+        front_mask[b][slot] = front_used[slot] && bin >= 0 && bin < front_bins;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,6 +197,7 @@ module mlh_peak_filter
   always_ff @(posedge i_clk) begin
     if (i_en && front_valid) begin
       s_meta_r <= front_meta;
+      s_mask_r <= front_mask;
       if (front_meta.start) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           window_r[slot] <= front_c[0];
@@ -170,7 +209,6 @@ module mlh_peak_filter
         window_r[NUM_SLOTS-1] <= front_c[0];
       end
       window_r[NUM_SLOTS] <= front_c[1];
-      dead_pipe_r <= {dead_pipe_r[1:0], front_dead};
     end
   end
 
@@ -179,23 +217,16 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   row_cfg_t                            s_cfg;
   logic     [NUM_SLOTS-1:0][TAP_W-1:0] s_taps;
-  logic     [NUM_SLOTS-1:0]            s_used;
-  index_t                              s_bins;
-  index_t                              s_first_bin;
 
-  assign s_cfg       = i_row_cfg[s_meta_r.pass.parity];
-  assign s_taps      = slot_taps(s_cfg.taps, s_cfg.num_taps);
-  assign s_used      = slot_used(s_cfg.num_taps);
-  assign s_bins      = block_bins(s_cfg.coarse_bins, s_cfg.fine_bins, s_meta_r.pass.pass);
-  assign s_first_bin = index_t'((s_meta_r.index - index_t'(2)) <<< 1);
+  assign s_cfg  = i_row_cfg[s_meta_r.pass.parity];
+  assign s_taps = slot_taps(s_cfg.taps, s_cfg.num_taps);
 
   logic                                           m_valid_r;
   word_meta_t                                     m_meta_r;
   logic       [NB-1:0][NUM_SLOTS-1:0][PROD_W-1:0] m_prod_r;
-  logic       [NB-1:0][NUM_SLOTS-1:0][CBIN_W-1:0] m_box_r;
+  logic       [NB-1:0][          1:0][ BOX_W-2:0] m_box_r;  // box sum of each half
   logic       [NB-1:0][    CNT_W-1:0]             m_count_r;
   logic       [NB-1:0][   CBIN_W-1:0]             m_c_r;
-  logic       [NB-1:0][   SEED_W-1:0]             m_dead_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,40 +240,55 @@ module mlh_peak_filter
     if (i_en && s_valid_r) begin
       m_meta_r <= s_meta_r;
       for (int b = 0; b < NB; b++) begin
-        logic   [CNT_W-1:0] count;
-        index_t             bin;
+        logic [CNT_W-1:0] count;
+        logic [BOX_W-2:0] box   [2];
         count = '0;
+        box   = '{default: '0};
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          bin = s_first_bin + index_t'(b + slot - SLOT_PRE);
           m_prod_r[b][slot] <= s_taps[slot] * window_r[slot+b];
-          if (s_used[slot] && bin >= 0 && bin < s_bins) begin
-            m_box_r[b][slot] <= window_r[slot+b];
+          if (s_mask_r[b][slot]) begin
+            box[slot/4] = box[slot/4] + (BOX_W - 1)'(window_r[slot+b]);
             count = count + 1'b1;
-          end else begin
-            m_box_r[b][slot] <= '0;
           end
         end
-        m_count_r[b] <= count;
-        m_c_r[b]     <= window_r[SLOT_PRE+b];
+        m_box_r[b][0] <= box[0];
+        m_box_r[b][1] <= box[1];
+        m_count_r[b]  <= count;
+        m_c_r[b]      <= window_r[SLOT_PRE+b];
       end
-      m_dead_r <= dead_pipe_r[2];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
-  logic                                        a1_valid_r;
-  word_meta_t                                  a1_meta_r;
-  logic       [NB-1:0][       1:0][FILT_W-2:0] a1_prod_r;
-  logic       [NB-1:0][       1:0][ BOX_W-2:0] a1_box_r;
-  logic       [NB-1:0][ CNT_W-1:0]             a1_count_r;
-  logic       [NB-1:0][CBIN_W-1:0]             a1_c_r;
-  logic       [NB-1:0][SEED_W-1:0]             a1_dead_r;
+  // The sum of the products is split at SPLIT_W bits, and the carry of the
+  // low part joins the high part one stage later, to keep both stages short.
+  function automatic logic [LOW_W-1:0] low_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
+    low_sum = '0;
+    for (int term = 0; term < NUM_SLOTS; term++) begin
+      low_sum = low_sum + LOW_W'(prod[term][SPLIT_W-1:0]);
+    end
+  endfunction
 
-  logic                                        a2_valid_r;
-  word_meta_t                                  a2_meta_r;
-  bin_t       [NB-1:0]                         a2_bin_r;
+  function automatic logic [HIGH_W-1:0] high_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
+    high_sum = '0;
+    for (int part = 0; part < NUM_SLOTS; part++) begin
+      high_sum = high_sum + HIGH_W'(prod[part][PROD_W-1:SPLIT_W]);
+    end
+  endfunction
+
+  logic                            a1_valid_r;
+  word_meta_t                      a1_meta_r;
+  logic       [NB-1:0][ LOW_W-1:0] a1_low_r;
+  logic       [NB-1:0][HIGH_W-1:0] a1_high_r;
+  logic       [NB-1:0][ BOX_W-1:0] a1_box_r;
+  logic       [NB-1:0][ CNT_W-1:0] a1_count_r;
+  logic       [NB-1:0][CBIN_W-1:0] a1_c_r;
+
+  logic                            a2_valid_r;
+  word_meta_t                      a2_meta_r;
+  bin_t       [NB-1:0]             a2_bin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,18 +305,10 @@ module mlh_peak_filter
       a1_meta_r  <= m_meta_r;
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
-      a1_dead_r  <= m_dead_r;
       for (int b = 0; b < NB; b++) begin
-        for (int half = 0; half < 2; half++) begin
-          a1_prod_r[b][half] <= (FILT_W - 1)'(m_prod_r[b][4*half])
-                              + (FILT_W - 1)'(m_prod_r[b][4*half+1])
-                              + (FILT_W - 1)'(m_prod_r[b][4*half+2])
-                              + (FILT_W - 1)'(m_prod_r[b][4*half+3]);
-          a1_box_r[b][half]  <= (BOX_W - 1)'(m_box_r[b][4*half])
-                              + (BOX_W - 1)'(m_box_r[b][4*half+1])
-                              + (BOX_W - 1)'(m_box_r[b][4*half+2])
-                              + (BOX_W - 1)'(m_box_r[b][4*half+3]);
-        end
+        a1_box_r[b]  <= BOX_W'(m_box_r[b][0]) + BOX_W'(m_box_r[b][1]);
+        a1_low_r[b]  <= low_sum(m_prod_r[b]);
+        a1_high_r[b] <= high_sum(m_prod_r[b]);
       end
     end
   end
@@ -279,10 +317,11 @@ module mlh_peak_filter
     if (i_en && a1_valid_r) begin
       a2_meta_r <= a1_meta_r;
       for (int b = 0; b < NB; b++) begin
-        a2_bin_r[b].c     <= a1_c_r[b];
-        a2_bin_r[b].dead  <= a1_dead_r[b];
-        a2_bin_r[b].y     <= FILT_W'(a1_prod_r[b][0]) + FILT_W'(a1_prod_r[b][1]);
-        a2_bin_r[b].box   <= BOX_W'(a1_box_r[b][0]) + BOX_W'(a1_box_r[b][1]);
+        a2_bin_r[b].c <= a1_c_r[b];
+        a2_bin_r[b].y <= {
+          a1_high_r[b] + HIGH_W'(a1_low_r[b][LOW_W-1:SPLIT_W]), a1_low_r[b][SPLIT_W-1:0]
+        };
+        a2_bin_r[b].box <= a1_box_r[b];
         a2_bin_r[b].count <= a1_count_r[b];
       end
     end
@@ -295,7 +334,7 @@ module mlh_peak_filter
   // fields used only in part
   logic unused_bits;
 
-  assign unused_bits = ^{buf_level, s_cfg};
+  assign unused_bits = ^{buf_level, s_cfg, front_cfg};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -305,6 +344,9 @@ module mlh_peak_filter
   a_no_pop_in_pad : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop |-> pad_left_r == '0)
     else $error("word taken during block padding");
+  a_block_words : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_pop && head.last |-> head.word >= 2)
+    else $error("block shorter than three words");
   // verilog_format: on
 `endif
 

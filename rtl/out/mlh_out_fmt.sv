@@ -7,7 +7,8 @@ module mlh_out_fmt
 #(
   parameter int NUM_PIXELS  = 128,
   parameter int NUM_ECHOES  = 4,
-  parameter int NUM_ERR_SRC = 13
+  parameter int NUM_ERR_SRC = 13,
+  parameter int ERR_DEPTH   = 16   // events a queue holds, a power of two
 ) (
   input logic           i_clk,
   input logic           i_rst_n,
@@ -24,8 +25,9 @@ module mlh_out_fmt
   output logic       o_ready,
 
   // error events
-  input logic       [NUM_ERR_SRC-1:0] i_err_valid,
-  input err_event_t [NUM_ERR_SRC-1:0] i_err,
+  input logic       [NUM_ERR_SRC-1:0]                 i_err_valid,
+  input err_event_t [NUM_ERR_SRC-1:0]                 i_err,
+  input logic       [            1:0][ERR_LOST_W-1:0] i_err_lost,
 
   // AXI4-Stream
   output logic              o_tvalid,
@@ -40,9 +42,8 @@ module mlh_out_fmt
   output logic        o_irq_err_overflow
 );
 
-  localparam int ERR_DEPTH = 16;
   localparam int ERR_LEVEL_W = $clog2(ERR_DEPTH + 1);
-  localparam int ERR_INC_W = $clog2(NUM_ERR_SRC + 1);
+  localparam int ERR_NOW_W = $clog2(NUM_ERR_SRC + (1 << ERR_LOST_W));
   localparam int LOST_W = 16;
   localparam int COUNT_W = 3;
   localparam int SLOT_W = $clog2(NUM_BANKS);
@@ -225,7 +226,7 @@ module mlh_out_fmt
   err_event_t [1:0]                  err_head;
   logic       [1:0][ERR_LEVEL_W-1:0] err_level;
   logic       [1:0][     LOST_W-1:0] err_lost;
-  logic       [1:0][  ERR_INC_W-1:0] err_lost_now;
+  logic       [1:0][  ERR_NOW_W-1:0] err_lost_now;
   logic       [1:0]                  err_pop;
   logic       [1:0]                  err_snapshot;
 
@@ -239,6 +240,7 @@ module mlh_out_fmt
       .i_rst_n    (i_rst_n),
       .i_err_valid(i_err_valid),
       .i_err      (i_err),
+      .i_lost     (i_err_lost[parity]),
       .i_pop      (err_pop[parity]),
       .o_head     (err_head[parity]),
       .o_level    (err_level[parity]),
@@ -491,18 +493,21 @@ module mlh_out_fmt
   logic               row_closed_r;
   logic               row_closed_parity_r;
   logic               irq_overflow_r;
-  logic [ERR_INC_W:0] lost_now;
+  logic [ERR_NOW_W:0] lost_now;
+  logic [ERR_NOW_W:0] lost_now_r;
 
-  assign lost_now = (ERR_INC_W + 1)'(err_lost_now[0]) + (ERR_INC_W + 1)'(err_lost_now[1]);
+  assign lost_now = (ERR_NOW_W + 1)'(err_lost_now[0]) + (ERR_NOW_W + 1)'(err_lost_now[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_closed_r        <= 1'b0;
       row_closed_parity_r <= 1'b0;
       irq_overflow_r      <= 1'b0;
+      lost_now_r          <= '0;
     end else begin
       row_closed_r   <= closing;
       irq_overflow_r <= (lost_now != '0);
+      lost_now_r     <= lost_now;
       if (closing) begin
         row_closed_parity_r <= cur_parity;
       end
@@ -520,18 +525,18 @@ module mlh_out_fmt
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(i_stats_clear),
-    .i_inc  (closing),
+    .i_inc  (row_closed_r),
     .o_count(o_stat_rows)
   );
 
   mlh_sat_counter #(
     .WIDTH(32),
-    .INC_W(ERR_INC_W + 1)
+    .INC_W(ERR_NOW_W + 1)
   ) u_stat_lost (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(i_stats_clear),
-    .i_inc  (lost_now),
+    .i_inc  (lost_now_r),
     .o_count(o_stat_err_dropped)
   );
 

@@ -5,20 +5,20 @@
 module mlh_zoom
   import mlh_pkg::*;
 #(
-  parameter int NUM_PIXELS   = 128,
-  parameter int PIX_PER_BANK = 16,
-  parameter int NUM_ECHOES   = 4
+    parameter int NUM_PIXELS   = 128,
+    parameter int PIX_PER_BANK = 16,
+    parameter int NUM_ECHOES   = 4
 ) (
-  input  logic                                                i_clk,
-  input  logic                                                i_rst_n,
-  input  row_cfg_t [1:0]                                      i_row_cfg,
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input row_cfg_t [1:0] i_row_cfg,
 
-  input  logic [NUM_BANKS-1:0]                                i_cand_valid,
-  input  coarse_result_t [NUM_BANKS-1:0]                      i_cand,
-  output logic [NUM_BANKS-1:0]                                o_cand_ready,
+    input  logic           [NUM_BANKS-1:0] i_cand_valid,
+    input  coarse_result_t [NUM_BANKS-1:0] i_cand,
+    output logic           [NUM_BANKS-1:0] o_cand_ready,
 
-  output zoom_pixel_t [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0]  o_zoom_table,
-  output logic                                                o_zoom_done
+    output zoom_pixel_t [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] o_zoom_table,
+    output logic                                               o_zoom_done
 );
 
   // ---------------------------------------------------------------------------
@@ -31,29 +31,28 @@ module mlh_zoom
   localparam int NSTAGE = 3 * (NWIN - 1);
   localparam int COUNT_W = $clog2(NUM_PIXELS + 1);
   localparam int LPIX_USE = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
+  localparam int SPAN_W = FINE_BINS_W + 3;  // fine bins << fine width
+  localparam int END_W = COARSE_BINS_W + 7;  // coarse bins << coarse shift
 
   typedef logic signed [TIME_W-1:0] time_t;
 
   // one pixel on its way through placement
   typedef struct packed {
-    logic [NWIN-1:0]                 live;    // active, then placed once resolved
-    time_t [NWIN-1:0]                start;
-    time_t [NWIN-1:0]                ends;    // start + span
-    time_t [NWIN-1:0]                back;    // start - span
-    time_t [NWIN-1:0]                centre;
-    logic [NWIN-1:0][NWIN-1:0]       above;   // above[i][j]: centre i > centre j
-    time_t                           span;
-    time_t                           range_end;
-    time_t                           limit;   // range_end - span
-    time_t                           lo;      // gap of the window in work
-    time_t                           hi;
-    time_t                           hi_start;
-    logic [LPIX_W-1:0]               lpix;
-    logic [BANK_W-1:0]               bank;
-    logic                            parity;
-    logic [SHOTS_W-1:0]              denom;
-    logic [CBIN_W-1:0]               ambient;
-    pix_flags_t                      flags;
+    logic [NWIN-1:0]           live;       // active, then placed once resolved
+    time_t [NWIN-1:0]          start;
+    time_t [NWIN-1:0]          centre;
+    logic [NWIN-1:0][NWIN-1:0] above;      // above[i][j]: centre i > centre j
+    logic [SPAN_W-1:0]         span;
+    logic [END_W-1:0]          range_end;
+    time_t                     lo;         // gap of the window in work
+    time_t                     hi;
+    time_t                     hi_start;
+    logic [LPIX_W-1:0]         lpix;
+    logic [BANK_W-1:0]         bank;
+    logic                      parity;
+    logic [SHOTS_W-1:0]        denom;
+    logic [CBIN_W-1:0]         ambient;
+    pix_flags_t                flags;
   } pixel_t;
 
   // ---------------------------------------------------------------------------
@@ -77,9 +76,9 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  logic              cap_valid_r;
-  coarse_result_t    cap_r;
-  logic [BANK_W-1:0] cap_bank_r;
+  logic                        cap_valid_r;
+  coarse_result_t              cap_r;
+  logic           [BANK_W-1:0] cap_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,15 +96,15 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   // Centre and configuration
   // ---------------------------------------------------------------------------
-  logic [COARSE_BINS_W-1:0] coarse_bins;
-  logic [1:0]               coarse_width;
-  logic [FINE_BINS_W-1:0]   fine_bins;
-  logic [1:0]               fine_width;
-  logic [2:0]               num_windows;
-  logic [2:0]               num_use;
-  logic            centre_valid_r;
-  pixel_t          centre_r;
-  time_t [NWIN-1:0] raw_start_r;
+  logic   [COARSE_BINS_W-1:0] coarse_bins;
+  logic   [              1:0] coarse_width;
+  logic   [  FINE_BINS_W-1:0] fine_bins;
+  logic   [              1:0] fine_width;
+  logic   [              2:0] num_windows;
+  logic   [              2:0] num_use;
+  logic                       centre_valid_r;
+  pixel_t                     centre_r;
+  time_t  [         NWIN-1:0] raw_start_r;
 
   assign coarse_bins  = i_row_cfg[cap_r.parity].coarse_bins;
   assign coarse_width = i_row_cfg[cap_r.parity].coarse_width;
@@ -124,16 +123,15 @@ module mlh_zoom
 
   always_ff @(posedge i_clk) begin
     time_t span;
-    time_t range_end;
+    logic [END_W-1:0] range_end;
     time_t centre;
 
     span      = time_t'(fine_bins) << fine_width;
-    range_end = time_t'(coarse_bins) << (3'd4 + 3'(coarse_width));
+    range_end = END_W'(coarse_bins) << (3'd4 + 3'(coarse_width));
 
     centre_r           <= '0;
-    centre_r.span      <= span;
+    centre_r.span      <= SPAN_W'(span);
     centre_r.range_end <= range_end;
-    centre_r.limit     <= range_end - span;
     centre_r.lpix      <= cap_r.lpix;
     centre_r.bank      <= cap_bank_r;
     centre_r.parity    <= cap_r.parity;
@@ -143,10 +141,9 @@ module mlh_zoom
     for (int win = 0; win < NWIN; win++) begin
       centre = (time_t'(cap_r.cands[win].bin) << (3'd4 + 3'(coarse_width)))
              + (time_t'(8) << coarse_width);
-      centre_r.centre[win]     <= centre;
-      centre_r.live[win]       <= (win < 32'(num_use)) && cap_r.cands[win].valid
-                                  && (cap_r.denom != '0);
-      raw_start_r[win]         <= centre - (span >>> 1);
+      centre_r.centre[win] <= centre;
+      centre_r.live[win]   <= (win < 32'(num_use)) && cap_r.cands[win].valid && (cap_r.denom != '0);
+      raw_start_r[win]     <= centre - (span >>> 1);
     end
   end
 
@@ -155,6 +152,9 @@ module mlh_zoom
   // ---------------------------------------------------------------------------
   logic   clip_valid_r;
   pixel_t clip_r;
+  time_t  centre_limit;
+
+  assign centre_limit = time_t'(centre_r.range_end) - time_t'(centre_r.span);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,8 +169,8 @@ module mlh_zoom
     for (int win = 0; win < NWIN; win++) begin
       if (raw_start_r[win] < 0) begin
         clip_r.start[win] <= '0;
-      end else if (raw_start_r[win] > centre_r.limit) begin
-        clip_r.start[win] <= centre_r.limit;
+      end else if (raw_start_r[win] > centre_limit) begin
+        clip_r.start[win] <= centre_limit;
       end else begin
         clip_r.start[win] <= raw_start_r[win];
       end
@@ -181,9 +181,9 @@ module mlh_zoom
   end
 
   // ---------------------------------------------------------------------------
-  // Window ends, window 0 is final here
+  // Window 0 is final here
   // ---------------------------------------------------------------------------
-  logic [NSTAGE:0] stage_valid_r;
+  logic   [NSTAGE:0] stage_valid_r;
   pixel_t [NSTAGE:0] stage_r;
 
   always_ff @(posedge i_clk) begin
@@ -196,10 +196,6 @@ module mlh_zoom
 
   always_ff @(posedge i_clk) begin
     stage_r[0] <= clip_r;
-    for (int win = 0; win < NWIN; win++) begin
-      stage_r[0].ends[win] <= clip_r.start[win] + clip_r.span;
-      stage_r[0].back[win] <= clip_r.start[win] - clip_r.span;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -211,14 +207,16 @@ module mlh_zoom
     localparam int ENDS = 3 * win;
 
     // nearest placed neighbours on each side of the centre
-    pixel_t          prev;
-    logic [NWIN-1:0] left;
-    logic [NWIN-1:0] right;
-    logic [NWIN-1:0] near_left;
-    logic [NWIN-1:0] near_right;
-    time_t           lo;
-    time_t           hi;
-    time_t           hi_start;
+    pixel_t            prev;
+    logic   [NWIN-1:0] left;
+    logic   [NWIN-1:0] right;
+    logic   [NWIN-1:0] near_left;
+    logic   [NWIN-1:0] near_right;
+    time_t             lo;
+    time_t             hi;
+    time_t             hi_start;
+    time_t             left_start;
+    time_t             right_start;
 
     assign prev = stage_r[GAP-1];
 
@@ -243,18 +241,15 @@ module mlh_zoom
           end
         end
       end
-      lo       = '0;
-      hi       = '0;
-      hi_start = '0;
+      left_start  = '0;
+      right_start = '0;
       for (int other = 0; other < win; other++) begin
-        lo       = lo | (near_left[other] ? prev.ends[other] : '0);
-        hi       = hi | (near_right[other] ? prev.start[other] : '0);
-        hi_start = hi_start | (near_right[other] ? prev.back[other] : '0);
+        left_start  = left_start | (near_left[other] ? prev.start[other] : '0);
+        right_start = right_start | (near_right[other] ? prev.start[other] : '0);
       end
-      if (near_right == '0) begin
-        hi       = prev.range_end;
-        hi_start = prev.limit;
-      end
+      lo       = (near_left == '0) ? '0 : left_start + time_t'(prev.span);
+      hi       = (near_right == '0) ? time_t'(prev.range_end) : right_start;
+      hi_start = hi - time_t'(prev.span);
     end
 
     always_ff @(posedge i_clk) begin
@@ -268,7 +263,7 @@ module mlh_zoom
     pixel_t gap;
     logic   fits;
 
-    assign gap  = stage_r[GAP];
+    assign gap = stage_r[GAP];
     assign fits = (gap.centre[win] >= gap.lo) && (gap.centre[win] < gap.hi)
                && (gap.hi_start >= gap.lo);
 
@@ -284,11 +279,10 @@ module mlh_zoom
       end
     end
 
-    // ends of the placed window for the weaker ones
+    // Registered once more to keep three stages a window, so the table is
+    // written at its stated edge.
     always_ff @(posedge i_clk) begin
-      stage_r[ENDS]           <= stage_r[PLACE];
-      stage_r[ENDS].ends[win] <= stage_r[PLACE].start[win] + stage_r[PLACE].span;
-      stage_r[ENDS].back[win] <= stage_r[PLACE].start[win] - stage_r[PLACE].span;
+      stage_r[ENDS] <= stage_r[PLACE];
     end
 
     for (genvar step = GAP; step <= ENDS; step++) begin : g_valid
@@ -395,17 +389,18 @@ module mlh_zoom
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write && done_pixel.live[win] |->
         done_pixel.start[win] <= done_pixel.centre[win]
-        && done_pixel.centre[win] < done_pixel.start[win] + done_pixel.span);
+        && done_pixel.centre[win] < done_pixel.start[win] + time_t'(done_pixel.span));
     a_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write && done_pixel.live[win] |->
-        done_pixel.start[win] >= 0 && done_pixel.start[win] <= done_pixel.limit);
+        done_pixel.start[win] >= 0
+        && done_pixel.start[win] <= time_t'(done_pixel.range_end) - time_t'(done_pixel.span));
     for (genvar other = 0; other < win; other++) begin : g_pair
       a_disjoint :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         write && done_pixel.live[win] && done_pixel.live[other] |->
-          done_pixel.start[win] >= done_pixel.start[other] + done_pixel.span
-          || done_pixel.start[other] >= done_pixel.start[win] + done_pixel.span);
+          done_pixel.start[win] >= done_pixel.start[other] + time_t'(done_pixel.span)
+          || done_pixel.start[other] >= done_pixel.start[win] + time_t'(done_pixel.span));
     end
   end
 `endif

@@ -13,6 +13,14 @@ module tb_framing;
   localparam int NPIX = 128;
   localparam int NECHO = 4;
   localparam int NSRC = 13;
+`elsif FR_TWO
+  localparam int NPIX = 2;
+  localparam int NECHO = 2;
+  localparam int NSRC = 2;
+`elsif FR_FOUR
+  localparam int NPIX = 4;
+  localparam int NECHO = 2;
+  localparam int NSRC = 2;
 `elsif FR_TINY
   localparam int NPIX = 8;
   localparam int NECHO = 2;
@@ -23,7 +31,8 @@ module tb_framing;
   localparam int NSRC = 2;
 `endif
 
-  localparam int ROWS = 12;
+  localparam int ROWS = (NPIX < NUM_BANKS) ? 48 : 12;
+  localparam int LANES = (NPIX < NUM_BANKS) ? NPIX : NUM_BANKS;
   localparam int CHECKERS = 4;
   localparam int WATCHDOG = ROWS * (NPIX * 40 + 400) + 2000;
 
@@ -36,6 +45,7 @@ module tb_framing;
   logic                   item_valid;
   range_out_t             item;
   logic       [ NSRC-1:0] err_valid;
+  logic       [1:0][ERR_LOST_W-1:0] err_lost;
   err_event_t [ NSRC-1:0] err;
   logic                   tready;
 
@@ -80,6 +90,7 @@ module tb_framing;
       .i_echo             (item),
       .i_err_valid        (err_valid),
       .i_err              (err),
+      .i_err_lost         (err_lost),
       .i_tready           (tready),
       .i_watch            (watch[copy]),
       .i_err_watch        (err_watch[copy]),
@@ -121,6 +132,9 @@ module tb_framing;
     for (int src = 0; src < NSRC; src++) begin
       err_valid[src] <= ($urandom % 100) < err_pct;
       err[src]       <= err_event_t'({$urandom, $urandom, $urandom});
+    end
+    for (int parity = 0; parity < 2; parity++) begin
+      err_lost[parity] <= (($urandom % 100) < err_pct) ? ERR_LOST_W'($urandom) : '0;
     end
     for (int copy = 0; copy < CHECKERS; copy++) begin
       watch[copy]         <= ($urandom % 8) == 0;
@@ -177,12 +191,12 @@ module tb_framing;
       int windows;
       windows = 1 + ($urandom % NECHO);
       while (fine_ends <= row) @(posedge clk);
-      for (int group = 0; group < NPIX / NUM_BANKS; group++) begin
+      for (int group = 0; group < NPIX / LANES; group++) begin
         int left[NUM_BANKS];
         int sent[NUM_BANKS];
         int remaining;
         remaining = 0;
-        for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
           left[lane] = windows;
           sent[lane] = 0;
           remaining += windows;
@@ -190,10 +204,10 @@ module tb_framing;
         while (remaining > 0) begin
           int lane;
           range_out_t next;
-          lane = $urandom % NUM_BANKS;
+          lane = $urandom % LANES;
           if (left[lane] == 0) continue;
           next          = range_out_t'({$urandom, $urandom, $urandom, $urandom});
-          next.pixel    = PIXEL_W'(group * NUM_BANKS + lane);
+          next.pixel    = PIXEL_W'(group * LANES + lane);
           next.window   = WIN_W'(sent[lane]);
           next.parity   = 1'(row);
           next.pix_last = (left[lane] == 1);
@@ -217,6 +231,7 @@ module tb_framing;
     stats_clear = 1'b0;
     tready      = 1'b0;
     err_valid   = '0;
+    err_lost    = '0;
     err         = '0;
     watch       = '0;
     err_watch   = '0;
