@@ -272,6 +272,10 @@ def cover_bins(paths, root):
             for name, count in counts.items():
                 if name.endswith('.cp_started.started'):
                     continue
+                # a group with no started bin cannot be trusted, so it is
+                # listed under its own name and never counts as hit
+                if f'{group}.cp_started.started' not in counts:
+                    name = f'{name} (no started bin, not counted)'
                 bins[name] = bins.get(name, 0) + (count if valid else 0)
     return sorted(bins.items())
 
