@@ -6,7 +6,8 @@
 
 A test passes when the simulator exits 0 and the log holds the line
 TEST PASSED. A test marked known is a listed known issue: it runs, its
-result is printed, and it does not fail the run.
+result is printed, and it does not fail the run. A test marked
+known-verilator is a known issue in Verilator runs only.
 
 With SIM=verilator every test name is built once by Verilator and run once
 per seed, from a random initial state drawn from the seed.
@@ -34,7 +35,9 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ['--coverage-line', '--coverage-user']
 
 
-def parse(path, only):
+def parse(path, only, verilator=None):
+    if verilator is None:
+        verilator = os.environ.get('SIM') == 'verilator'
     tests = []
     with open(path) as handle:
         for raw in handle:
@@ -42,8 +45,9 @@ def parse(path, only):
             if not line:
                 continue
             words = line.split()
-            known = words[-1] == 'known'
-            if known:
+            mark = words[-1] if words[-1] in ('known', 'known-verilator') else ''
+            known = mark == 'known' or (mark == 'known-verilator' and verilator)
+            if mark:
                 words = words[:-1]
             name, top, dut, filelist, bench = words[:5]
             defines = [w for w in words[5:] if w.startswith('+define+')]

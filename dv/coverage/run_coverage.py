@@ -96,7 +96,7 @@ def collect(only):
     jobs = []
     for path in sorted(glob.glob('dv/tests/*.list')):
         seen = set()
-        for test in parse(path, only):
+        for test in parse(path, only, verilator=True):
             if test['name'] in seen:
                 continue
             seen.add(test['name'])
