@@ -1,5 +1,5 @@
 # =============================================================================
-# tools.mk : commands of the simulator, synthesis and lint tools
+# tools.mk : commands of the simulation, synthesis, layout and proof tools
 # =============================================================================
 
 # simulator, compile and run in one step; {seed} and {dut} are filled per test
@@ -10,17 +10,74 @@ ELAB_CMD     ?= gatesyn lint --rules chip --no-latches --ours rtl/models/fakeram
 
 # executables the checks call
 TOOL_EXES   := poppy gatesyn verilator slang
+FLOW_EXES   := gatesyn laypnr eqcheck poppy
 
 # -----------------------------------------------------------------------------
-# Synthesis of the full-size block, slow corner
+# Libraries, slow corner for synthesis
 # -----------------------------------------------------------------------------
-ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_LIBS    := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                 $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-                 $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                 $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
-SYNTH_CMD      = gatesyn $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(shell nproc) \
+ASAP7_LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+# macros last, since the first library sets the time unit
+SYNTH_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
+SYNTH_LIBS       := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+# macro names, for the layout's LEF and Liberty lists
+MACRO_NAMES      := $(basename $(notdir $(SYNTH_MACRO_LIBS)))
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+SYNTH_THREADS ?= 4
+SYNTH_CMD      = gatesyn $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(SYNTH_THREADS) \
                  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-                 --same-polarity
+                 --same-polarity --reset i_rst_n
+
+# whole block with each unit kept, for the per-unit counts
+# $(1) top, $(2) parameters NAME=VALUE, $(3) kept modules, $(4) output stem
+synth_block = $(SYNTH_CMD) --top $(1) $(addprefix -G,$(2)) $(addprefix --keep ,$(3)) \
+              --sdc syn/constraints.sdc --stat $(4)_stat.txt -o $(4).v -f $(RTL_LIST) > $(4).log 2>&1
+
+# one unit, flat, with the stages that guide the equivalence proof
+# $(1) top, $(2) parameters NAME=VALUE, $(3) output folder
+synth_unit  = $(SYNTH_CMD) --top $(1) $(addprefix -G,$(2)) \
+              --sdc syn/constraints.sdc --stat $(3)/synth_stat.txt --stages $(3)/stages \
+              -o $(3)/$(1).v -f $(RTL_LIST) > $(3)/synth.log 2>&1
+
+# reference of the RTL for the equivalence proof
+# $(1) top, $(2) parameters NAME=VALUE, $(3) output file
+synth_ref   = gatesyn ref --top $(1) $(addprefix -G,$(2)) $(addprefix --lib ,$(SYNTH_LIBS)) \
+              --findings $(3).found -o $(3) -f $(RTL_LIST) > $(3).log 2>&1
+
+# -----------------------------------------------------------------------------
+# Layout, stock flow with the layout tool in place of OpenROAD
+# -----------------------------------------------------------------------------
+PNR_EXE       := $(shell command -v laypnr)
+PNR_FLOW_VARS  = OPENROAD_EXE=$(PNR_EXE)
+
+# -----------------------------------------------------------------------------
+# Equivalence of a routed netlist and its RTL
+# -----------------------------------------------------------------------------
+# The checker refuses inputs in its working folder and paths through links, so
+# it runs in the unit's folder with every input one folder below.
+EQUIV_WALL_S ?= 1500
+
+# $(1) unit folder, $(2) top; the job reads ref/, equiv/ and synth/ there
+comma := ,
+equiv_unit = sed -e 's|@TOP@|$(2)|' -e "s|@LIBS@|$(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))|" \
+               -e 's|@THREADS@|$(SYNTH_THREADS)|' -e 's|@WALL@|$(EQUIV_WALL_S)|' tools/equiv_job.yaml > $(1)/equiv.yaml && \
+             cd $(1) && eqcheck --config equiv.yaml > equiv/run.log 2>&1; echo $$? > $(1)/equiv/exit.txt
+
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of a synthesized netlist with the kit's cell models
+# -----------------------------------------------------------------------------
+ASAP7_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# $(1) netlist, $(2) testbench file, $(3) top, $(4) defines, $(5) log
+gls_run = poppy sim -nospecify -f dv/gls/gls.f $(ASAP7_CELL_MODELS) $(1) $(2) --top $(3) --seed 1 $(4) > $(5) 2>&1
