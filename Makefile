@@ -19,7 +19,7 @@ SLANG        ?= slang
 
 export SIM_CMD
 
-.PHONY: all ci lint lint-verilator lint-slang elab test synth formal mutants coverage clean print-tools
+.PHONY: all ci lint lint-verilator lint-slang elab test synth pnr pnr-unit gls formal mutants coverage clean print-tools
 
 all: lint elab test
 
@@ -65,14 +65,103 @@ test:
 	BUILD_DIR=$(BUILD)/tests python3 dv/run_tests.py $(TESTS)
 
 # -----------------------------------------------------------------------------
-# Synthesis of each build at the slow corner
+# Synthesis of each build at the slow corner, cells and flops per unit
 # -----------------------------------------------------------------------------
+SYNTH_DIR  := $(BUILD)/synth
+SYNTH_KEEP := mlh_regs mlh_shot_seq mlh_event_rx mlh_time_corr mlh_router mlh_event_stats \
+              mlh_bin_map mlh_hist_bank mlh_bank_stats mlh_readout_seq mlh_pileup mlh_peak \
+              mlh_zoom mlh_range mlh_out_fmt mlh_hist_dma
+LARGE_BUILD := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
+SMALL_BUILD := NUM_PIXELS=32 NUM_PORTS=2 NUM_ECHOES=2
+
 synth: | $(BUILD)
-	mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) --top $(TOP) $(LARGE_PARAMS) --sdc syn/constraints.sdc \
-	  -o $(BUILD)/synth/mlh_top_large.v -f $(RTL_LIST) 2>&1 | tee $(BUILD)/synth/large.log
-	$(SYNTH_CMD) --top $(TOP) $(SMALL_PARAMS) --sdc syn/constraints.sdc \
-	  -o $(BUILD)/synth/mlh_top_small.v -f $(RTL_LIST) 2>&1 | tee $(BUILD)/synth/small.log
+	mkdir -p $(SYNTH_DIR)
+	$(call synth_block,$(TOP),$(LARGE_BUILD),$(SYNTH_KEEP),$(SYNTH_DIR)/mlh_top_large)
+	$(call synth_block,$(TOP),$(SMALL_BUILD),$(SYNTH_KEEP),$(SYNTH_DIR)/mlh_top_small)
+	python3 syn/read_reports.py synth $(SYNTH_DIR)/mlh_top_large $(SYNTH_DIR)/mlh_top_small
+
+# -----------------------------------------------------------------------------
+# Layout of each unit, equivalence of the routed netlists, outside CI
+# -----------------------------------------------------------------------------
+# Each unit is laid out on its own from syn/config.mk and the SDC, with the
+# parameters of the large build where it stays under 40,000 cells and of a
+# reduced size otherwise. UNIT=name runs one.
+PNR_DIR := $(abspath $(BUILD))/pnr
+
+PNR_UNITS := mlh_time_corr mlh_event_rx mlh_event_stats mlh_bank_stats mlh_bin_map \
+             mlh_shot_seq mlh_readout_seq mlh_hist_dma mlh_range mlh_out_fmt mlh_zoom \
+             mlh_admit mlh_bank_queue mlh_crossbar mlh_regs mlh_hist_bank mlh_pileup mlh_peak
+
+# module and parameters of each layout unit
+PNR_PARAMS_mlh_time_corr   :=
+PNR_PARAMS_mlh_event_rx    := PORT=0 PIX_PER_PORT=16
+PNR_PARAMS_mlh_event_stats := NUM_PORTS=8
+PNR_PARAMS_mlh_bank_stats  :=
+PNR_PARAMS_mlh_bin_map     := BANK=0 NUM_PIXELS=128
+PNR_PARAMS_mlh_shot_seq    := NUM_PORTS=8 NUM_DEC=32
+PNR_PARAMS_mlh_readout_seq := NUM_PIXELS=128
+PNR_PARAMS_mlh_hist_dma    := PIX_PER_BANK=16
+PNR_PARAMS_mlh_range       := NUM_ECHOES=4
+PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=13
+PNR_PARAMS_mlh_zoom        := NUM_PIXELS=32 PIX_PER_BANK=4 NUM_ECHOES=2
+PNR_PARAMS_mlh_pileup      := PIX_PER_BANK=16
+PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16
+PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
+PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
+PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
+PNR_PARAMS_mlh_regs        := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
+PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
+
+PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
+
+ifneq ($(UNIT),)
+  PNR_RUN := $(UNIT)
+else
+  PNR_RUN := $(PNR_UNITS)
+endif
+
+pnr: | $(BUILD)
+	@fail=0; for unit in $(PNR_RUN); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
+	done; \
+	python3 syn/read_reports.py pnr $(addprefix $(PNR_DIR)/,$(PNR_RUN)) && test $$fail = 0
+
+# one unit: synthesis, layout, reference and equivalence
+PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
+PNR_RESULTS  = $(PNR_UNIT_DIR)/results/asap7/$(UNIT)/base
+
+pnr-unit:
+	rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)/synth $(PNR_UNIT_DIR)/ref $(PNR_UNIT_DIR)/equiv
+	date +%s > $(PNR_UNIT_DIR)/start.txt
+	$(call synth_unit,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/synth)
+	cd $(PNR_UNIT_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_UNIT_DIR) $(PNR_FLOW_VARS) \
+	  UNIT=$(call PNR_MODULE,$(UNIT)) UNIT_TAG=$(UNIT) UNIT_NETLIST=$(PNR_UNIT_DIR)/synth/$(call PNR_MODULE,$(UNIT)).v \
+	  MACRO_NAMES="$(MACRO_NAMES)" > $(PNR_UNIT_DIR)/flow.log 2>&1
+	date +%s > $(PNR_UNIT_DIR)/routed.txt
+	$(call synth_ref,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/ref/ref.v)
+	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/equiv/routed.v
+	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)))
+	date +%s > $(PNR_UNIT_DIR)/end.txt
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the small build's synthesized netlist, from unknown
+# state: one top-level test and a reset check of every control output
+# -----------------------------------------------------------------------------
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
+GLS_BUILD   := +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
+GLS_TEST    := +define+MLH_TEST_ROW +define+MLH_SMALL
+
+gls: | $(BUILD)
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	sed -e 's/^module mlh_top\b/module mlh_top_gates/' $(GLS_NETLIST) > $(GLS_DIR)/mlh_top_gates.v
+	@grep -q '^module mlh_top_gates' $(GLS_DIR)/mlh_top_gates.v || { echo "no module mlh_top in $(GLS_NETLIST)"; exit 1; }
+	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/gls/tb_reset_x.sv,tb_reset_x,$(GLS_BUILD),$(GLS_DIR)/reset_x.log); \
+	  status=$$?; tail -3 $(GLS_DIR)/reset_x.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/reset_x.log
+	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv,tb_top,$(GLS_BUILD) $(GLS_TEST),$(GLS_DIR)/top_row_small.log); \
+	  status=$$?; tail -3 $(GLS_DIR)/top_row_small.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/top_row_small.log
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes

@@ -1,5 +1,5 @@
 # =============================================================================
-# constraints.sdc : clock and port timing of mlh_top
+# constraints.sdc : clock and port timing of the block and its units
 # =============================================================================
 
 # Times are in picoseconds, the unit of the PDK's libraries.
@@ -12,11 +12,22 @@ set out_min    50
 create_clock -name clk -period $clk_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set inputs [all_inputs -no_clocks]
+# data inputs
+# The reset input is left out here because its net is unbuffered until
+# placement. Its delays are in reset.sdc, which the layout reads at the clock
+# tree stage.
+set data_inputs [list]
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "i_rst_n"} {
+    lappend data_inputs $port
+  }
+}
 
-set_input_delay  -max $in_max  -clock clk $inputs
-set_input_delay  -min $in_min  -clock clk $inputs
-set_output_delay -max $out_max -clock clk [get_ports o_*]
-set_output_delay -min $out_min -clock clk [get_ports o_*]
+set_input_delay  -max $in_max  -clock clk $data_inputs
+set_input_delay  -min $in_min  -clock clk $data_inputs
 
-set_load 2.0 [get_ports o_*]
+# outputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+set_load 2.0 [all_outputs]

@@ -1,0 +1,38 @@
+# =============================================================================
+# config.mk : layout settings of one unit on ASAP7
+# =============================================================================
+
+# Given by the caller: UNIT (module), UNIT_TAG (folder name), UNIT_NETLIST
+# (synthesized netlist), MACRO_NAMES (macros of the synthesis libraries).
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT_TAG)
+
+# netlist from the project's synthesis step
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export VERILOG_FILES       = $(UNIT_NETLIST)
+
+# constraints; the reset's delays join at the clock tree stage
+export SDC_FILE            = $(SYN_DIR)constraints.sdc
+export PRE_CTS_TCL         = $(SYN_DIR)reset.sdc
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
+
+# slow corner for optimization, fast corner for hold
+export CORNER              = WC
+export CORNERS             = WC BC
+export ADDITIONAL_LEFS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY     = fake.*
+
+# floorplan
+export CORE_UTILIZATION   ?= 45
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export MACRO_PLACE_HALO    = 2 2
+
+export NUM_CORES          ?= 4
