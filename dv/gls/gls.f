@@ -1,0 +1,7 @@
+// =============================================================================
+// gls.f : netlist wrapper, macro model and testbench models
+// =============================================================================
+rtl/pkg/mlh_pkg.sv
+rtl/models/fakeram7_2048x39.sv
+dv/gls/mlh_top.sv
+-f dv/tb/env.f
