@@ -28,10 +28,19 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY     = fake.*
 
-# floorplan
+# floorplan, by utilization unless the pins need a larger die (die_size.awk)
+ifneq ($(filter-out 0,$(DIE_SIDE)),)
+export DIE_AREA            = 0 0 $(DIE_SIDE) $(DIE_SIDE)
+export CORE_AREA           = 2 2 $(CORE_END) $(CORE_END)
+else
 export CORE_UTILIZATION   ?= 45
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
+endif
+
+# pins on two layers each way
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 export MACRO_PLACE_HALO    = 2 2
 
