@@ -99,7 +99,7 @@ PNR_PARAMS_mlh_event_stats := NUM_PORTS=8
 PNR_PARAMS_mlh_bank_stats  :=
 PNR_PARAMS_mlh_bin_map     := BANK=0 NUM_PIXELS=128
 PNR_PARAMS_mlh_shot_seq    := NUM_PORTS=8 NUM_DEC=32
-PNR_PARAMS_mlh_readout_seq := NUM_PIXELS=128
+PNR_PARAMS_mlh_readout_seq := NUM_PIXELS=32
 PNR_PARAMS_mlh_hist_dma    := PIX_PER_BANK=16
 PNR_PARAMS_mlh_range       := NUM_ECHOES=4
 PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=13

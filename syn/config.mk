@@ -44,4 +44,9 @@ export IO_PLACER_V         = M5 M7
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 export MACRO_PLACE_HALO    = 2 2
 
+# Repair aims 20 ps past zero slack, because routing and extraction after the
+# last repair move slack by a few ps either way.
+export SETUP_SLACK_MARGIN  = 20
+export HOLD_SLACK_MARGIN   = 20
+
 export NUM_CORES          ?= 4
