@@ -120,11 +120,13 @@ else
   PNR_RUN := $(PNR_UNITS)
 endif
 
-pnr: | $(BUILD)
-	@fail=0; for unit in $(PNR_RUN); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
-	done; \
-	python3 syn/read_reports.py pnr $(addprefix $(PNR_DIR)/,$(PNR_RUN)) && test $$fail = 0
+# A unit that fails does not stop the others; the report fails it.
+# With make -j2 and NUM_CORES=2 two units run side by side.
+pnr: $(addprefix pnr-run-,$(PNR_RUN))
+	python3 syn/read_reports.py pnr $(addprefix $(PNR_DIR)/,$(PNR_RUN))
+
+pnr-run-%: | $(BUILD)
+	-$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
 # one unit: synthesis, layout, reference and equivalence
 PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
