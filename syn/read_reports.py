@@ -165,10 +165,21 @@ def read_unit(folder):
         elif line.strip() and not re.match(r'^\s+(srcs|bbox|congestion):|^\s*layer', line):
             raise ReportError(f'{base}/5_route_drc.rpt: not understood: {line!r}')
 
+    # placed cells without tap cells (fill cells are not counted there)
     with open_json(f'{folder}/logs/asap7/{unit}/base/6_report.json') as metrics:
         cells = metrics.get('finish__design__instance__count__stdcell')
-    if cells is None:
-        raise ReportError(f'{folder}: no cell count in 6_report.json')
+        if cells is None:
+            raise ReportError(f'{folder}: no cell count in 6_report.json')
+        cells -= metrics.get('finish__design__instance__count__class:tap_cell', 0)
+
+    synth_cells = None
+    for line in read_lines(f'{folder}/synth/synth_stat.txt'):
+        found = STAT_TOTAL.match(line)
+        if found:
+            synth_cells = int(found.group(1))
+            break
+    if synth_cells is None:
+        raise ReportError(f'{folder}/synth/synth_stat.txt: no cell total')
 
     exit_lines = read_lines(f'{folder}/equiv/exit.txt')
     if len(exit_lines) != 1 or not exit_lines[0].strip().isdigit():
@@ -181,7 +192,7 @@ def read_unit(folder):
         if len(text) != 1 or not text[0].strip().isdigit():
             raise ReportError(f'{folder}/{name}.txt: not understood')
         times.append(int(text[0]))
-    return dict(unit=unit, figures=figures, drc=drc, cells=int(cells), equiv=equiv,
+    return dict(unit=unit, figures=figures, drc=drc, cells=int(cells), synth_cells=synth_cells, equiv=equiv,
                 layout_min=(times[1] - times[0]) / 60, equiv_min=(times[2] - times[1]) / 60)
 
 
@@ -202,7 +213,7 @@ class open_json:
 
 def read_pnr(folders):
     failed = False
-    print(f'{"unit":18s} {"cells":>7s} {"setup WC":>9s} {"setup BC":>9s} {"hold WC":>8s} '
+    print(f'{"unit":18s} {"synth":>7s} {"placed":>7s} {"setup WC":>9s} {"setup BC":>9s} {"hold WC":>8s} '
           f'{"hold BC":>8s} {"unrouted":>8s} {"drc":>5s} {"equiv":>6s} {"layout":>7s} {"equiv":>6s}')
     for folder in folders:
         try:
@@ -215,7 +226,7 @@ def read_pnr(folders):
         good = (min(fig[(kind, corner)] for kind in ('setup', 'hold') for corner in CORNERS) >= 0
                 and fig['unrouted_nets'] == 0 and unit['drc'] == 0 and unit['equiv'] == 0)
         failed |= not good
-        print(f'{unit["unit"]:18s} {unit["cells"]:7d} {fig[("setup", "WC")]:9.1f} {fig[("setup", "BC")]:9.1f} '
+        print(f'{unit["unit"]:18s} {unit["synth_cells"]:7d} {unit["cells"]:7d} {fig[("setup", "WC")]:9.1f} {fig[("setup", "BC")]:9.1f} '
               f'{fig[("hold", "WC")]:8.1f} {fig[("hold", "BC")]:8.1f} {fig["unrouted_nets"]:8d} '
               f'{unit["drc"]:5d} {"pass" if unit["equiv"] == 0 else "exit " + str(unit["equiv"]):>6s} '
               f'{unit["layout_min"]:6.1f}m {unit["equiv_min"]:5.1f}m {"" if good else "FAIL"}')
