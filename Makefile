@@ -70,7 +70,7 @@ test:
 SYNTH_DIR  := $(BUILD)/synth
 SYNTH_KEEP := mlh_regs mlh_shot_seq mlh_event_rx mlh_time_corr mlh_router mlh_event_stats \
               mlh_bin_map mlh_hist_bank mlh_bank_stats mlh_readout_seq mlh_pileup mlh_peak \
-              mlh_zoom mlh_range mlh_out_fmt mlh_hist_dma
+              mlh_zoom mlh_range mlh_out_fmt mlh_hist_dma mlh_lane_err
 LARGE_BUILD := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 SMALL_BUILD := NUM_PIXELS=32 NUM_PORTS=2 NUM_ECHOES=2
 
@@ -90,7 +90,7 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 
 PNR_UNITS := mlh_time_corr mlh_event_rx mlh_event_stats mlh_bank_stats mlh_bin_map \
              mlh_shot_seq mlh_readout_seq mlh_hist_dma mlh_range mlh_out_fmt mlh_zoom \
-             mlh_admit mlh_bank_queue mlh_crossbar mlh_regs mlh_hist_bank mlh_pileup mlh_peak
+             mlh_lane_err mlh_admit mlh_bank_queue mlh_crossbar mlh_regs mlh_hist_bank mlh_pileup mlh_peak
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
@@ -106,6 +106,7 @@ PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=13
 PNR_PARAMS_mlh_zoom        := NUM_PIXELS=32 PIX_PER_BANK=4 NUM_ECHOES=2
 PNR_PARAMS_mlh_pileup      := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16
+PNR_PARAMS_mlh_lane_err    :=
 PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
 PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
 PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
