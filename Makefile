@@ -88,9 +88,9 @@ synth: | $(BUILD)
 # reduced size otherwise. UNIT=name runs one.
 PNR_DIR := $(abspath $(BUILD))/pnr
 
-PNR_UNITS := mlh_time_corr mlh_event_rx mlh_event_stats mlh_bank_stats mlh_bin_map \
-             mlh_shot_seq mlh_readout_seq mlh_hist_dma mlh_range mlh_out_fmt mlh_zoom \
-             mlh_lane_err mlh_admit mlh_bank_queue mlh_crossbar mlh_regs mlh_hist_bank mlh_pileup mlh_peak
+PNR_UNITS := mlh_peak mlh_pileup mlh_regs mlh_zoom mlh_hist_bank mlh_bank_queue mlh_crossbar \
+             mlh_range mlh_hist_dma mlh_out_fmt mlh_admit mlh_readout_seq mlh_bin_map mlh_shot_seq \
+             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
