@@ -138,7 +138,7 @@ pnr-unit:
 	date +%s > $(PNR_UNIT_DIR)/start.txt
 	$(call synth_unit,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/synth)
 	cd $(PNR_UNIT_DIR) && read die_side core_end < <(awk -f $(abspath syn/die_size.awk) synth/synth_stat.txt) && \
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DIE_SIDE=$$die_side CORE_END=$$core_end \
+	$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DIE_SIDE=$$die_side CORE_END=$$core_end \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_UNIT_DIR) $(PNR_FLOW_VARS) \
 	  UNIT=$(call PNR_MODULE,$(UNIT)) UNIT_TAG=$(UNIT) UNIT_NETLIST=$(PNR_UNIT_DIR)/synth/$(call PNR_MODULE,$(UNIT)).v \
 	  MACRO_NAMES="$(MACRO_NAMES)" > $(PNR_UNIT_DIR)/flow.log 2>&1
