@@ -8,58 +8,58 @@ module tb_reset_x;
 
   import mlh_pkg::*;
 
-  localparam int NUM_PIXELS   = `MLH_GLS_PIXELS;
-  localparam int NUM_PORTS    = `MLH_GLS_PORTS;
-  localparam int NUM_ECHOES   = `MLH_GLS_ECHOES;
+  localparam int NUM_PIXELS = `MLH_GLS_PIXELS;
+  localparam int NUM_PORTS = `MLH_GLS_PORTS;
+  localparam int NUM_ECHOES = `MLH_GLS_ECHOES;
   localparam int RESET_CYCLES = 16;
-  localparam int IDLE_CYCLES  = 256;
+  localparam int IDLE_CYCLES = 256;
 
   // ===========================================================================
   // Block with idle inputs
   // ===========================================================================
-  logic                             clk = 1'b0;
-  logic                             rst_n;
-  logic [NUM_PORTS-1:0]             ev_valid;
-  logic [NUM_PORTS-1:0]             ev_seg;
-  logic [NUM_PORTS-1:0][HALF_W-1:0] ev_data;
-  logic [NUM_PORTS-1:0]             ev_parity;
-  logic                             ref_valid;
-  logic [STAMP_W-1:0]               ref_time;
-  logic                             fire;
-  logic [DITHER_W-1:0]              fire_dither;
-  logic                             psel;
-  logic                             penable;
-  logic                             pwrite;
-  logic [APB_ADDR_W-1:0]            paddr;
-  logic [APB_DATA_W-1:0]            pwdata;
-  logic [APB_DATA_W/8-1:0]          pstrb;
-  logic [2:0]                       pprot;
-  logic [APB_DATA_W-1:0]            prdata;
-  logic                             pready;
-  logic                             pslverr;
-  logic                             tvalid;
-  logic                             tready;
-  logic [AXIS_W-1:0]                tdata;
-  logic                             tlast;
-  logic [AXI_ID_W-1:0]              awid;
-  logic [AXI_ADDR_W-1:0]            awaddr;
-  logic [7:0]                       awlen;
-  logic [2:0]                       awsize;
-  logic [1:0]                       awburst;
-  logic [3:0]                       awcache;
-  logic [2:0]                       awprot;
-  logic                             awvalid;
-  logic                             awready;
-  logic [AXI_DATA_W-1:0]            wdata;
-  logic [AXI_DATA_W/8-1:0]          wstrb;
-  logic                             wlast;
-  logic                             wvalid;
-  logic                             wready;
-  logic [AXI_ID_W-1:0]              bid;
-  logic [1:0]                       bresp;
-  logic                             bvalid;
-  logic                             bready;
-  logic                             irq;
+  logic                                clk = 1'b0;
+  logic                                rst_n;
+  logic [   NUM_PORTS-1:0]             ev_valid;
+  logic [   NUM_PORTS-1:0]             ev_seg;
+  logic [   NUM_PORTS-1:0][HALF_W-1:0] ev_data;
+  logic [   NUM_PORTS-1:0]             ev_parity;
+  logic                                ref_valid;
+  logic [     STAMP_W-1:0]             ref_time;
+  logic                                fire;
+  logic [    DITHER_W-1:0]             fire_dither;
+  logic                                psel;
+  logic                                penable;
+  logic                                pwrite;
+  logic [  APB_ADDR_W-1:0]             paddr;
+  logic [  APB_DATA_W-1:0]             pwdata;
+  logic [APB_DATA_W/8-1:0]             pstrb;
+  logic [             2:0]             pprot;
+  logic [  APB_DATA_W-1:0]             prdata;
+  logic                                pready;
+  logic                                pslverr;
+  logic                                tvalid;
+  logic                                tready;
+  logic [      AXIS_W-1:0]             tdata;
+  logic                                tlast;
+  logic [    AXI_ID_W-1:0]             awid;
+  logic [  AXI_ADDR_W-1:0]             awaddr;
+  logic [             7:0]             awlen;
+  logic [             2:0]             awsize;
+  logic [             1:0]             awburst;
+  logic [             3:0]             awcache;
+  logic [             2:0]             awprot;
+  logic                                awvalid;
+  logic                                awready;
+  logic [  AXI_DATA_W-1:0]             wdata;
+  logic [AXI_DATA_W/8-1:0]             wstrb;
+  logic                                wlast;
+  logic                                wvalid;
+  logic                                wready;
+  logic [    AXI_ID_W-1:0]             bid;
+  logic [             1:0]             bresp;
+  logic                                bvalid;
+  logic                                bready;
+  logic                                irq;
 
   always #1.111 clk = ~clk;
 
@@ -129,8 +129,21 @@ module tb_reset_x;
     if ($isunknown(control)) begin
       errors++;
       if (errors <= 10)
-        $display("%s cycle %0d: unknown control output fire=%b pready=%b pslverr=%b tvalid=%b tlast=%b awvalid=%b wvalid=%b wlast=%b bready=%b irq=%b",
-                 phase, cycle, fire, pready, pslverr, tvalid, tlast, awvalid, wvalid, wlast, bready, irq);
+        $display(
+            "%s cycle %0d: unknown control output fire=%b pready=%b pslverr=%b tvalid=%b tlast=%b awvalid=%b wvalid=%b wlast=%b bready=%b irq=%b",
+            phase,
+            cycle,
+            fire,
+            pready,
+            pslverr,
+            tvalid,
+            tlast,
+            awvalid,
+            wvalid,
+            wlast,
+            bready,
+            irq
+        );
     end
   endtask
 
@@ -166,7 +179,9 @@ module tb_reset_x;
     check_known("reset", RESET_CYCLES);
     if (handshake !== '0) begin
       errors++;
-      $display("reset: a handshake output is not low: fire pready tvalid awvalid wvalid bready irq = %b", handshake);
+      $display(
+          "reset: a handshake output is not low: fire pready tvalid awvalid wvalid bready irq = %b",
+          handshake);
     end
 
     rst_n = 1'b1;
