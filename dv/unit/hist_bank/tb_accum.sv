@@ -24,6 +24,7 @@ module tb_accum;
   localparam int SC_BURST = 4;  // 64 events on one pixel
   localparam int SC_RATE = 5;  // measured update rates
   localparam int SC_ORDER = 6;  // readout order, flags, odd sizes, second pass
+  localparam int SC_RESET = 7;  // reset under traffic, first passes after the clear
   localparam int SCENARIO = `SCENARIO;
 
   localparam int PPB = `PIXB;
@@ -178,15 +179,32 @@ module tb_accum;
     accepted++;
   endfunction
 
+  // a reset drops every update in flight, and the clear after it zeroes both halves
+  function automatic void clear_model();
+    for (int half = 0; half < 2; half++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int addr = 0; addr < HALF_WORDS; addr++) begin
+          model[half][bank][addr][0] = 0;
+          model[half][bank][addr][1] = 0;
+        end
+        for (int lpix = 0; lpix < PPB; lpix++) sat_model[half][bank][lpix] = 1'b0;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Update drivers, one queue a bank
   // ---------------------------------------------------------------------------
-  hupdate_t upd_q              [NUM_BANKS][$];
+  hupdate_t upd_q               [NUM_BANKS] [$];
   int       gap_pct = 0;
   int       ready_pct = 100;
   longint   first_accept = -1;
   longint   last_accept = 0;
   longint   window_accepts = 0;
+  longint   sub_accepts         [        4];
+  bit       direct_bank0 = 1'b0;
+  longint   accept_log          [        $];
+  longint   sat_log             [        $];
 
   always @(posedge clk) begin
     cycle++;
@@ -201,8 +219,12 @@ module tb_accum;
           if (first_accept < 0) first_accept = cycle;
           last_accept = cycle;
           window_accepts++;
+          if (bank == 0) sub_accepts[upd[bank].addr[1:0]]++;
+          if (bank == 0 && direct_bank0) accept_log.push_back(cycle);
         end
-        if (!upd_valid[bank] || upd_ready[bank]) begin
+        if (bank == 0 && direct_bank0) begin
+          // driven by the directed task
+        end else if (!upd_valid[bank] || upd_ready[bank]) begin
           if (upd_q[bank].size() > 0 && $urandom_range(99) >= gap_pct) begin
             upd_valid[bank] <= 1'b1;
             upd[bank]       <= upd_q[bank].pop_front();
@@ -212,6 +234,9 @@ module tb_accum;
         end
       end
       lanes_ready <= ($urandom_range(99) < ready_pct);
+      for (int unit = 0; unit < int'(sat[0]); unit++) begin
+        if (direct_bank0) sat_log.push_back(cycle);
+      end
       // out-of-window pulses of several banks in one cycle
       oow_sent += $countones(oow_pulse);
       oow_pulse <= (oow_on && $urandom_range(3) == 0) ? NUM_BANKS'($urandom) : '0;
@@ -230,9 +255,15 @@ module tb_accum;
   } exp_t;
 
   exp_t exp_q[$];
+  bit init_clear_done = 1'b0;
+  bit clear_ok[2];
 
   always @(posedge clk) begin
     if (rst_n && item_valid[0] && lanes_ready) begin
+      if (!clear_ok[1] && !init_clear_done) begin
+        $error("item while the clear after reset runs");
+        errors++;
+      end
       if (exp_q.size() == 0) begin
         $error("item with none expected, bank 0 lpix %0d word %0d", item[0].lpix, item[0].word);
         errors++;
@@ -259,12 +290,12 @@ module tb_accum;
   // ---------------------------------------------------------------------------
   // Pass control
   // ---------------------------------------------------------------------------
-  bit clear_ok[2];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int half = 0; half < 2; half++) begin
         if (half_clear[half]) clear_ok[half] = 1'b1;
+        if (half_clear[1]) init_clear_done = 1'b1;
       end
     end
   end
@@ -375,7 +406,7 @@ module tb_accum;
           exp_t entry;
           int   addr = (pass == PASS_FINE) ? lpix * FINE_WORDS + win * WINDOW_WORDS + word :
                                              lpix * COARSE_WORDS + word;
-          addr = addr ^ ((lpix >> 1) & 1);
+          addr = addr ^ (lpix & 3);
           for (int bank = 0; bank < NUM_BANKS; bank++) begin
             lane_item_t it = '0;
             it.counts[0]      = BIN_W'(model[half][bank][addr][0]);
@@ -438,7 +469,7 @@ module tb_accum;
     u.ctx.parity = parity;
     if (pass == PASS_FINE) u.addr = WORD_ADDR_W'(lpix * FINE_WORDS + win * WINDOW_WORDS + bin / 2);
     else u.addr = WORD_ADDR_W'(lpix * COARSE_WORDS + bin / 2);
-    u.addr[0] = u.addr[0] ^ ((lpix >> 1) & 1);
+    u.addr[1:0] = u.addr[1:0] ^ 2'(lpix & 3);
     return u;
   endfunction
 
@@ -472,6 +503,7 @@ module tb_accum;
     real rate;
     first_accept   = -1;
     window_accepts = 0;
+    for (int sub = 0; sub < 4; sub++) sub_accepts[sub] = 0;
     while (upd_q[0].size() != 0 || upd_valid[0]) @(posedge clk);
     rate = real'(window_accepts) / real'(last_accept - first_accept + 1);
     $display("rate %s: %0d updates in %0d cycles, %5.3f a cycle (target %4.2f)", label,
@@ -510,14 +542,14 @@ module tb_accum;
         upd_q[bank].push_back(make_update(2, 100 + idx % 2, 0, 0, PASS_COARSE, 0));
       end
       for (int idx = 0; idx < 40; idx++) begin
-        upd_q[bank].push_back(make_update(3, 8 + 4 * (idx % 2) + (idx / 2) % 2, 0, 0, PASS_COARSE, 0
+        upd_q[bank].push_back(make_update(3, 8 + 8 * (idx % 2) + (idx / 2) % 2, 0, 0, PASS_COARSE, 0
                               ));
       end
       for (int idx = 0; idx < 40; idx++) begin
         upd_q[bank].push_back(make_update(4, 60 + 2 * (idx % 2), 0, 0, PASS_COARSE, 0));
       end
       for (int idx = 0; idx < 40; idx++) begin
-        upd_q[bank].push_back(make_update(5, 200 + 2 * (idx % 3), 0, 0, PASS_COARSE, 0));
+        upd_q[bank].push_back(make_update(5, 200 + 8 * (idx % 3), 0, 0, PASS_COARSE, 0));
       end
     end
     end_pass(0, PASS_COARSE, 0);
@@ -531,6 +563,20 @@ module tb_accum;
       end
     end
     end_pass(1, PASS_FINE, 0);
+    wait_readout_done();
+
+    // both halves accumulate at once, on the same word address of each half:
+    // coarse lpix 2 bin 20 and fine lpix 4 window 0 bin 16 are both word 520
+    start_pass(0, PASS_COARSE, 1);
+    start_pass(1, PASS_FINE, 1);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int idx = 0; idx < 60; idx++) begin
+        if (idx % 3 != 2) upd_q[bank].push_back(make_update(2, 20, 0, 0, PASS_COARSE, 1));
+        upd_q[bank].push_back(make_update(4, 16 + (idx % 2), 0, 1, PASS_FINE, 1));
+      end
+    end
+    end_pass(0, PASS_COARSE, 1);
+    end_pass(1, PASS_FINE, 1);
     wait_readout_done();
   endtask
 
@@ -567,17 +613,80 @@ module tb_accum;
         if (idx % 11 == 0) upd_q[bank].push_back(make_update(7 % PPB, 21, 0, 0, PASS_COARSE, 0));
       end
     end
+    // even bin at 4,094 and odd bin at 4,095, then the two bins of the word
+    // back to back, so merges take one bin to the limit and hold the other
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int idx = 0; idx < BIN_MAX; idx++) begin
+        if (idx > 0) upd_q[bank].push_back(make_update(10 % PPB, 40, 0, 0, PASS_COARSE, 0));
+        upd_q[bank].push_back(make_update(10 % PPB, 41, 0, 0, PASS_COARSE, 0));
+      end
+      for (int idx = 0; idx < 200; idx++) begin
+        upd_q[bank].push_back(make_update(10 % PPB, 40 + idx % 2, 0, 0, PASS_COARSE, 0));
+      end
+    end
     end_pass(0, PASS_COARSE, 0);
     wait_readout_done();
-    if (lost != NUM_BANKS * (4200 - BIN_MAX)) begin
-      $error("%0d updates lost to saturation, expected %0d", lost, NUM_BANKS * (4200 - BIN_MAX));
+    if (lost != NUM_BANKS * (4200 - BIN_MAX + 199)) begin
+      $error("%0d updates lost to saturation, expected %0d", lost,
+             NUM_BANKS * (4200 - BIN_MAX + 199));
       errors++;
     end
     // the flag belongs to its half and pass, a new pass starts clean
     start_pass(0, PASS_COARSE, 0);
     random_traffic(0, PASS_COARSE, 0, 500);
+    for (int idx = 0; idx <= BIN_MAX; idx++) begin
+      upd_q[0].push_back(make_update(12 % PPB, 70, 0, 0, PASS_COARSE, 0));
+    end
+    while (upd_q[0].size() != 0 || upd_valid[0] || busy[0][0]) @(posedge clk);
+    sat_timing();
     end_pass(0, PASS_COARSE, 0);
     wait_readout_done();
+  endtask
+
+  // Cycles of o_sat against acceptance on a saturated word of an idle bank: a
+  // lone update reads (three cycles), an update right behind it merges into the
+  // sum stage (two cycles), one two cycles behind merges into the buffer.
+  task automatic drive_one(input hupdate_t u);
+    upd_valid[0] <= 1'b1;
+    upd[0]       <= u;
+    @(posedge clk);
+    upd_valid[0] <= 1'b0;
+  endtask
+
+  localparam int SAT_OFFSETS[5] = '{0, 20, 21, 40, 42};  // acceptance cycles
+  localparam int SAT_DELAYS[5] = '{3, 3, 2, 3, 2};  // acceptance to o_sat
+
+  task automatic sat_timing();
+    hupdate_t u = make_update(12 % PPB, 70, 0, 0, PASS_COARSE, 0);
+    longint   start;
+    direct_bank0 = 1'b1;
+    accept_log.delete();
+    sat_log.delete();
+    @(posedge clk);
+    start = cycle;
+    foreach (SAT_OFFSETS[idx]) begin
+      while (cycle < start + SAT_OFFSETS[idx]) @(posedge clk);
+      drive_one(u);
+    end
+    repeat (12) @(posedge clk);
+    direct_bank0 = 1'b0;
+    if (accept_log.size() != 5 || sat_log.size() != 5) begin
+      $error("saturation timing: %0d accepted, %0d losses reported", accept_log.size(),
+             sat_log.size());
+      errors++;
+    end else begin
+      // losses arrive in acceptance order once sorted by their report cycle
+      longint reported[$];
+      foreach (accept_log[idx]) reported.push_back(accept_log[idx] + SAT_DELAYS[idx]);
+      reported.sort();
+      foreach (sat_log[idx]) begin
+        if (sat_log[idx] != reported[idx]) begin
+          $error("saturation loss reported in cycle %0d, expected %0d", sat_log[idx] - start,
+                 reported[idx] - start);
+          errors++;
+        end
+      end
+    end
   endtask
 
   task automatic run_burst();
@@ -600,30 +709,99 @@ module tb_accum;
   endtask
 
   task automatic run_rate();
+    int lpix;
+    int word;
     gap_pct = 0;
     start_pass(0, PASS_COARSE, 0);
-    // distinct words alternating between the sub-banks
-    for (int idx = 0; idx < 2000; idx++) begin
-      upd_q[0].push_back(make_update((idx / 256) % PPB, idx % 512, 0, 0, PASS_COARSE, 0));
-    end
-    measure("alternating sub-banks, distinct words", 0.99, 2000);
-    // distinct words of one sub-bank
-    for (int idx = 0; idx < 1000; idx++) begin
-      upd_q[0].push_back(make_update((idx / 128) % PPB, 4 * (idx % 128) + 1, 0, 0, PASS_COARSE, 0));
-    end
-    measure("one sub-bank, distinct words", 0.5, 1000);
-    // one word
-    for (int idx = 0; idx < 1000; idx++) begin
-      upd_q[0].push_back(make_update(9, 77, 0, 0, PASS_COARSE, 0));
-    end
-    measure("one word", 0.99, 1000);
-    // uniform random words, no target, reported
-    for (int idx = 0; idx < 2000; idx++) begin
+    // uniform random words of the half
+    for (int idx = 0; idx < 100000; idx++) begin
       upd_q[0].push_back(make_update(
                          $urandom_range(PPB - 1), $urandom_range(511), 0, 0, PASS_COARSE, 0));
     end
-    measure("uniform random words (no target)", 0.0, 2000);
+    measure("uniform random words", 0.99, 100000);
+    // flat return, every pixel of the bank on one bin in random order
+    for (int idx = 0; idx < 20000; idx++) begin
+      upd_q[0].push_back(make_update($urandom_range(PPB - 1), 301, 0, 0, PASS_COARSE, 0));
+    end
+    measure("flat return", 0.99, 20000);
+    // the swap spreads the one bin over all four sub-banks
+    for (int sub = 0; sub < 4; sub++) begin
+      $display("flat return: %0d updates in sub-bank %0d", sub_accepts[sub], sub);
+      if (sub_accepts[sub] < 4000) begin
+        $error("flat return: sub-bank %0d took %0d of 20000 updates", sub, sub_accepts[sub]);
+        errors++;
+      end
+    end
+    // distinct words in address order
+    for (int idx = 0; idx < 2000; idx++) begin
+      upd_q[0].push_back(make_update((idx / 256) % PPB, idx % 512, 0, 0, PASS_COARSE, 0));
+    end
+    measure("words in order", 0.99, 2000);
+    // one word
+    for (int idx = 0; idx < 1000; idx++) begin
+      upd_q[0].push_back(make_update(9 % PPB, 77, 0, 0, PASS_COARSE, 0));
+    end
+    measure("one word", 1.0, 1000);
+    // two words of one sub-bank, alternating
+    for (int idx = 0; idx < 1000; idx++) begin
+      upd_q[0].push_back(make_update(2, 40 + 8 * (idx % 2), 0, 0, PASS_COARSE, 0));
+    end
+    measure("two words of one sub-bank", 1.0, 1000);
+    // two words of neighbouring sub-banks, alternating
+    for (int idx = 0; idx < 1000; idx++) begin
+      upd_q[0].push_back(make_update(3, 41 + 2 * (idx % 2), 0, 0, PASS_COARSE, 0));
+    end
+    measure("two words of two sub-banks", 1.0, 1000);
+    // distinct words, all in sub-bank 1 after the swap
+    for (int idx = 0; idx < 1000; idx++) begin
+      lpix = (idx / 64) % PPB;
+      word = 4 * (idx % 64) + (1 ^ (lpix % 4));
+      upd_q[0].push_back(make_update(lpix, 2 * word + idx % 2, 0, 0, PASS_COARSE, 0));
+    end
+    measure("distinct words of one sub-bank", 0.5, 1000);
     end_pass(0, PASS_COARSE, 0);
+    wait_readout_done();
+  endtask
+
+  task automatic run_reset();
+    gap_pct   = 20;
+    ready_pct = 60;
+    // coarse traffic while the fine half is read out, then reset in mid traffic
+    start_pass(1, PASS_FINE, 0);
+    random_traffic(1, PASS_FINE, 0, 1500);
+    end_pass(1, PASS_FINE, 0);
+    start_pass(0, PASS_COARSE, 0);
+    random_traffic(0, PASS_COARSE, 0, 3000);
+    repeat (300) @(posedge clk);
+    if (!readout_busy || upd_q[0].size() == 0) begin
+      $error("reset did not land in mid traffic and readout");
+      errors++;
+    end
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int bank = 0; bank < NUM_BANKS; bank++) upd_q[bank].delete();
+    exp_q.delete();
+    clear_model();
+    clear_ok[0] = 1'b0;
+    clear_ok[1] = 1'b0;
+    init_clear_done = 1'b0;
+    accepted = 0;
+    lost = 0;
+    decs = 0;
+    oow_sent = 0;
+    rst_n <= 1'b1;
+    // the first coarse pass starts in the cycle after its half is cleared, and
+    // its pass end arrives while the other half is still being cleared
+    start_pass(0, PASS_COARSE, 1);
+    random_traffic(0, PASS_COARSE, 1, 400);
+    end_pass(0, PASS_COARSE, 1);
+    if (init_clear_done) begin
+      $error("pass end did not arrive during the clear after reset");
+      errors++;
+    end
+    start_pass(1, PASS_FINE, 1);
+    random_traffic(1, PASS_FINE, 1, 1500);
+    end_pass(1, PASS_FINE, 1);
     wait_readout_done();
   endtask
 
@@ -637,6 +815,11 @@ module tb_accum;
     start_pass(0, PASS_COARSE, 0);
     random_traffic(0, PASS_COARSE, 0, 1500);
     end_pass(0, PASS_COARSE, 0);
+    // lanes stalled for a long stretch in mid readout, no item may be lost
+    repeat (40) @(posedge clk);
+    ready_pct = 0;
+    repeat (300) @(posedge clk);
+    ready_pct = 50;
     start_pass(1, PASS_FINE, 0);
     random_traffic(1, PASS_FINE, 0, 1500);
     end_pass(1, PASS_FINE, 0);
@@ -714,6 +897,7 @@ module tb_accum;
       SC_BURST:    run_burst();
       SC_RATE:     run_rate();
       SC_ORDER:    run_order();
+      SC_RESET:    run_reset();
       default: begin
         $error("unknown scenario %0d", SCENARIO);
         errors++;
