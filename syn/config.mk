@@ -17,6 +17,7 @@ export VERILOG_FILES       = $(UNIT_NETLIST)
 # constraints; the reset's delays join at the clock tree stage
 export SDC_FILE            = $(SYN_DIR)constraints.sdc
 export PRE_CTS_TCL         = $(SYN_DIR)reset.sdc
+export POST_CTS_TCL        = $(SYN_DIR)hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
 
 # slow corner for optimization, fast corner for hold
