@@ -19,7 +19,7 @@ SLANG        ?= slang
 
 export SIM_CMD
 
-.PHONY: all ci lint lint-verilator lint-slang elab test synth pnr pnr-unit gls formal mutants coverage clean print-tools
+.PHONY: all ci lint lint-verilator lint-slang elab test synth pnr pnr-unit equiv equiv-unit gls formal mutants coverage clean print-tools
 
 all: lint elab test
 
@@ -143,10 +143,22 @@ pnr-unit:
 	  UNIT=$(call PNR_MODULE,$(UNIT)) UNIT_TAG=$(UNIT) UNIT_NETLIST=$(PNR_UNIT_DIR)/synth/$(call PNR_MODULE,$(UNIT)).v \
 	  MACRO_NAMES="$(MACRO_NAMES)" > $(PNR_UNIT_DIR)/flow.log 2>&1
 	date +%s > $(PNR_UNIT_DIR)/routed.txt
+	$(MAKE) --no-print-directory equiv-unit UNIT=$(UNIT)
+
+# equivalence of a unit's routed netlist alone, on a finished layout
+equiv-unit:
+	rm -rf $(PNR_UNIT_DIR)/ref $(PNR_UNIT_DIR)/equiv && mkdir -p $(PNR_UNIT_DIR)/ref $(PNR_UNIT_DIR)/equiv
+	date +%s > $(PNR_UNIT_DIR)/equiv_start.txt
 	$(call synth_ref,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/ref/ref.v)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/equiv/routed.v
 	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)))
 	date +%s > $(PNR_UNIT_DIR)/end.txt
+
+equiv: $(addprefix equiv-run-,$(PNR_RUN))
+	python3 syn/read_reports.py pnr $(addprefix $(PNR_DIR)/,$(PNR_RUN))
+
+equiv-run-%: | $(BUILD)
+	-$(MAKE) --no-print-directory equiv-unit UNIT=$*
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the small build's synthesized netlist, from unknown

@@ -187,13 +187,13 @@ def read_unit(folder):
     equiv = int(exit_lines[0])
 
     times = []
-    for name in ('start', 'routed', 'end'):
+    for name in ('start', 'routed', 'equiv_start', 'end'):
         text = read_lines(f'{folder}/{name}.txt')
         if len(text) != 1 or not text[0].strip().isdigit():
             raise ReportError(f'{folder}/{name}.txt: not understood')
         times.append(int(text[0]))
     return dict(unit=unit, figures=figures, drc=drc, cells=int(cells), synth_cells=synth_cells, equiv=equiv,
-                layout_min=(times[1] - times[0]) / 60, equiv_min=(times[2] - times[1]) / 60)
+                layout_min=(times[1] - times[0]) / 60, equiv_min=(times[3] - times[2]) / 60)
 
 
 class open_json:
