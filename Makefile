@@ -115,6 +115,11 @@ PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
 
+# The bank queue's 96-entry array is read at a pointer that can exceed 95
+# only in states that no reset reaches, and the proof from every power-up
+# found no answer in 25 minutes, so it is proved from reset.
+EQUIV_MODE_mlh_bank_queue := reset
+
 ifneq ($(UNIT),)
   PNR_RUN := $(UNIT)
 else
@@ -151,7 +156,7 @@ equiv-unit:
 	date +%s > $(PNR_UNIT_DIR)/equiv_start.txt
 	$(call synth_ref,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/ref/ref.v)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/equiv/routed.v
-	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)))
+	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)),$(or $(EQUIV_MODE_$(UNIT)),replace))
 	date +%s > $(PNR_UNIT_DIR)/end.txt
 
 equiv: $(addprefix equiv-run-,$(PNR_RUN))
