@@ -61,10 +61,10 @@ module tb_lane_err;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     for (int step = 0; step < 4000; step++) begin
-      bit burst = (step % 200) < 16 && (step % 8 == 0);
+      automatic bit burst = (step % 200) < 16 && (step % 8 == 0);
       #0.1;
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        bit raise = (cycles - last_raise[lane] >= 8) && (burst || $urandom_range(0, 19) == 0);
+        automatic bit raise = (cycles - last_raise[lane] >= 8) && (burst || $urandom_range(0, 19) == 0);
         in_valid[lane] = raise;
         in_err[lane]   = raise ? random_event(lane) : err_event_t'($urandom);
         if (raise) begin
