@@ -483,7 +483,7 @@ module tb_peak;
     zoom[0][1].windows[0].valid = 1'b1;
     zoom[0][1].windows[1].valid = 1'b1;
     fine_pixel(1'b0, 1, 2, 32, win_c, ctx);
-    if (!exp_meas_q[$].found || !exp_meas_q[$-1].found) $error("model: edge echo not found");
+    if (!exp_meas_q[$].found || !exp_meas_q[exp_meas_q.size()-2].found) $error("model: edge echo not found");
   endtask
 
   // Windows with no counts, or a single count, in a pixel of zero ambient.
@@ -510,8 +510,8 @@ module tb_peak;
     win_c[3][20] = 255;
     fine_pixel(1'b1, lpix, 4, 32, win_c, ctx);
     for (int w = 0; w < 4; w++) begin
-      if (exp_meas_q[$-3+w].found != (w == 2))
-        $error("model: window %0d of an empty pixel found %0d", w, exp_meas_q[$-3+w].found);
+      if (exp_meas_q[exp_meas_q.size()-4+w].found != (w == 2))
+        $error("model: window %0d of an empty pixel found %0d", w, exp_meas_q[exp_meas_q.size()-4+w].found);
       mode_checks++;
     end
   endtask
