@@ -37,7 +37,9 @@ module tb_framing;
   localparam int WATCHDOG = ROWS * (NPIX * 40 + 400) + 2000;
 
   logic                   clk = 1'b0;
-  logic                   rst_n;
+  // Low from the start: with a random initial value the item and pass end
+  // processes may pass their wait on reset before the reset process runs.
+  logic                   rst_n = 1'b0;
   row_cfg_t   [      1:0] row_cfg;
   logic                   stats_clear;
   logic                   pass_end;
