@@ -41,6 +41,8 @@ module tb_env_stream;
   // ---------------------------------------------------------------------------
   // Source, AXI4-Stream rules
   // ---------------------------------------------------------------------------
+  // Valid drops only in a gap, so no edge gets two nonblocking writes of one
+  // signal: Verilator 5.052 may keep the first of the two.
   task automatic send_packets(int packets, int gap_percent);
     for (int p = 0; p < packets; p++) begin
       int length;
@@ -48,18 +50,23 @@ module tb_env_stream;
       for (int b = 0; b < length; b++) begin
         logic [127:0] d;
         d = {$urandom, $urandom, $urandom, $urandom};
-        while ($urandom_range(0, 99) < gap_percent) @(posedge clk);
+        while ($urandom_range(0, 99) < gap_percent) begin
+          tvalid <= 1'b0;
+          tdata  <= 'x;
+          tlast  <= 1'b0;
+          @(posedge clk);
+        end
         tvalid <= 1'b1;
         tdata  <= d;
         tlast  <= (b == length - 1);
         sent.push_back(d);
         sent_last.push_back(b == length - 1);
         do @(posedge clk); while (!tready);
-        tvalid <= 1'b0;
-        tdata  <= 'x;
-        tlast  <= 1'b0;
       end
     end
+    tvalid <= 1'b0;
+    tdata  <= 'x;
+    tlast  <= 1'b0;
   endtask
 
   task automatic compare(string phase);
