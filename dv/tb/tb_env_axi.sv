@@ -75,12 +75,17 @@ module tb_env_axi;
   int outstanding = 0;
   int data_next = 0;
 
+  // Valid drops only before a wait, so no edge gets two nonblocking writes of
+  // one signal: Verilator 5.052 may keep the first of the two.
   task automatic address_channel(int bursts);
     for (int n = 0; n < bursts; n++) begin
       req_t r;
       r.beats = $urandom_range(1, 16);
       r.addr  = 32'h1000_0000 + 32'(n) * 256;
-      while (outstanding >= 8) @(posedge clk);
+      if (outstanding >= 8) begin
+        awvalid <= 1'b0;
+        while (outstanding >= 8) @(posedge clk);
+      end
       awvalid <= 1'b1;
       awid    <= 4'(n);
       awaddr  <= r.addr;
@@ -88,14 +93,18 @@ module tb_env_axi;
       do @(posedge clk); while (!awready);
       issued.push_back(r);
       outstanding++;
-      awvalid <= 1'b0;
     end
+    awvalid <= 1'b0;
   endtask
 
   task automatic data_channel(int bursts);
     while (data_next < bursts) begin
       req_t r;
-      while (data_next >= issued.size()) @(posedge clk);
+      if (data_next >= issued.size()) begin
+        wvalid <= 1'b0;
+        wlast  <= 1'b0;
+        while (data_next >= issued.size()) @(posedge clk);
+      end
       r = issued[data_next];
       for (int b = 0; b < r.beats; b++) begin
         logic [127:0] d;
@@ -107,10 +116,10 @@ module tb_env_axi;
         do @(posedge clk); while (!wready);
         model[longint'(r.addr)+16*b] = d;
       end
-      wvalid <= 1'b0;
-      wlast  <= 1'b0;
       data_next++;
     end
+    wvalid <= 1'b0;
+    wlast  <= 1'b0;
   endtask
 
   always @(posedge clk) begin
