@@ -152,22 +152,28 @@ module tb_framing;
     pass_end      = 1'b0;
     pass_end_info = '0;
     wait (rst_n);
+    // One nonblocking write of each signal an edge: with two, Verilator 5.052
+    // may keep the first.
     while (fine_ends < ROWS) begin
+      logic       end_now;
+      pass_info_t info;
       @(posedge clk);
-      pass_end      <= 1'b0;
-      pass_end_info <= pass_info_t'({$urandom, $urandom});
+      end_now = 1'b0;
+      info    = pass_info_t'({$urandom, $urandom});
       if ((fine_ends - closed < 2) && (($urandom % 20) == 0)) begin
-        pass_end                        <= 1'b1;
-        pass_end_info.row               <= 16'(fine_ends);
-        pass_end_info.ctx.pass          <= PASS_FINE;
-        pass_end_info.ctx.half          <= 1'b1;
-        pass_end_info.ctx.parity        <= 1'(fine_ends);
-        fine_ends                       <= fine_ends + 1;
+        end_now         = 1'b1;
+        info.row        = 16'(fine_ends);
+        info.ctx.pass   = PASS_FINE;
+        info.ctx.half   = 1'b1;
+        info.ctx.parity = 1'(fine_ends);
+        fine_ends      <= fine_ends + 1;
       end else if (($urandom % 30) == 0) begin
-        pass_end                 <= 1'b1;
-        pass_end_info.ctx.pass   <= PASS_COARSE;
-        pass_end_info.ctx.half   <= 1'b0;
+        end_now       = 1'b1;
+        info.ctx.pass = PASS_COARSE;
+        info.ctx.half = 1'b0;
       end
+      pass_end      <= end_now;
+      pass_end_info <= info;
     end
     @(posedge clk);
     pass_end <= 1'b0;
@@ -176,13 +182,17 @@ module tb_framing;
   // ===========================================================================
   // Range items, pixels of a group interleaved, windows in order
   // ===========================================================================
+  // Valid drops only before a wait, so no edge gets two nonblocking writes
+  // of it.
   task automatic send_item(input range_out_t next);
     item_valid <= 1'b1;
     item       <= next;
     @(posedge clk);
     while (!ready[0]) @(posedge clk);
-    item_valid <= 1'b0;
-    while (($urandom % 4) == 0) @(posedge clk);
+    while (($urandom % 4) == 0) begin
+      item_valid <= 1'b0;
+      @(posedge clk);
+    end
   endtask
 
   initial begin
@@ -192,7 +202,10 @@ module tb_framing;
     for (int row = 0; row < ROWS; row++) begin
       int windows;
       windows = 1 + ($urandom % NECHO);
-      while (fine_ends <= row) @(posedge clk);
+      if (fine_ends <= row) begin
+        item_valid <= 1'b0;
+        while (fine_ends <= row) @(posedge clk);
+      end
       for (int group = 0; group < NPIX / LANES; group++) begin
         int left[NUM_BANKS];
         int sent[NUM_BANKS];
@@ -221,6 +234,7 @@ module tb_framing;
         end
       end
     end
+    item_valid <= 1'b0;
   end
 
   // ===========================================================================
