@@ -69,7 +69,7 @@ module tb_framing;
   int closed = 0;
   int rows_sent = 0;
   int ready_pct = 100;
-  int err_pct = 2;
+  int err_pct = 5;
 
   always #1 clk = ~clk;
 
