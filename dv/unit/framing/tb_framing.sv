@@ -37,7 +37,9 @@ module tb_framing;
   localparam int WATCHDOG = ROWS * (NPIX * 40 + 400) + 2000;
 
   logic                   clk = 1'b0;
-  logic                   rst_n;
+  // Low from the start: with a random initial value the item and pass end
+  // processes may pass their wait on reset before the reset process runs.
+  logic                   rst_n = 1'b0;
   row_cfg_t   [      1:0] row_cfg;
   logic                   stats_clear;
   logic                   pass_end;
@@ -67,7 +69,7 @@ module tb_framing;
   int closed = 0;
   int rows_sent = 0;
   int ready_pct = 100;
-  int err_pct = 2;
+  int err_pct = 5;
 
   always #1 clk = ~clk;
 
@@ -150,22 +152,28 @@ module tb_framing;
     pass_end      = 1'b0;
     pass_end_info = '0;
     wait (rst_n);
+    // One nonblocking write of each signal an edge: with two, Verilator 5.052
+    // may keep the first.
     while (fine_ends < ROWS) begin
+      logic       end_now;
+      pass_info_t info;
       @(posedge clk);
-      pass_end      <= 1'b0;
-      pass_end_info <= pass_info_t'({$urandom, $urandom});
+      end_now = 1'b0;
+      info    = pass_info_t'({$urandom, $urandom});
       if ((fine_ends - closed < 2) && (($urandom % 20) == 0)) begin
-        pass_end                        <= 1'b1;
-        pass_end_info.row               <= 16'(fine_ends);
-        pass_end_info.ctx.pass          <= PASS_FINE;
-        pass_end_info.ctx.half          <= 1'b1;
-        pass_end_info.ctx.parity        <= 1'(fine_ends);
-        fine_ends                       <= fine_ends + 1;
+        end_now         = 1'b1;
+        info.row        = 16'(fine_ends);
+        info.ctx.pass   = PASS_FINE;
+        info.ctx.half   = 1'b1;
+        info.ctx.parity = 1'(fine_ends);
+        fine_ends      <= fine_ends + 1;
       end else if (($urandom % 30) == 0) begin
-        pass_end                 <= 1'b1;
-        pass_end_info.ctx.pass   <= PASS_COARSE;
-        pass_end_info.ctx.half   <= 1'b0;
+        end_now       = 1'b1;
+        info.ctx.pass = PASS_COARSE;
+        info.ctx.half = 1'b0;
       end
+      pass_end      <= end_now;
+      pass_end_info <= info;
     end
     @(posedge clk);
     pass_end <= 1'b0;
@@ -174,13 +182,17 @@ module tb_framing;
   // ===========================================================================
   // Range items, pixels of a group interleaved, windows in order
   // ===========================================================================
+  // Valid drops only before a wait, so no edge gets two nonblocking writes
+  // of it.
   task automatic send_item(input range_out_t next);
     item_valid <= 1'b1;
     item       <= next;
     @(posedge clk);
     while (!ready[0]) @(posedge clk);
-    item_valid <= 1'b0;
-    while (($urandom % 4) == 0) @(posedge clk);
+    while (($urandom % 4) == 0) begin
+      item_valid <= 1'b0;
+      @(posedge clk);
+    end
   endtask
 
   initial begin
@@ -190,7 +202,10 @@ module tb_framing;
     for (int row = 0; row < ROWS; row++) begin
       int windows;
       windows = 1 + ($urandom % NECHO);
-      while (fine_ends <= row) @(posedge clk);
+      if (fine_ends <= row) begin
+        item_valid <= 1'b0;
+        while (fine_ends <= row) @(posedge clk);
+      end
       for (int group = 0; group < NPIX / LANES; group++) begin
         int left[NUM_BANKS];
         int sent[NUM_BANKS];
@@ -219,6 +234,7 @@ module tb_framing;
         end
       end
     end
+    item_valid <= 1'b0;
   end
 
   // ===========================================================================
