@@ -398,7 +398,8 @@ module mlh_hist_dma
     end
   end
 
-  assign o_awvalid = awvalid_r;
+  // gated by the reset, so the port is low before the first reset edge
+  assign o_awvalid = awvalid_r && i_rst_n;
   assign o_awid    = awid_r;
   assign o_awaddr  = awaddr_r;
   assign o_awlen   = awlen_r;
@@ -462,7 +463,8 @@ module mlh_hist_dma
     end
   end
 
-  assign o_wvalid = wvalid_r;
+  // gated by the reset, so the port is low before the first reset edge
+  assign o_wvalid = wvalid_r && i_rst_n;
   assign o_wdata  = wdata_r;
   assign o_wstrb  = wstrb_r;
   assign o_wlast  = wlast_r;
@@ -530,7 +532,8 @@ module mlh_hist_dma
     end
   end
 
-  assign o_bready = bready_r;
+  // gated by the reset, so the port is low before the first reset edge
+  assign o_bready = bready_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -483,7 +483,8 @@ module mlh_out_fmt
     end
   end
 
-  assign o_tvalid = tvalid_r;
+  // gated by the reset, so the port is low before the first reset edge
+  assign o_tvalid = tvalid_r && i_rst_n;
   assign o_tdata  = tdata_r;
   assign o_tlast  = tlast_r;
 

@@ -284,7 +284,8 @@ module mlh_regs
     end
   end
 
-  assign o_pready   = ready_r;
+  // gated by the reset, so the port is low before the first reset edge
+  assign o_pready   = ready_r && i_rst_n;
   assign o_pslverr  = slverr_r;
   assign o_prdata   = rdata_r;
 
