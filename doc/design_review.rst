@@ -48,9 +48,8 @@ The faults of the first review are given in the table below.
        so the next coarse pass changed the row being read out.
      - All per-pixel pass state is kept per half.
      - ``rt_two_pass``, ``bm_edges``, ``acc_saturate``, ``acc_random``,
-       ``top_dr02_halves``. The top-level test has out-of-window traffic in
-       both rows but no threshold discards, because the reference model does
-       not predict them.
+       ``top_dr02_halves``, ``top_dr02_discards`` (threshold discards in
+       both rows under the full scoreboard), the random rows
    * - DR-3
      - high
      - Two maxima of one broad return were both kept, so the ambient went
@@ -64,14 +63,13 @@ The faults of the first review are given in the table below.
        denominator was known.
      - The zoom table holds the unscaled coarse sum and coarse denominator,
        and the lane scales them at readout.
-     - ``pu_dr4``. No top-level test exists, because the reference model does
-       not predict fine live counts.
+     - ``pu_dr4``, ``top_dr04_fine_discards``
    * - DR-5
      - medium
      - One error queue served two rows in flight.
      - Two queues by row parity, and the formatter drains only its row's.
-     - ``of_next_row_err``, ``top_dr05_error_rows``, formal job
-       ``framing`` (property ``p_err_watch``, bounded)
+     - ``of_next_row_err``, ``top_dr05_error_rows``, the random rows, formal
+       job ``framing`` (error-event group by induction at 2 and 4 pixels)
    * - DR-6
      - high
      - A commit during the fine pass changed the settings of the row in
@@ -92,7 +90,11 @@ The faults of the first review are given in the table below.
      - After an error the DMA issues no address, completes every issued burst
        with strobes low, collects every response, then releases readout.
      - ``dma_slverr_first``, ``dma_decerr_first``, ``dma_slverr_mid``,
-       ``dma_decerr_mid``, ``dma_err_late``, ``top_dr08_dma_error``
+       ``dma_decerr_mid``, ``dma_err_late``, ``dma_err_next_row``,
+       ``dma_decerr_next``, ``top_dr08_dma_error``, ``top_dr08_next_row``.
+       A response that returned after the next row of the same parity had
+       started its dump stopped that row instead. Each burst now carries its
+       row in its write ID, and an error stops only its own row's dump.
    * - DR-9
      - medium
      - One parity fault was counted both as a parity error and as a segment
@@ -132,8 +134,11 @@ The faults of the first review are given in the table below.
        first-bin echo wrapped the range.
      - The parabola falls back to the centroid, and a negative time is
        clamped to zero with a flag.
-     - ``rg_directed``, ``rg_random``, ``top_dr14_clamp``. The top-level test
-       covers the clamp only.
+     - ``rg_directed``, ``rg_random``, ``lm_directed``, ``top_dr14_clamp``,
+       ``top_dr14_plateau``. With the peak at the lowest bin of the largest
+       value, a plateau inside a window gives a positive denominator and the
+       vertex half a bin on. A zero denominator arises only at bin 0
+       through the padding, and both cases are tested.
    * - DR-15
      - high
      - Found after the first units ran. With two single-port sub-banks per
@@ -223,8 +228,8 @@ The six cases of the second reading are given in the table below.
 Integration
 ===========
 
-The two faults found when the units first ran together are given in the
-table below.
+The faults found when the units ran together, and later under the full
+scoreboard and the measurements, are given in the table below.
 
 .. list-table:: Integration
    :header-rows: 1
@@ -243,7 +248,8 @@ table below.
        (855 events in one test).
      - A bank queue takes every head that targets it in the same cycle while
        it has room for all ports.
-     - ``top_dither_edges``, ``top_edge_bins``, ``top_meas_b512_w0_s16``
+     - ``top_dither_edges``, ``top_edge_bins``, ``top_dr15_flat``,
+       ``top_meas_b512_w0_s16``
    * - IN-2
      - medium
      - Events of every pixel of a bank at the same bin fell in one sub-bank,
@@ -253,6 +259,45 @@ table below.
      - ``acc_rate`` and ``acc_rate_small`` (flat return at 1.000 updates a
        cycle, with the spread over the sub-banks checked), ``acc_random``,
        ``bm_random``, ``ro_order``
+
+   * - IN-3
+     - medium
+     - With an ambient of zero the threshold was zero, so a placed fine
+       window with no counts reported an echo of zero signal.
+     - A programmable minimum signal count (``MIN_SIGNAL``, at least one,
+       refused at zero by a commit rule) is added to the fine echo test.
+     - ``pk_empty``, ``top_empty_window``
+   * - IN-4
+     - high
+     - Accuracy missed 99% at 2 ns (97.73%) and 8 ns (98.25%). The single
+       fine seed per window counted the coarse bins between the window start
+       and the candidate's bin twice and never left the dead span, which
+       moved the peak by 0.3 to 1 bin in live-clamped pixels. The accuracy
+       script also took window starts from the events, which was wrong for
+       sparse windows.
+     - Fixed with DR-16, and the script takes the windows from the zoom
+       placement of the model. The measurement rows now set 16 SPADs and
+       the sensor's dead span, as the scene has.
+     - ``make measure`` (100% at every point, at least 1,018 echoes each)
+   * - IN-5
+     - medium
+     - More than seven stray strobes waiting lost error events silently, and
+       a later stray could overwrite the parity of an earlier one.
+     - Strays wait as a count of up to 15 for each parity, take turns with
+       invalid shots, and an event that finds no place is counted as lost in
+       its row's trailer and in ``ERR_DROPPED``. Every place an error event
+       can wait is listed in the errors section with what happens when it
+       fills.
+     - ``seq_errors``, ``top_err_strays``, ``of_err_overflow``
+   * - IN-6
+     - medium
+     - From a random start state ``o_fire`` was high at the first clock edge
+       in reset, and the stream, AXI and APB handshake outputs could be high
+       before the first reset edge.
+     - These outputs are gated by ``i_rst_n``, so they are low from the
+       start of reset.
+     - ``top_apb_first``, ``top_stall`` and ``top_reset_mid`` from random
+       start states, ``make gls`` (reset from unknown state)
 
 Accumulator specification
 =========================

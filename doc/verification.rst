@@ -401,21 +401,13 @@ cannot measure does. The figures are taken from the ports as follows.
    Accuracy         share of echoes within a quarter fine bin of the model      99%
    ===============  ==========================================================  ==========
 
-Known failures
---------------
-
-The tests below fail or cannot measure. Each stays in the list, marked
-known.
-
-.. table:: Known failures
-
-   ==========================  ==============================================================
-   Test                        Reason
-   ==========================  ==============================================================
-   ``top_meas_b512_w1_s1024``  1,024 shots at 400 kHz need millions of cycles at this load,
-                               so the run ends on the watchdog and nothing is measured
-   ``top_meas_b246_w3_s1024``  as above
-   ==========================  ==============================================================
+The measurement points run from ``dv/tests/measure/measure.list`` by ``make
+measure``: 512 coarse bins of 1 ns with fine bins of 62.5 ps and 500 ps, 512
+bins of 2 ns with 125 ps, 246 bins of 8 ns with 500 ps, and 128 bins of
+1 ns at 1 MHz, each at 16 and 1,024 shots, two rows a point with four
+targets a pixel, a 64-event burst on one pixel and the stream stalled 25% of
+cycles. The 16-shot points also run in ``make test``. The watchdog of each
+point is sized to its shot count.
 
 Not predicted
 -------------
