@@ -183,7 +183,7 @@ equiv-run-%: | $(BUILD)
 # -----------------------------------------------------------------------------
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
-GLS_BUILD   := +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
+GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
 GLS_TEST    := +define+MLH_TEST_ROW +define+MLH_SMALL
 
 gls: | $(BUILD)
@@ -204,14 +204,22 @@ FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
 formal: | $(BUILD)
 	@test -n "$(FORMAL_JOBS)" || { echo "no formal job found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.rc
 	@for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  if sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
+	  ( sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
+	    echo $$? > $(BUILD)/formal/$$name.rc ) & \
+	done; wait; \
+	status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  if [ "$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null)" = 0 ]; then \
 	    echo "formal: $$job passed"; \
 	  else \
-	    tail -20 $(BUILD)/formal/$$name.log; echo "formal: $$job FAILED"; exit 1; \
+	    tail -20 $(BUILD)/formal/$$name.log; echo "formal: $$job FAILED"; status=1; \
 	  fi; \
-	done
+	done; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # One-line RTL faults, each on a copy against its catching test

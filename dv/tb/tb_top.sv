@@ -211,6 +211,8 @@ module tb_top;
 
   mlh_tb_watchdog u_watchdog (.i_clk(clk));
 
+`ifndef MLH_GLS
+  // cover points read block internals, which a netlist does not keep
   mlh_tb_cover #(
       .NUM_PORTS(NUM_PORTS)
   ) u_cover (
@@ -239,6 +241,7 @@ module tb_top;
       .i_meas_ready(dut.meas_ready),
       .i_meas      (dut.meas)
   );
+`endif
 
   mlh_tb_pin_log #(
       .NUM_PORTS(NUM_PORTS)
