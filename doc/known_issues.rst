@@ -94,9 +94,10 @@ target that measured it.
        reset cycles passed in a run outside the make target.
    * - Gate-level ``top_row_small``
      - not finished
-     - ``make gls``. On the small netlist of the current RTL the test was
-       stopped after 42 minutes without a result. It passed on the netlist of
-       the previous landing's RTL in under 7 minutes. The cause (a slow run,
+     - ``make gls``. On the small netlist of this landing's RTL the test
+       gave no result in two runs, one stopped after 42 minutes and one still
+       running after 26, where it passed on the netlist of the previous
+       landing's RTL in under 7 minutes. The cause (a slow run,
        an unknown value that locks a loop, or a hang) is not traced. The
        check from unknown state passes: every control output is known during
        and after reset.
