@@ -1079,6 +1079,18 @@ module tb_top;
     check_rows();
   endtask
 
+  // one row in which threshold 0 refuses every pixel-shot
+  task automatic run_refused_row();
+    quick_cfg(128, 0, 16);
+    cfg.queue_threshold = 0;
+    cfg.shot_period     = cfg.retire_time;
+    default_scene(0.0004, 10.0);
+    expect_clean = 1'b0;
+    check_dumps  = 1'b0;
+    apply_reset(8);
+    run_rows(1);
+  endtask
+
   task automatic first_access_after_reset();
     // setup phase in the last reset cycle, access phase from the first cycle after
     logic [31:0] id;
@@ -1388,14 +1400,7 @@ module tb_top;
 `elsif MLH_TEST_ALL_OVERFLOW
     // threshold 0 refuses every pixel-shot, so every record is empty
     test_name = "top_all_overflow";
-    quick_cfg(128, 0, 16);
-    cfg.queue_threshold = 0;
-    cfg.shot_period     = cfg.retire_time;
-    default_scene(0.0004, 10.0);
-    expect_clean = 1'b0;
-    check_dumps  = 1'b0;
-    apply_reset(8);
-    run_rows(1);
+    run_refused_row();
     begin
       for (int p = 0; p < NUM_PIXELS; p++) begin
         logic [127:0] b0;
@@ -1976,14 +1981,7 @@ module tb_top;
 `elsif MLH_TEST_LANE_ERR
     // every pixel-shot refused, so every pixel has D = 0 in both passes
     test_name = "top_lane_zero_denom";
-    quick_cfg(128, 0, 16);
-    cfg.queue_threshold = 0;
-    cfg.shot_period     = cfg.retire_time;
-    default_scene(0.0004, 10.0);
-    expect_clean = 1'b0;
-    check_dumps  = 1'b0;
-    apply_reset(8);
-    run_rows(1);
+    run_refused_row();
     begin
       int first;
       int sent;
