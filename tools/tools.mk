@@ -39,10 +39,12 @@ SYNTH_CMD      = gatesyn $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(SYNTH_THR
                  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
                  --same-polarity --reset i_rst_n
 
-# whole block with each unit kept, for the per-unit counts
+# whole block with each unit kept, for the per-unit counts and the timing
+# estimate of each unit; the dont-use list and options of SYNTH_CMD are
+# repeated in the script
 # $(1) top, $(2) parameters NAME=VALUE, $(3) kept modules, $(4) output stem
-synth_block = $(SYNTH_CMD) --top $(1) $(addprefix -G,$(2)) $(addprefix --keep ,$(3)) \
-              --sdc syn/constraints.sdc --stat $(4)_stat.txt -o $(4).v -f $(RTL_LIST) > $(4).log 2>&1
+synth_block = SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth_block.tcl $(1) $(4) syn/constraints.sdc \
+              $(RTL_LIST) "$(3)" "$(2)" $(SYNTH_LIBS) > $(4).log 2>&1
 
 # one unit, flat, with the stages that guide the equivalence proof
 # $(1) top, $(2) parameters NAME=VALUE, $(3) output folder
