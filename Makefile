@@ -86,11 +86,22 @@ SYNTH_KEEP := mlh_regs mlh_shot_seq mlh_event_rx mlh_time_corr mlh_router mlh_ev
 LARGE_BUILD := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 SMALL_BUILD := NUM_PIXELS=32 NUM_PORTS=2 NUM_ECHOES=2
 
+SYNTH_BUILDS ?= large small
+SYNTH_PARAMS_large := $(LARGE_BUILD)
+SYNTH_PARAMS_small := $(SMALL_BUILD)
+
+# UNIT=name synthesizes one layout unit alone, flat, with its layout parameters
+ifneq ($(UNIT),)
 synth: | $(BUILD)
 	mkdir -p $(SYNTH_DIR)
-	$(call synth_block,$(TOP),$(LARGE_BUILD),$(SYNTH_KEEP),$(SYNTH_DIR)/mlh_top_large)
-	$(call synth_block,$(TOP),$(SMALL_BUILD),$(SYNTH_KEEP),$(SYNTH_DIR)/mlh_top_small)
-	python3 syn/read_reports.py synth $(SYNTH_DIR)/mlh_top_large $(SYNTH_DIR)/mlh_top_small
+	$(call synth_block,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),,$(SYNTH_DIR)/$(UNIT))
+	python3 syn/read_reports.py synth $(SYNTH_DIR)/$(UNIT)
+else
+synth: | $(BUILD)
+	mkdir -p $(SYNTH_DIR)
+	$(foreach build,$(SYNTH_BUILDS),$(call synth_block,$(TOP),$(SYNTH_PARAMS_$(build)),$(SYNTH_KEEP),$(SYNTH_DIR)/mlh_top_$(build)) && ) true
+	python3 syn/read_reports.py synth $(addprefix $(SYNTH_DIR)/mlh_top_,$(SYNTH_BUILDS))
+endif
 
 # -----------------------------------------------------------------------------
 # Layout of each unit, equivalence of the routed netlists, outside CI

@@ -24,6 +24,9 @@ SIGNOFF = re.compile(r'^(setup|hold) (\w+) (-?[\d.]+)$|^(routed_nets|unrouted_ne
 CLOCK_NOTE = re.compile(r'\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); '
                         r'the clock of (\d+) ps is (met with|missed by) (\d+) ps')
 CORNERS = ('WC', 'BC')
+LATEST_NOTE = re.compile(r'\[FLOW-046\] the latest path runs from (\S+) to (\S+?),? ')
+ESTIMATE_MODULE = re.compile(r'^Module (\S+): period')
+ESTIMATE_PATH = re.compile(r'^Path from (\S+) to (\S+): starts at .* slack (-?[\d.]+)$')
 
 
 class ReportError(Exception):
@@ -66,7 +69,7 @@ def parse_stat(path):
             current['leaf'][cell.group(3)] = int(cell.group(1))
             continue
         raise ReportError(f'{path}:{number}: not understood: {line!r}')
-    if 'design hierarchy' not in modules:
+    if len(modules) > 1 and 'design hierarchy' not in modules:
         raise ReportError(f'{path}: no design hierarchy section')
     return modules
 
@@ -97,12 +100,16 @@ def unit_name(module):
 def read_synth(stem):
     modules = parse_stat(stem + '_stat.txt')
     note = None
+    latest = None
     for line in read_lines(stem + '.log'):
         if 'ERROR' in line or '[SDC-002]' in line:
             raise ReportError(f'{stem}.log: {line}')
         found = CLOCK_NOTE.search(line)
         if found:
             note = found
+        found = LATEST_NOTE.search(line)
+        if found:
+            latest = found
     if note is None:
         raise ReportError(f'{stem}.log: no FLOW-040 summary')
     tops = [m for m in modules if m != 'design hierarchy'
@@ -124,17 +131,44 @@ def read_synth(stem):
         entry[0] += count
         for index in range(3):
             entry[index + 1] += count * figures[index]
-    hierarchy = sum(modules['design hierarchy']['leaf'].values())
+    hierarchy = sum(modules.get('design hierarchy', modules[top])['leaf'].values())
     if hierarchy != whole[0]:
         raise ReportError(f'{stem}_stat.txt: units sum to {whole[0]} cells, hierarchy has {hierarchy}')
     slack = int(note.group(6)) * (1 if note.group(5) == 'met with' else -1)
     print(f'{stem}: {whole[0]} cells, {whole[1]} flops, {whole[2]} macros, '
           f'slack estimate {slack} ps at {note.group(4)} ps')
+    if latest is None:
+        raise ReportError(f'{stem}.log: no FLOW-046 latest path')
+    print(f'  latest path {latest.group(1)} -> {latest.group(2)}')
     print(f'  {"unit":18s} {"copies":>6s} {"cells":>9s} {"flops":>8s} {"macros":>6s}')
     for name in sorted(units, key=lambda n: -units[n][1]):
         copies, cells, flops, macros = units[name]
         print(f'  {name:18s} {copies:6d} {cells:9d} {flops:8d} {macros:6d}')
     print(f'  {"top level glue":18s} {1:6d} {own[0]:9d} {own[1]:8d} {own[2]:6d}')
+    print(f'  {"module":18s} {"worst slack estimate (ps), path":s}')
+    for module, (worst, start, end) in read_estimate(stem + '_estimate.txt').items():
+        print(f'  {module:18s} {worst:9.1f}  {start} -> {end}')
+
+
+def read_estimate(path):
+    """Worst path of each module in the estimate report."""
+    worst = {}
+    module = None
+    for number, line in enumerate(read_lines(path), 1):
+        head = ESTIMATE_MODULE.match(line)
+        if head:
+            module = head.group(1)
+            continue
+        found = ESTIMATE_PATH.match(line)
+        if found:
+            if module is None:
+                raise ReportError(f'{path}:{number}: path before the first module')
+            slack = float(found.group(3))
+            if module not in worst or slack < worst[module][0]:
+                worst[module] = (slack, found.group(1), found.group(2))
+    if not worst:
+        raise ReportError(f'{path}: no paths')
+    return worst
 
 
 # -----------------------------------------------------------------------------
