@@ -24,7 +24,7 @@ SIGNOFF = re.compile(r'^(setup|hold) (\w+) (-?[\d.]+)$|^(routed_nets|unrouted_ne
 CLOCK_NOTE = re.compile(r'\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); '
                         r'the clock of (\d+) ps is (met with|missed by) (\d+) ps')
 CORNERS = ('WC', 'BC')
-LATEST_NOTE = re.compile(r'\[FLOW-046\] the latest path runs from (\S+) to (\S+?),? ')
+LATEST_NOTE = re.compile(r'\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]? ')
 ESTIMATE_MODULE = re.compile(r'^Module (\S+): period')
 ESTIMATE_PATH = re.compile(r'^Path from (\S+) to (\S+): starts at .* slack (-?[\d.]+)$')
 
