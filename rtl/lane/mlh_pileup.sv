@@ -74,6 +74,20 @@ module mlh_pileup
     pix_ctx_t   ctx;
   } in_entry_t;
 
+  // row settings in the form the lane uses
+  typedef struct packed {
+    logic [SPAN_W-1:0]     coarse_span;
+    logic [SPAN_W-1:0]     fine_span;
+    logic [2:0]            coarse_spads_log2;
+    logic [2:0]            fine_spads_log2;
+    logic [2:0]            shift_cs;           // coarse bin is 2^shift_cs steps
+    logic [3:0]            word_shift;         // record word is 2^word_shift steps
+    logic signed [V_W-1:0] dead_steps;
+    logic signed [V_W-1:0] odd_dead_steps;     // dead span less one fine bin
+    logic signed [V_W-1:0] v_step;
+    logic                  fine_whole;         // no fine dead span
+  } lane_set_t;
+
   // fields of one item, carried to the output
   typedef struct packed {
     logic [NB-1:0][BIN_W-1:0] raw;
@@ -155,7 +169,8 @@ module mlh_pileup
   // Item configuration
   // ---------------------------------------------------------------------------
   lane_item_t               head;
-  row_cfg_t                 cfg;
+  lane_set_t   [       1:0] set_r;
+  lane_set_t                set;
   zoom_pixel_t              zoom;
   logic                     fine;
   logic                     pixel_first;
@@ -163,24 +178,59 @@ module mlh_pileup
   logic        [       2:0] spads_log2;
 
   assign head        = buf_head.item;
-  assign cfg         = i_row_cfg[head.ctx.parity];
+  assign set         = set_r[head.ctx.parity];
   assign zoom        = i_zoom[head.ctx.parity][head.lpix[PIX_W-1:0]];
   assign fine        = (head.ctx.pass == PASS_FINE);
   assign pixel_first = head.first && (!fine || head.window == '0);
 
-  always_comb begin
-    if (fine) begin
-      span       = SPAN_W'(cfg.fine_dead_span);
-      spads_log2 = cfg.fine_spads_log2;
-    end else begin
-      span       = (cfg.coarse_dead_span > COARSE_BINS_W'(DEAD_MAX)) ? SPAN_W'(DEAD_MAX)
-                                                                      : SPAN_W'(cfg.coarse_dead_span);
-      spads_log2 = cfg.coarse_spads_log2;
+  function automatic lane_set_t lane_set(
+      input logic [COARSE_BINS_W-1:0] coarse_dead_span,
+      input logic [FINE_BINS_W-1:0] fine_dead_span, input logic [SPADS_LOG_W-1:0] coarse_spads_log2,
+      input logic [SPADS_LOG_W-1:0] fine_spads_log2, input logic [1:0] coarse_width,
+      input logic [1:0] fine_width);
+    lane_set_t result;
+    logic [3:0] fine_shift;
+    fine_shift               = 4'(fine_width);
+    result.coarse_span       = SPAN_W'(coarse_dead_span);
+    result.fine_span         = SPAN_W'(fine_dead_span);
+    result.coarse_spads_log2 = coarse_spads_log2;
+    result.fine_spads_log2   = fine_spads_log2;
+    result.shift_cs          = 3'd4 + 3'(coarse_width);
+    result.word_shift        = 4'd5 + 4'(coarse_width);
+    result.dead_steps        = V_W'(fine_dead_span) <<< fine_shift;
+    result.odd_dead_steps    = result.dead_steps - (V_W'(1) <<< fine_shift);
+    result.v_step            = V_W'(2) <<< fine_shift;
+    result.fine_whole        = (fine_dead_span == '0);
+    if (coarse_dead_span > COARSE_BINS_W'(DEAD_MAX)) begin
+      result.coarse_span = SPAN_W'(DEAD_MAX);
     end
-    if (spads_log2 > 3'(MAX_SPADS)) begin
-      spads_log2 = 3'(MAX_SPADS);
+    if (coarse_spads_log2 > 3'(MAX_SPADS)) begin
+      result.coarse_spads_log2 = 3'(MAX_SPADS);
+    end
+    if (fine_spads_log2 > 3'(MAX_SPADS)) begin
+      result.fine_spads_log2 = 3'(MAX_SPADS);
+    end
+    return result;
+  endfunction
+
+  // The row settings are registered, because they come from the register
+  // file across the block. A row set changes only at the start of its row,
+  // long before the first item of that row reaches the lane.
+  always_ff @(posedge i_clk) begin
+    for (int parity = 0; parity < 2; parity++) begin
+      set_r[parity] <= lane_set(
+          i_row_cfg[parity].coarse_dead_span,
+          i_row_cfg[parity].fine_dead_span,
+          i_row_cfg[parity].coarse_spads_log2,
+          i_row_cfg[parity].fine_spads_log2,
+          i_row_cfg[parity].coarse_width,
+          i_row_cfg[parity].fine_width
+      );
     end
   end
+
+  assign span       = fine ? set.fine_span : set.coarse_span;
+  assign spads_log2 = fine ? set.fine_spads_log2 : set.coarse_spads_log2;
 
   // ---------------------------------------------------------------------------
   // Dead-span sums
@@ -313,7 +363,6 @@ module mlh_pileup
   logic        [           2:0] shift_cs;  // coarse bin is 2^shift_cs steps
   logic        [           3:0] word_shift;  // record word is 2^word_shift steps
   logic        [   STAMP_W-1:0] u_first;
-  logic        [           3:0] fine_shift;
   logic        [   STAMP_W-1:0] win_start;
   logic                         win_valid;
   logic                         win_head;
@@ -343,15 +392,14 @@ module mlh_pileup
   bin_pos_t    [        NB-1:0] pos_now;
   rec_word_t   [           1:0] pair_now;
 
-  assign shift_cs   = 3'd4 + 3'(cfg.coarse_width);
-  assign word_shift = 4'd5 + 4'(cfg.coarse_width);
-  assign fine_shift = 4'(cfg.fine_width);
+  assign shift_cs   = set.shift_cs;
+  assign word_shift = set.word_shift;
   assign win_start  = zoom.windows[head.window].start;
   assign win_valid  = zoom.windows[head.window].valid;
   assign win_head   = !buf_empty && fine && head.first;
-  assign dead_steps = V_W'(cfg.fine_dead_span) <<< fine_shift;
+  assign dead_steps = set.dead_steps;
   assign v_first    = $signed({3'd0, win_start}) - dead_steps;
-  assign v_step     = V_W'(2) <<< fine_shift;
+  assign v_step     = set.v_step;
   assign word_start = REC_WORD_W'(win_start >> word_shift);
 
   // the head may leave unless it is a used window still being primed
@@ -405,10 +453,10 @@ module mlh_pileup
     return pos;
   endfunction
 
-  assign u_even      = clip_start(v_even_r, s_r, cfg.fine_dead_span == '0);
-  assign u_odd       = clip_start(v_odd_r, s_r, cfg.fine_dead_span == '0);
+  assign u_even      = clip_start(v_even_r, s_r, set.fine_whole);
+  assign u_odd       = clip_start(v_odd_r, s_r, set.fine_whole);
   assign m_low       = REC_WORD_W'(u_even >> word_shift);
-  assign u_first     = clip_start(v_even_r, s_r, cfg.fine_dead_span == '0);
+  assign u_first     = clip_start(v_even_r, s_r, set.fine_whole);
   assign cache_shift = buf_pop && fine && !zero_r && !head.first && (m_low != m_cache_r);
   assign pair_now    = cache_shift ? cache_r[2:1] : cache_r[1:0];
   assign pos_now[0]  = position(u_even, m_low, shift_cs);
@@ -485,7 +533,7 @@ module mlh_pileup
       s_r       <= win_start;
       m_start_r <= word_start;
       v_even_r  <= v_first;
-      v_odd_r   <= v_first + (V_W'(1) <<< fine_shift);
+      v_odd_r   <= $signed({3'd0, win_start}) - set.odd_dead_steps;
     end
     if (prime_busy_r && prime_step_r == 3'd1) begin
       m_first_r <= REC_WORD_W'(u_first >> word_shift);
@@ -762,19 +810,21 @@ module mlh_pileup
   end
 
   // The clamp flag waits for the reciprocal. The product h x S is formed
-  // from the carried bin in the stage before it is used.
+  // from the carried bin in the stage before it is used, and S is read from
+  // the pixel record one stage earlier, to keep the record select out of the
+  // multiply.
   logic   [RECIP_LAT-1:0][NB-1:0] clamp_pipe_r;
   carry_t                         at_product;
-  logic   [         15:0]         product_spads;
+  logic   [         15:0]         product_spads_r;
 
-  assign at_product    = carry_r[ST_PQ_P-2];
-  assign product_spads = pixel_r[at_product.slot].spads;
+  assign at_product = carry_r[ST_PQ_P-2];
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      clamp_pipe_r <= {clamp_pipe_r[RECIP_LAT-2:0], clamp_r};
+      clamp_pipe_r    <= {clamp_pipe_r[RECIP_LAT-2:0], clamp_r};
+      product_spads_r <= pixel_r[carry_r[ST_PQ_P-3].slot].spads;
       for (int b = 0; b < NB; b++) begin
-        product_r[b] <= at_product.raw[b] * product_spads[14:0];
+        product_r[b] <= at_product.raw[b] * product_spads_r[14:0];
       end
     end
   end
@@ -883,7 +933,7 @@ module mlh_pileup
   logic unused_bits;
 
   assign unused_bits = ^{
-    cfg, zoom, at_live, at_out, at_product, live_pixel, out_pixel, product_spads, rho_wide, seed_round,
+    i_row_cfg, set, zoom, at_live, at_out, at_product, live_pixel, out_pixel, product_spads_r, rho_wide, seed_round,
     buf_level, ram_sel_r
   };
 
