@@ -6,10 +6,9 @@ the raw bins of the readout two at a time, applies the Coates correction and
 hands corrected bins to the peak detector. It uses the configuration of the
 item's own row parity, ``row_cfg[ctx.parity]``, and in a fine pass the zoom
 table ``zoom[ctx.parity][lpix]``. The fields of ``row_cfg`` are registered in
-the unit before use, so a change of a row set takes effect for items that
-leave the input buffer from the second cycle after the change. A row set
-changes only at the start of its row, long before the items of that row reach
-the lane.
+the unit before use, so an item that leaves the input buffer in the cycle in
+which its row set changes still sees the previous set. A row set changes only
+at the start of its row, long before the items of that row reach the lane.
 
 Handshake and order
 -------------------
