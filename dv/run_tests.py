@@ -51,13 +51,14 @@ def parse(path, only, verilator=None):
                 words = words[:-1]
             name, top, dut, filelist, bench = words[:5]
             defines = [w for w in words[5:] if w.startswith('+define+')]
-            seeds = [w for w in words[5:] if not w.startswith('+define+')]
+            plusargs = [w for w in words[5:] if w.startswith('+') and not w.startswith('+define+')]
+            seeds = [w for w in words[5:] if not w.startswith('+')]
             if only and not any(name.startswith(o) for o in only):
                 continue
             for seed in seeds:
                 tests.append(dict(name=name, top=top, dut=dut, filelist=filelist,
                                   tb=bench, seed=seed, known=known,
-                                  defines=' '.join(defines)))
+                                  defines=' '.join(defines), plusargs=' '.join(plusargs)))
     return tests
 
 
@@ -117,6 +118,7 @@ def verilator_build(test, folder, timeout, coverage=False, optimize='-O0'):
 
 def verilator_args(test, data=None):
     args = [f"+verilator+seed+{test['seed']}", '+verilator+rand+reset+2']
+    args += test.get('plusargs', '').split()
     if data:
         args.append(f'+verilator+coverage+file+{data}')
     return args
