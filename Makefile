@@ -184,7 +184,7 @@ equiv-run-%: | $(BUILD)
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
 GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
-GLS_TEST    := +define+MLH_TEST_ROW +define+MLH_SMALL
+GLS_TEST    := +define+MLH_SMALL +test=row
 
 gls: | $(BUILD)
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }

@@ -281,6 +281,7 @@ module tb_top;
   bit            expect_clean = 1'b1;
   bit            check_dumps = 1'b1;
   string         test_name = "top";
+  string         test_selected;
   longint        fire_cycles         [$];
   int            fire_dithers        [$];
 
@@ -936,18 +937,21 @@ module tb_top;
   // ===========================================================================
   // Fine-pass seeds of the lanes
   // ===========================================================================
-`ifdef MLH_TEST_DR16
-  // corrected bins of every fine item, taken at the pile-up outputs
+`ifndef MLH_GLS
+  // corrected bins of every fine item, taken at the pile-up outputs of a test
+  // that asks for them
   typedef struct {
     int                  bank;
     mlh_pkg::cbin_item_t item;
   } lane_probe_t;
 
-  lane_probe_t lane_probes[$];
+  lane_probe_t lane_probes        [$];
+  bit          probe_lanes = 1'b0;
 
   for (genvar bank = 0; bank < 8; bank++) begin : g_lane_probe
     always @(posedge clk) begin
-      if (rst_n && dut.g_lane[bank].u_pileup.o_valid && dut.g_lane[bank].u_pileup.i_ready
+      if (rst_n && probe_lanes && dut.g_lane[bank].u_pileup.o_valid
+          && dut.g_lane[bank].u_pileup.i_ready
           && dut.g_lane[bank].u_pileup.o_item.ctx.pass == mlh_pkg::PASS_FINE)
         lane_probes.push_back('{bank, dut.g_lane[bank].u_pileup.o_item});
     end
@@ -1113,6 +1117,7 @@ module tb_top;
   // ===========================================================================
   mlh_tb_rng rand_rng;
   int        rand_seed = 0;
+  int        draw_seed = 0;
 
   function automatic int pick(int lo, int hi);
     return rand_rng.range(lo, hi);
@@ -1300,14 +1305,10 @@ module tb_top;
     wait_packets(count);
   endtask
 
-  initial begin
-    rst_n = 1'b0;
-    u_watchdog.limit = 400_000;
-    u_sensor.enable = 1'b1;
-    repeat (1) @(posedge clk);
-    wait (cfg != null);
-
-`ifdef MLH_TEST_ROW
+  // ===========================================================================
+  // Tests by name
+  // ===========================================================================
+  task automatic test_row();
     test_name = "top_row";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
@@ -1315,13 +1316,17 @@ module tb_top;
     repeat (4) @(posedge clk);
     run_rows(1);
     measure_latency(0);
-`elsif MLH_TEST_ROWS_OVERLAP
+  endtask
+
+  task automatic test_rows_overlap();
     test_name = "top_rows_overlap";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
     apply_reset(8);
     run_rows(3);
-`elsif MLH_TEST_STALL
+  endtask
+
+  task automatic test_stall();
     test_name = "top_stall";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
@@ -1330,7 +1335,9 @@ module tb_top;
     u_axi.w_ready_percent  = 70;
     apply_reset(8);
     run_rows(2);
-`elsif MLH_TEST_HITS
+  endtask
+
+  task automatic test_hits();
     // burst of one event a step, so consecutive events share coarse bins
     test_name = "top_hits";
     quick_cfg(128, 0, 16);
@@ -1341,7 +1348,9 @@ module tb_top;
     cfg.shot_period = cfg.retire_time;
     apply_reset(8);
     run_rows(1);
-`elsif MLH_TEST_DITHER_EDGES
+  endtask
+
+  task automatic test_dither_edges();
     // targets at the window ends, so dither moves events across them
     test_name = "top_dither_edges";
     quick_cfg(128, 0, 16);
@@ -1352,7 +1361,9 @@ module tb_top;
     end
     apply_reset(8);
     run_rows(1);
-`elsif MLH_TEST_EDGE_BINS
+  endtask
+
+  task automatic test_edge_bins();
     test_name = "top_edge_bins";
     quick_cfg(128, 0, 16);
     default_scene(0.0002, 0.0);
@@ -1362,7 +1373,9 @@ module tb_top;
     end
     apply_reset(8);
     run_rows(1);
-`elsif MLH_TEST_SATURATE
+  endtask
+
+  task automatic test_saturate();
     // 64 events a shot in one 8 ns bin reach 4,095 within the pass
     test_name = "top_saturate";
     quick_cfg(128, 3, 72);
@@ -1373,7 +1386,9 @@ module tb_top;
     cfg.shot_period = cfg.retire_time;
     apply_reset(8);
     run_rows(1);
-`elsif MLH_TEST_SHADOW
+  endtask
+
+  task automatic test_shadow();
     // commit lands while the first row fires, the second row takes it
     test_name = "top_shadow";
     quick_cfg(128, 0, 16);
@@ -1397,7 +1412,9 @@ module tb_top;
       check(commit_row == 1, $sformatf("commit taken by row %0d, row 1 expected", commit_row));
     end
     check_rows();
-`elsif MLH_TEST_ALL_OVERFLOW
+  endtask
+
+  task automatic test_all_overflow();
     // threshold 0 refuses every pixel-shot, so every record is empty
     test_name = "top_all_overflow";
     run_refused_row();
@@ -1412,7 +1429,9 @@ module tb_top;
               "pixel %0d flags 0x%02h, no_denom and discarded expected", p, b1[111:104]));
       end
     end
-`elsif MLH_TEST_RESET_MID
+  endtask
+
+  task automatic test_reset_mid();
     test_name = "top_reset_mid";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
@@ -1429,14 +1448,18 @@ module tb_top;
     u_sensor.sent.delete();
     fire_cycles.delete();
     run_rows(1);
-`elsif MLH_TEST_APB_FIRST
+  endtask
+
+  task automatic test_apb_first();
     test_name = "top_apb_first";
     first_access_after_reset();
     u_apb.read_check(REG_BUILD, {8'd0, 8'd96, 1'b0, 3'(NUM_ECHOES), 4'(NUM_PORTS), 8'(NUM_PIXELS)});
     u_apb.read_check(REG_ROW_TIMING, 32'h04000708);
     // statistics, interrupts and status of a block that has not run
     check_rows();
-`elsif MLH_TEST_DR01
+  endtask
+
+  task automatic test_dr01();
     // longest legal coarse range, largest dither and reference delay, echoes
     // and a burst in the last coarse bin
     test_name = "top_dr01_retire";
@@ -1447,7 +1470,7 @@ module tb_top;
     cfg.shot_period = cfg.retire_time / 4;
     default_scene(0.0002, 0.0);
     for (int p = 0; p < NUM_PIXELS; p++)
-    u_sensor.scene.add_target(p, real'(cfg.coarse_range() - 40), 3.0);
+      u_sensor.scene.add_target(p, real'(cfg.coarse_range() - 40), 3.0);
     u_sensor.scene.burst_pixel = 2;
     u_sensor.scene.burst_start = cfg.coarse_range() - 70;
     u_sensor.scene.burst_every = 1;
@@ -1467,14 +1490,18 @@ module tb_top;
       check(rules == 32'(bad.rules(NUM_ECHOES)), $sformatf(
             "COMMIT_RULES 0x%03h, rules 0x%03h broken", rules, bad.rules(NUM_ECHOES)));
     end
-`elsif MLH_TEST_DR02
+  endtask
+
+  task automatic test_dr02();
     // out-of-window traffic in C(r+1) while R(r) is read out
     test_name = "top_dr02_halves";
     quick_cfg(128, 0, 16);
     default_scene(0.0015, 3.0);
     apply_reset(8);
     run_rows(3);
-`elsif MLH_TEST_DR03
+  endtask
+
+  task automatic test_dr03();
     // flat-topped return and eight strong returns with the widest template
     test_name = "top_dr03_suppression";
     quick_cfg(128, 0, 16);
@@ -1488,7 +1515,9 @@ module tb_top;
     run_rows(1);
     check(pixel_flags(0, 2) [FLAG_FALLBACK], "pixel with eight returns has no ambient fallback");
     check(record_beat(0, 1, 1) [127:112] < 16'h0100, "flat-topped return gives a large ambient");
-`elsif MLH_TEST_DR05
+  endtask
+
+  task automatic test_dr05();
     // invalid shot and stray strobe in C(r+1) while R(r) is sent
     test_name = "top_dr05_error_rows";
     quick_cfg(128, 0, 16);
@@ -1501,7 +1530,9 @@ module tb_top;
     check(error_records(0, 2, 1) == 0, "invalid shot of row 1 reported in row 0");
     check(error_records(1, 2, 1) == 1, $sformatf(
           "%0d invalid-shot records in row 1, 1 expected", error_records(1, 2, 1)));
-`elsif MLH_TEST_DR06
+  endtask
+
+  task automatic test_dr06();
     test_name = "top_dr06_shadow";
     quick_cfg(128, 0, 16);
     default_scene(0.0004, 3.0);
@@ -1524,7 +1555,9 @@ module tb_top;
       check(commit_row == 1, $sformatf("commit taken by row %0d, row 1 expected", commit_row));
     end
     check_rows();
-`elsif MLH_TEST_DR07
+  endtask
+
+  task automatic test_dr07();
     // port 1 down and relocked inside the coarse pass
     test_name = "top_dr07_port_down";
     quick_cfg(128, 0, 16);
@@ -1554,7 +1587,9 @@ module tb_top;
             "pixel %0d of a live port has a link flag", p));
     end
     check_rows();
-`elsif MLH_TEST_DR08
+  endtask
+
+  task automatic test_dr08();
     // error responses on the first outstanding burst and in mid-dump
     test_name = "top_dr08_dma_error";
     quick_cfg(128, 0, 16);
@@ -1586,7 +1621,9 @@ module tb_top;
       check(status[6], "DMA_ERROR interrupt status not set");
     end
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
-`elsif MLH_TEST_DR08_NEXT_ROW
+  endtask
+
+  task automatic test_dr08_next_row();
     // The error response of row 0's last fine burst is held until row 2, the
     // next row of parity 0, has three coarse bursts issued. Only row 0 stops,
     // so row 2's dump completes, and its record names row 0.
@@ -1638,7 +1675,9 @@ module tb_top;
       check(dma_errors == 1, $sformatf("DMA_ERRORS %0d", dma_errors));
     end
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
-`elsif MLH_TEST_STRAYS
+  endtask
+
+  task automatic test_strays();
     // Twenty stray strobes back to back before the run wait for row 0's packet.
     // The queue of parity 0 holds 16, and every other one is counted lost.
     test_name = "top_err_strays";
@@ -1669,7 +1708,9 @@ module tb_top;
       u_apb.read(REG_IRQ_STATUS, status);
       check(status[5], "ERR_OVERFLOW interrupt status not set");
     end
-`elsif MLH_TEST_DR09
+  endtask
+
+  task automatic test_dr09();
     // one fault of each class on each half, counted once in its class
     test_name = "top_dr09_link_classes";
     quick_cfg(128, 0, 16);
@@ -1712,7 +1753,9 @@ module tb_top;
       check(single == 1 && multi == 1, $sformatf(
             "PRBS counts single %0d multi %0d, 1 and 1 injected", single, multi));
     end
-`elsif MLH_TEST_DR12
+  endtask
+
+  task automatic test_dr12();
     test_name = "top_dr12_spads16";
     quick_cfg(128, 0, 16);
     cfg.coarse_spads_log2 = 4;
@@ -1722,7 +1765,9 @@ module tb_top;
     apply_reset(8);
     run_rows(1);
     measure_accuracy(0, 1'b0);
-`elsif MLH_TEST_DR13
+  endtask
+
+  task automatic test_dr13();
     // a 64-event burst every shot for 1,024 shots stays inside the field
     test_name = "top_dr13_intensity";
     quick_cfg(128, 0, 1024);
@@ -1749,7 +1794,9 @@ module tb_top;
       check(e.intensity >= 64 * 64, $sformatf(
             "burst intensity %0d below 64 counts a shot", e.intensity));
     end
-`elsif MLH_TEST_DR14
+  endtask
+
+  task automatic test_dr14();
     // echo in the first fine bin with the largest walk entry clamps at zero
     test_name = "top_dr14_clamp";
     quick_cfg(128, 0, 16);
@@ -1766,7 +1813,9 @@ module tb_top;
         check(e.clamped && e.range_mm == 0, $sformatf(
               "pixel %0d echo range %0d clamped %0d", p, e.range_mm, e.clamped));
     end
-`elsif MLH_TEST_DR02_DISCARDS
+  endtask
+
+  task automatic test_dr02_discards();
     // every pixel-shot of row 1 refused while row 0 is read out, both rows
     // against the model, then row 2 back to the default threshold
     test_name = "top_dr02_discards";
@@ -1796,7 +1845,9 @@ module tb_top;
       check(!pixel_flags(0, p) [FLAG_DISCARDED] && !pixel_flags(2, p) [FLAG_DISCARDED], $sformatf(
             "pixel %0d of row 0 or 2 flagged discarded", p));
     end
-`elsif MLH_TEST_DR04
+  endtask
+
+  task automatic test_dr04();
     // three quarters of one pixel's fine pixel-shots discarded as orphans,
     // so its fine denominator is a quarter of the coarse one
     test_name = "top_dr04_fine_discards";
@@ -1823,7 +1874,9 @@ module tb_top;
           model.rows[0].denom[1][9]
           ));
     check(pixel_flags(0, 9) [FLAG_DISCARDED], "pixel 9 not flagged discarded");
-`elsif MLH_TEST_DR15
+  endtask
+
+  task automatic test_dr15();
     // the same return time on every pixel, so every bank takes one word
     test_name = "top_dr15_flat";
     quick_cfg(128, 0, 16);
@@ -1833,7 +1886,9 @@ module tb_top;
     cfg.shot_period = cfg.retire_time;
     apply_reset(8);
     run_rows(1);
-`elsif MLH_TEST_DR16_SEED
+  endtask
+
+  task automatic test_dr16_seed();
     // a strong return just before a fine window, with the dead time of one
     // SPAD reaching into the window
     test_name = "top_dr16_seed";
@@ -1850,7 +1905,9 @@ module tb_top;
     u_sensor.scene.dead_steps = 128;
     apply_reset(8);
     run_rows(1);
-`elsif MLH_TEST_ERR_OVERFLOW
+  endtask
+
+  task automatic test_err_overflow();
     // twenty invalid shots in one row, more error records than a queue holds
     test_name = "top_err_overflow";
     quick_cfg(128, 0, 16);
@@ -1862,7 +1919,9 @@ module tb_top;
     run_rows(1);
     check(stat_seen[STAT_ERR_DROPPED] == 4, $sformatf(
           "%0d error records lost, 4 intended", stat_seen[STAT_ERR_DROPPED]));
-`elsif MLH_TEST_DR14_PLATEAU
+  endtask
+
+  task automatic test_dr14_plateau();
     // A 64-step burst every shot with one SPAD and whole-window dead spans:
     // the coarse seed alone exceeds the fine live count, so every fine bin
     // of the window clamps, the filtered values are equal and the parabola
@@ -1898,11 +1957,14 @@ module tb_top;
             e.y_next
             ));
     end
-`elsif MLH_TEST_RANDOM
+  endtask
+
+  task automatic test_random();
     // a random legal row set, scene, faults and backpressure for each seed
-    test_name = $sformatf("top_rand_%0d", `MLH_RAND_SEED);
-    rand_rng  = new(64'h7a3d_5eed_0000_0000 + `MLH_RAND_SEED);
-    u_sensor.reseed(64'h5eed_5a11_0000_0000 + `MLH_RAND_SEED);
+    if (!$value$plusargs("rand_seed=%d", draw_seed)) $fatal(1, "test random needs +rand_seed=N");
+    test_name = $sformatf("top_rand_%0d", draw_seed);
+    rand_rng  = new(64'h7a3d_5eed_0000_0000 + draw_seed);
+    u_sensor.reseed(64'h5eed_5a11_0000_0000 + draw_seed);
     expect_clean = 1'b0;
     u_monitor.check_contract = 1'b0;
     u_sink.stall_percent = pick(0, 50);
@@ -1922,7 +1984,7 @@ module tb_top;
     apply_reset(8);
 
     // reset in mid-traffic, then an access in the first cycle after it
-    if (`MLH_RAND_SEED % 4 == 3) begin
+    if (draw_seed % 4 == 3) begin
       cfg = draw_cfg();
       random_scene(cfg, cfg);
       start_run(1);
@@ -1939,7 +2001,7 @@ module tb_top;
     end
 
     // a PRBS run, pattern words instead of events, single and multi-bit words
-    if (`MLH_RAND_SEED % 5 == 2) begin
+    if (draw_seed % 5 == 2) begin
       u_apb.write(REG_GLB_LINK, 32'h0020_0801);
       u_sensor.enable = 1'b0;
       repeat (4) @(posedge clk);
@@ -1958,10 +2020,14 @@ module tb_top;
     end
     random_apb_probes();
     check_rows();
-`elsif MLH_TEST_DR16
+  endtask
+
+`ifndef MLH_GLS
+  task automatic test_dr16();
     // a strong return 6 ns before a weaker one, inside the dead span of the
     // weaker one's fine window
-    test_name = "top_dr16_seed_leave";
+    test_name   = "top_dr16_seed_leave";
+    probe_lanes = 1'b1;
     quick_cfg(128, 0, 64);
     cfg.coarse_spads_log2 = 4;
     cfg.fine_spads_log2   = 4;
@@ -1978,7 +2044,14 @@ module tb_top;
     apply_reset(8);
     run_rows(1);
     check_fine_correction(model.rows[0]);
-`elsif MLH_TEST_LANE_ERR
+  endtask
+`else
+  task automatic test_dr16();
+    $fatal(1, "test dr16 reads block internals, which a netlist does not keep");
+  endtask
+`endif
+
+  task automatic test_lane_err();
     // every pixel-shot refused, so every pixel has D = 0 in both passes
     test_name = "top_lane_zero_denom";
     run_refused_row();
@@ -2014,7 +2087,9 @@ module tb_top;
         seen[key] = 1'b1;
       end
     end
-`elsif MLH_TEST_EMPTY_WINDOW
+  endtask
+
+  task automatic test_empty_window();
     // no ambient, targets on even pixels only: an odd pixel's window has no
     // counts and must not report an echo
     test_name = "top_empty_window";
@@ -2043,7 +2118,17 @@ module tb_top;
       check(rules == 32'(1 << 12), $sformatf("COMMIT_RULES 0x%04h, MIN_SIGNAL rule expected", rules
             ));
     end
-`elsif MLH_TEST_MEAS
+  endtask
+
+  // a measurement setting from the plusargs, required where it has no default
+  function automatic int meas_setting(string name, int fallback = -1);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    if (fallback < 0) $fatal(1, "test meas needs +%s=N", name);
+    return fallback;
+  endfunction
+
+  task automatic test_meas();
     // throughput, zoom and row latency and accuracy over one or more rows
     begin
       int    rows_run;
@@ -2054,47 +2139,45 @@ module tb_top;
       real   row_worst;
       int    photon_seed;
       string measure_name;
-      photon_seed = 0;
-      rows_run = 1;
-      targets = 1;
-      period = 1125;
-`ifdef MLH_MEAS_ROWS
-      rows_run = `MLH_MEAS_ROWS;
-`endif
-`ifdef MLH_MEAS_TARGETS
-      targets = `MLH_MEAS_TARGETS;
-`endif
-`ifdef MLH_MEAS_PERIOD
-      period = `MLH_MEAS_PERIOD;
-`endif
-      test_name = $sformatf("top_meas_b%0d_w%0d", `MLH_MEAS_BINS, `MLH_MEAS_WIDTH);
-      if (`MLH_MEAS_FINE_WIDTH != `MLH_MEAS_WIDTH)
-        test_name = $sformatf("%s_f%0d", test_name, `MLH_MEAS_FINE_WIDTH);
+      int    bin_count;
+      int    bin_width;
+      int    shot_count;
+      int    fine_bin_width;
+      photon_seed    = 0;
+      bin_count      = meas_setting("meas_bins");
+      bin_width      = meas_setting("meas_width");
+      shot_count     = meas_setting("meas_shots");
+      fine_bin_width = meas_setting("meas_fine_width");
+      rows_run       = meas_setting("meas_rows", 1);
+      targets        = meas_setting("meas_targets", 1);
+      period         = meas_setting("meas_period", 1125);
+      test_name      = $sformatf("top_meas_b%0d_w%0d", bin_count, bin_width);
+      if (fine_bin_width != bin_width) test_name = $sformatf("%s_f%0d", test_name, fine_bin_width);
       if (period != 1125) test_name = $sformatf("%s_p%0d", test_name, period);
-      test_name = $sformatf("%s_s%0d", test_name, `MLH_MEAS_SHOTS);
-      quick_cfg(`MLH_MEAS_BINS, `MLH_MEAS_WIDTH, `MLH_MEAS_SHOTS);
+      test_name = $sformatf("%s_s%0d", test_name, shot_count);
+      quick_cfg(bin_count, bin_width, shot_count);
       cfg.fine_bins = 64;
-      cfg.fine_width = `MLH_MEAS_FINE_WIDTH;
+      cfg.fine_width = fine_bin_width;
       // pile-up correction for the 16 SPADs a pixel of the scene
       cfg.coarse_spads_log2 = 4;
       cfg.fine_spads_log2 = 4;
-`ifdef MLH_MEAS_COARSE_DUMP
-      test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
-      cfg.dump_coarse = 1'b1;
-`else
-      cfg.dump_coarse = 1'b0;
-`endif
+      if ($test$plusargs("meas_coarse_dump")) begin
+        test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
+        cfg.dump_coarse = 1'b1;
+      end else begin
+        cfg.dump_coarse = 1'b0;
+      end
       // 8 tags in flight bound the shot rate at one shot an eighth retire time
       cfg.shot_period = period;
       if (cfg.retire_time > 8 * cfg.shot_period) cfg.shot_period = cfg.retire_time / 8 + 1;
 
       // six signal photons a shot split over the targets, two ambient a gate
       default_scene(0.0, 6.0);
-`ifdef MLH_MEAS_RESEED
-      // photons drawn from the test seed, so seeds add independent echoes
-      photon_seed = $urandom;
-      u_sensor.reseed(longint'(photon_seed));
-`endif
+      if ($test$plusargs("meas_reseed")) begin
+        // photons drawn from the test seed, so seeds add independent echoes
+        photon_seed = $urandom;
+        u_sensor.reseed(longint'(photon_seed));
+      end
       range = cfg.coarse_range();
       for (int p = 0; p < NUM_PIXELS && targets > 1; p++) begin
         u_sensor.scene.targets[p].delete();
@@ -2176,10 +2259,54 @@ module tb_top;
       measure($sformatf("%s_events_dropped", test_name), real'(dropped), "events", 0.0, 1'b1);
       $display("%s: %0d events sent in %0d shots", test_name, received, u_laser.shots.size());
     end
-`else
-    $error("no test selected");
-    errors++;
-`endif
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    u_watchdog.limit = 400_000;
+    u_sensor.enable = 1'b1;
+    repeat (1) @(posedge clk);
+    wait (cfg != null);
+
+    if (!$value$plusargs("test=%s", test_selected)) $fatal(1, "no test named, +test=NAME expected");
+    case (test_selected)
+      "row":           test_row();
+      "rows_overlap":  test_rows_overlap();
+      "stall":         test_stall();
+      "hits":          test_hits();
+      "dither_edges":  test_dither_edges();
+      "edge_bins":     test_edge_bins();
+      "saturate":      test_saturate();
+      "shadow":        test_shadow();
+      "all_overflow":  test_all_overflow();
+      "reset_mid":     test_reset_mid();
+      "apb_first":     test_apb_first();
+      "dr01":          test_dr01();
+      "dr02":          test_dr02();
+      "dr03":          test_dr03();
+      "dr05":          test_dr05();
+      "dr06":          test_dr06();
+      "dr07":          test_dr07();
+      "dr08":          test_dr08();
+      "dr08_next_row": test_dr08_next_row();
+      "strays":        test_strays();
+      "dr09":          test_dr09();
+      "dr12":          test_dr12();
+      "dr13":          test_dr13();
+      "dr14":          test_dr14();
+      "dr02_discards": test_dr02_discards();
+      "dr04":          test_dr04();
+      "dr15":          test_dr15();
+      "dr16_seed":     test_dr16_seed();
+      "err_overflow":  test_err_overflow();
+      "dr14_plateau":  test_dr14_plateau();
+      "random":        test_random();
+      "dr16":          test_dr16();
+      "lane_err":      test_lane_err();
+      "empty_window":  test_empty_window();
+      "meas":          test_meas();
+      default:         $fatal(1, "unknown test '%s'", test_selected);
+    endcase
 
     errors += u_apb.failures + u_sink.protocol_errors + u_axi.protocol_errors;
     if (u_monitor.check_contract) errors += u_monitor.contract_errors;
@@ -2189,3 +2316,4 @@ module tb_top;
   end
 
 endmodule
+
