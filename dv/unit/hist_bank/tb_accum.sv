@@ -646,29 +646,34 @@ module tb_accum;
   // Cycles of o_sat against acceptance on a saturated word of an idle bank: a
   // lone update reads (three cycles), an update right behind it merges into the
   // sum stage (two cycles), one two cycles behind merges into the buffer.
-  task automatic drive_one(input hupdate_t u);
-    upd_valid[0] <= 1'b1;
-    upd[0]       <= u;
-    @(posedge clk);
-    upd_valid[0] <= 1'b0;
-  endtask
-
   localparam int SAT_OFFSETS[5] = '{0, 20, 21, 40, 42};  // acceptance cycles
   localparam int SAT_DELAYS[5] = '{3, 3, 2, 3, 2};  // acceptance to o_sat
+  localparam int SAT_SPAN = 43;
 
+  // The valid is written once a cycle and counted by the task's own edges.
+  // Two writes of it at one edge (low, then high for the update right behind)
+  // kept the first in Verilator, so the back-to-back update was never sent.
   task automatic sat_timing();
     hupdate_t u = make_update(12 % PPB, 70, 0, 0, PASS_COARSE, 0);
     longint   start;
+    int       next;
     direct_bank0 = 1'b1;
     accept_log.delete();
     sat_log.delete();
+    upd[0] <= u;
     @(posedge clk);
     start = cycle;
-    foreach (SAT_OFFSETS[idx]) begin
-      while (cycle < start + SAT_OFFSETS[idx]) @(posedge clk);
-      drive_one(u);
+    next  = 0;
+    for (int step = 0; step <= SAT_SPAN; step++) begin
+      if (next < $size(SAT_OFFSETS) && step == SAT_OFFSETS[next]) begin
+        upd_valid[0] <= 1'b1;
+        next++;
+      end else begin
+        upd_valid[0] <= 1'b0;
+      end
+      @(posedge clk);
     end
-    repeat (12) @(posedge clk);
+    repeat (11) @(posedge clk);
     direct_bank0 = 1'b0;
     if (accept_log.size() != 5 || sat_log.size() != 5) begin
       $error("saturation timing: %0d accepted, %0d losses reported", accept_log.size(),
