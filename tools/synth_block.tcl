@@ -35,6 +35,11 @@ set_design_rules -same_polarity
 read_sdc $sdc
 set_thread_count $::env(SYNTH_THREADS)
 
+# Each stage is built for 80% of the period. At the full period the tool
+# sizes every stage down until its own estimate has almost no time left,
+# which the wires of the whole die then exceed; the fifth left free is for
+# layout, and the clock itself is unchanged.
+set_layout_estimate -figures {aim 0.8}
 synthesize
 report_estimate -path_count 4 > ${stem}_estimate.txt
 report_checks -path_count 2000 -group_path_count 2000 -format end > ${stem}_paths.txt
