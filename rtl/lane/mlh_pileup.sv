@@ -236,9 +236,14 @@ module mlh_pileup
   // Dead-span sums
   // ---------------------------------------------------------------------------
   // history[k] holds the bin k places before the even bin of the head word.
+  // Inside a block the bins that leave the span are picked by the span of
+  // the block, registered at its first item, so that the wide select does
+  // not wait for the head of the buffer. A first item sees an empty history.
   logic [   DEAD_MAX:1][ BIN_W-1:0] history_r;
   logic [   SEED_W-1:0]             running_r;
+  logic [   SPAN_W-1:0]             block_span_r;
   logic [2**SPAN_W-1:0][ BIN_W-1:0] reach;  // zero above the history
+  logic [2**SPAN_W-1:0][ BIN_W-1:0] held;  // history, zero above it
   logic [       NB-1:0][ BIN_W-1:0] counts;
   logic [    BIN_W-1:0]             leave_even;
   logic [    BIN_W-1:0]             leave_odd;
@@ -251,19 +256,25 @@ module mlh_pileup
       counts[b] = head.bin_ok[b] ? head.counts[b] : '0;
     end
     reach[0] = counts[0];
+    held[0]  = '0;
     for (int k = 1; k <= DEAD_MAX; k++) begin
       reach[k] = head.first ? '0 : history_r[k];
+      held[k]  = history_r[k];
     end
     for (int k = DEAD_MAX + 1; k < 2 ** SPAN_W; k++) begin
       reach[k] = '0;
+      held[k]  = '0;
     end
     running_now = head.first ? '0 : running_r;
-    if (span == '0) begin
+    if (head.first) begin
+      leave_even = '0;
+      leave_odd  = (span == SPAN_W'(1)) ? counts[0] : '0;
+    end else if (block_span_r == '0) begin
       leave_even = '0;
       leave_odd  = '0;
     end else begin
-      leave_even = reach[span];
-      leave_odd  = reach[span-1'b1];
+      leave_even = held[block_span_r];
+      leave_odd  = (block_span_r == SPAN_W'(1)) ? counts[0] : held[block_span_r-1'b1];
     end
     dead[0]     = running_now;
     dead[1]     = running_now + SEED_W'(counts[0]) - SEED_W'(leave_even);
@@ -271,6 +282,9 @@ module mlh_pileup
   end
 
   always_ff @(posedge i_clk) begin
+    if (buf_pop && head.first) begin
+      block_span_r <= span;
+    end
     if (buf_pop) begin
       running_r    <= running_nxt;
       history_r[1] <= counts[1];
@@ -957,6 +971,9 @@ module mlh_pileup
   a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> o_ready)
     else $error("item pushed while not ready");
+  a_block_span : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_pop && !head.first |-> span == block_span_r)
+    else $error("dead span changed inside a block");
   a_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(o_item))
     else $error("output changed under backpressure");
