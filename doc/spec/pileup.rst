@@ -7,8 +7,10 @@ hands corrected bins to the peak detector. It uses the configuration of the
 item's own row parity, ``row_cfg[ctx.parity]``, and in a fine pass the zoom
 table ``zoom[ctx.parity][lpix]``. The fields of ``row_cfg`` are registered in
 the unit before use, so an item that leaves the input buffer in the cycle in
-which its row set changes still sees the previous set. A row set changes only
-at the start of its row, long before the items of that row reach the lane.
+which its row set changes still sees the previous set, and all items of a
+coarse pixel or a fine window use the dead span that the first of them saw.
+A row set changes only at the start of its row, long before the items of that
+row reach the lane.
 
 Handshake and order
 -------------------
