@@ -25,7 +25,7 @@ CLOCK_NOTE = re.compile(r'\[FLOW-040\] (\d+) cells, (\d+) of them registers, are
                         r'the clock of (\d+) ps is (met with|missed by) (\d+) ps')
 CORNERS = ('WC', 'BC')
 LATEST_NOTE = re.compile(r'\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]? ')
-ESTIMATE_MODULE = re.compile(r'^Module (\S+): period')
+ESTIMATE_MODULE = re.compile(r'^Module (\S+): period [\d.]+, of which the aim leaves ([\d.]+) unused')
 ESTIMATE_PATH = re.compile(r'^Path from (\S+) to (\S+): starts at .* slack (-?[\d.]+)$')
 
 
@@ -145,25 +145,30 @@ def read_synth(stem):
         copies, cells, flops, macros = units[name]
         print(f'  {name:18s} {copies:6d} {cells:9d} {flops:8d} {macros:6d}')
     print(f'  {"top level glue":18s} {1:6d} {own[0]:9d} {own[1]:8d} {own[2]:6d}')
-    print(f'  {"module":18s} {"worst slack estimate (ps), path":s}')
+    print(f'  {"module":18s} worst path, slack estimate at the clock (ps)')
     for module, (worst, start, end) in read_estimate(stem + '_estimate.txt').items():
         print(f'  {module:18s} {worst:9.1f}  {start} -> {end}')
 
 
 def read_estimate(path):
-    """Worst path of each module in the estimate report."""
+    """Worst path of each module in the estimate report, with its slack at
+    the clock rather than at the aim."""
     worst = {}
     module = None
     for number, line in enumerate(read_lines(path), 1):
-        head = ESTIMATE_MODULE.match(line)
-        if head:
+        if line.startswith('Module '):
+            head = ESTIMATE_MODULE.match(line)
+            if not head:
+                raise ReportError(f'{path}:{number}: not understood: {line!r}')
             module = head.group(1)
+            unused = float(head.group(2))
             continue
         found = ESTIMATE_PATH.match(line)
         if found:
             if module is None:
                 raise ReportError(f'{path}:{number}: path before the first module')
-            slack = float(found.group(3))
+            # slack against the aim, plus the share of the period it leaves free
+            slack = float(found.group(3)) + unused
             if module not in worst or slack < worst[module][0]:
                 worst[module] = (slack, found.group(1), found.group(2))
     if not worst:
