@@ -720,9 +720,12 @@ module mlh_pileup
   logic [RECIP_Q_W-1:0] coarse_q;
   logic [RECIP_L_W-1:0] coarse_shift;
 
+  // The zoom entry of a row is unwritten until its zoom decision, so a coarse
+  // item takes a denominator of one. Its seeds are zero, but an unknown
+  // denominator would still reach the seed products at gate level.
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      coarse_denom_r <= (zoom.coarse_denom == '0) ? SHOTS_W'(1) : zoom.coarse_denom;
+      coarse_denom_r <= (!fine || zoom.coarse_denom == '0) ? SHOTS_W'(1) : zoom.coarse_denom;
     end
   end
 
@@ -993,6 +996,9 @@ module mlh_pileup
   a_prime_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     prime_busy_r |-> !buf_pop)
     else $error("window start left the buffer while its words were read");
+  a_coarse_denom : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enable && !fine |=> coarse_denom_r == SHOTS_W'(1))
+    else $error("coarse item took a denominator from the zoom table");
   a_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop && pixel_first |-> !slot_busy)
     else $error("pixel record overwritten while an item of its pixel is in flight");
