@@ -15,8 +15,10 @@ import re
 import subprocess
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-ROOT = os.path.dirname(os.path.dirname(HERE))
+import table
+
+HERE = table.HERE
+ROOT = table.ROOT
 
 SBY = """[options]
 mode prove
@@ -39,22 +41,16 @@ harness.sv
 
 def main():
     ident = sys.argv[1]
-    with open(os.path.join(HERE, 'mutants.tsv')) as handle:
-        rows = [l.rstrip('\n').split('\t') for l in handle if l.strip()][1:]
-    row = [r for r in rows if r[0] == ident]
+    row = [r for r in table.rows() if r['ident'] == ident]
     if not row:
         sys.exit(f'{ident}: no such row')
-    _, _, path, number, old, new, _ = row[0]
+    row = row[0]
+    path, number = row['path'], row['number']
     harness = os.path.join(HERE, 'equiv', f'{ident}.sv')
-    with open(os.path.join(ROOT, path)) as handle:
-        lines = handle.readlines()
-    places = [i for i, line in enumerate(lines) if line.strip() == old]
-    if not places:
-        sys.exit(f'{ident}: line gone')
-    index = min(places, key=lambda i: abs(i - (int(number) - 1)))
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + new + '\n'
-    text = ''.join(lines)
+    try:
+        text, number = table.faulty_text(row)
+    except table.LineError as error:
+        sys.exit(f'{ident}: {error}')
     module = re.search(r'^module\s+(\w+)', text, re.M).group(1)
     text = re.sub(rf'^module\s+{module}\b', f'module {module}_fault', text, flags=re.M)
     with open(harness) as handle:
