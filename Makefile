@@ -222,10 +222,11 @@ formal: | $(BUILD)
 	exit $$status
 
 # -----------------------------------------------------------------------------
-# One-line RTL faults, each on a copy against its catching test
+# One-line RTL faults, each on a copy against its catching test, and the
+# equivalence proofs of the survivors (MUTANTS="M17 M29" for some rows)
 # -----------------------------------------------------------------------------
 mutants: | $(BUILD)
-	BUILD_DIR=$(BUILD)/mutants python3 dv/mutants/run.py
+	BUILD_DIR=$(abspath $(BUILD))/mutants python3 dv/mutants/run.py $(MUTANTS)
 
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL in Verilator

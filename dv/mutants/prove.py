@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# =============================================================================
+# prove.py : proves a surviving fault equivalent with eqy
+# =============================================================================
+"""Usage: prove.py ID...
+
+Each ID must have a line in equivalent.tsv. Its fault is applied to a copy of
+rtl/, and eqy compares the module of the fault's file (one module per file,
+so the smallest module that holds the line) in the product and in the copy,
+with the parameters that the table gives for the large build. Every other
+module is read as a black box on both sides. Their source is the same in the
+two copies, so only the module that holds the fault is compared, and the
+inputs of each black box instance are compared as outputs of its parent.
+
+The module is cut at each named net, and the bits of one net are proved as
+one partition, which keeps the count of solver runs near the count of nets.
+
+A proof passes only when eqy exits 0 and reports every partition proved. A
+failed, unknown or timed-out partition, or a run that did not finish, fails.
+"""
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+import table
+
+EQY = """[gold]
+plugin -i slang
+read_slang {options} -f {gold_list}
+prep -top {module}
+memory_map
+
+[gate]
+plugin -i slang
+read_slang {options} -f {gate_list}
+prep -top {module}
+memory_map
+
+[collect {module}]
+group * \\0
+
+[strategy sat]
+use sat
+depth 2
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+"""
+
+
+def sources():
+    """RTL files of the synthesis list, in order."""
+    with open(os.path.join(table.ROOT, 'rtl/mlh.f')) as handle:
+        return [line.strip() for line in handle
+                if line.strip() and not line.strip().startswith('//')]
+
+
+def module_of(text):
+    return re.search(r'^module\s+(\w+)', text, re.M).group(1)
+
+
+def prove(row, entry, build, jobs):
+    module, parameters = entry[0], entry[1].split()
+    work = os.path.join(build, f"{row['ident']}_eqy")
+    copy = os.path.join(work, 'copy')
+    os.makedirs(work, exist_ok=True)
+
+    text, number = table.faulty_text(row)
+    found = module_of(text)
+    if found != module:
+        return False, f'the fault lies in {found}, the table names {module}'
+
+    # fault applied to a copy of rtl/ only
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(os.path.join(table.ROOT, 'rtl'), os.path.join(copy, 'rtl'))
+    with open(os.path.join(copy, row['path']), 'w') as handle:
+        handle.write(text)
+
+    # modules that the unit instantiates
+    files = sources()
+    others = set()
+    for path in files:
+        with open(os.path.join(table.ROOT, path)) as handle:
+            others.update(re.findall(r'^module\s+(\w+)', handle.read(), re.M))
+    used = set(re.findall(r'^\s*(\w+)\s*(?:#|\w+\s*\()', text, re.M))
+    others = (others & used) - {module}
+    options = ' '.join([f'--blackboxed-module {name}' for name in sorted(others)]
+                       + [f'-G {p}' for p in parameters] + [f'--top {module}'])
+    for side, root in (('gold', table.ROOT), ('gate', copy)):
+        with open(os.path.join(work, f'{side}.f'), 'w') as handle:
+            handle.write(''.join(os.path.join(root, path) + '\n' for path in files))
+    config = os.path.join(work, 'fault.eqy')
+    with open(config, 'w') as handle:
+        handle.write(EQY.format(options=options, module=module,
+                                gold_list=os.path.join(work, 'gold.f'),
+                                gate_list=os.path.join(work, 'gate.f')))
+
+    proof = os.path.join(work, 'proof')
+    proc = subprocess.run(['eqy', '-f', '-j', str(jobs), '-d', proof, config],
+                          capture_output=True, text=True, env=dict(os.environ, TMPDIR='/tmp'))
+    with open(os.path.join(work, 'eqy.log'), 'w') as handle:
+        handle.write(proc.stdout + proc.stderr)
+    passed = (proc.returncode == 0 and os.path.exists(os.path.join(proof, 'PASS'))
+              and 'Successfully proved designs equivalent' in proc.stdout)
+    partitions = 0
+    if os.path.exists(os.path.join(proof, 'partition.list')):
+        with open(os.path.join(proof, 'partition.list')) as handle:
+            partitions = sum(1 for line in handle if line.strip())
+    where = f"{module} {' '.join(parameters)}, line {number}, {partitions} partitions"
+    if not passed:
+        failed = sorted(set(re.findall(r'Failed to prove equivalence of partition (\S+)', proc.stdout)))
+        detail = f"partitions not proved: {' '.join(failed)}" if failed else f'eqy exit {proc.returncode}'
+        return False, f'{where}; {detail}, see {work}/eqy.log'
+    return True, where
+
+
+def main():
+    build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/mutants'))
+    jobs = int(os.environ.get('JOBS', '2'))
+    listed = {key: value.split('\t') for key, value in table.notes('equivalent.tsv').items()}
+    by_id = {row['ident']: row for row in table.rows()}
+    code = 0
+    for ident in sys.argv[1:]:
+        if ident not in by_id or ident not in listed:
+            print(f'NOT PROVED {ident}: no such row in mutants.tsv and equivalent.tsv')
+            code = 1
+            continue
+        try:
+            passed, detail = prove(by_id[ident], listed[ident], build, jobs)
+        except table.LineError as error:
+            passed, detail = False, str(error)
+        print(f"{'PROVED' if passed else 'NOT PROVED'} {ident} {detail}")
+        code |= 0 if passed else 1
+    return code
+
+
+if __name__ == '__main__':
+    sys.exit(main())
