@@ -33,6 +33,7 @@ RANGE_SHARE = 0.99
 MIN_ECHOES = 1000
 AMBIENT_TOLERANCE = 0.10
 AMBIENT_FLOOR = 0.5
+AMBIENT_MAX = 65535 / 16.0  # largest value of the record's UQ12.4 field
 NUM_ECHOES = 4
 
 
@@ -228,6 +229,7 @@ class Tally:
         self.unplaced = 0
         self.moved = 0
         self.ambient_bad = 0
+        self.ambient_capped = 0
         self.pixels = 0
         self.lines = []
 
@@ -248,7 +250,10 @@ def check_row(row, tally):
         ambient = coarse_ambient(row, corrected)
         if pixel in row.pixels and cfg['coarse_valid'] > 0:
             seen = row.pixels[pixel][0] / 16.0
-            if abs(seen - ambient) > max(AMBIENT_TOLERANCE * ambient, AMBIENT_FLOOR):
+            # the record field saturates, so a larger ambient is compared at its maximum
+            expected = min(ambient, AMBIENT_MAX)
+            tally.ambient_capped += ambient > AMBIENT_MAX
+            if abs(seen - expected) > max(AMBIENT_TOLERANCE * expected, AMBIENT_FLOOR):
                 tally.ambient_bad += 1
                 tally.note(f'pixel {pixel} ambient: model {ambient:.3f}, seen {seen:.3f} counts a bin')
 
@@ -320,7 +325,8 @@ def report(name, tally, measure, min_echoes):
           f'{tally.no_signal} with no signal in the model, {tally.clamped} clamped or saturated, '
           f'{tally.unplaced} outside every placed window, '
           f'{tally.moved} dumped window starts unlike the placement, '
-          f'{tally.ambient_bad} ambient mismatches of {tally.pixels} pixels')
+          f'{tally.ambient_bad} ambient mismatches of {tally.pixels} pixels, '
+          f'{tally.ambient_capped} ambient beyond the field maximum')
     print(f'{name}: {tally.integer_same} of {tally.integer} echoes of the integer lane model equal the '
           f'echo slot seen, {tally.integer_extra} more echoes seen')
     if tally.unplaced or tally.ambient_bad:
