@@ -28,7 +28,7 @@ all: lint elab test
 ci: lint elab test coverage formal mutants
 
 print-tools:
-	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby yosys python3 g++ make
+	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby eqy yosys python3 g++ make
 
 # -----------------------------------------------------------------------------
 # Lint, each shipped build
