@@ -7,10 +7,10 @@
 Each ID must have a line in equivalent.tsv. Its fault is applied to a copy of
 rtl/, and eqy compares the module of the fault's file (one module per file,
 so the smallest module that holds the line) in the product and in the copy,
-with the parameters that the table gives for the large build. Every other
-module is read as a black box on both sides. Their source is the same in the
-two copies, so only the module that holds the fault is compared, and the
-inputs of each black box instance are compared as outputs of its parent.
+with the parameters that the table gives for the large build. The module is
+flattened with its submodules. Submodules are not read as black boxes,
+because a black box takes one port width for all its parameter sets and
+would cut the wider connections.
 
 The module is cut at each named net, and the bits of one net are proved as
 one partition, which keeps the count of solver runs near the count of nets.
@@ -80,16 +80,8 @@ def prove(row, entry, build, jobs):
     with open(os.path.join(copy, row['path']), 'w') as handle:
         handle.write(text)
 
-    # modules that the unit instantiates
     files = sources()
-    others = set()
-    for path in files:
-        with open(os.path.join(table.ROOT, path)) as handle:
-            others.update(re.findall(r'^module\s+(\w+)', handle.read(), re.M))
-    used = set(re.findall(r'^\s*(\w+)\s*(?:#|\w+\s*\()', text, re.M))
-    others = (others & used) - {module}
-    options = ' '.join([f'--blackboxed-module {name}' for name in sorted(others)]
-                       + [f'-G {p}' for p in parameters] + [f'--top {module}'])
+    options = ' '.join([f'-G {p}' for p in parameters] + [f'--top {module}'])
     for side, root in (('gold', table.ROOT), ('gate', copy)):
         with open(os.path.join(work, f'{side}.f'), 'w') as handle:
             handle.write(''.join(os.path.join(root, path) + '\n' for path in files))
@@ -120,7 +112,7 @@ def prove(row, entry, build, jobs):
 
 def main():
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/mutants'))
-    jobs = int(os.environ.get('JOBS', '2'))
+    jobs = int(os.environ.get('JOBS', os.cpu_count() or 2))
     listed = {key: value.split('\t') for key, value in table.notes('equivalent.tsv').items()}
     by_id = {row['ident']: row for row in table.rows()}
     code = 0
