@@ -373,7 +373,23 @@ def synthetic(path, shift, rng):
         handle.write('\n'.join(lines) + '\n')
 
 
+def saturated_ambient(seen):
+    """One pixel whose corrected ambient lies beyond the record field."""
+    row = Row()
+    row.cfg = dict(coarse_bins=128, coarse_width=0, fine_bins=32, fine_width=1, coarse_valid=1,
+                   fine_valid=1, coarse_spads_log2=0, fine_spads_log2=0, coarse_dead=0,
+                   fine_dead=0, num_taps=3, parabola=0, num_pixels=1)
+    row.coarse[0] = np.full(128, 5000.0)
+    row.pixels[0] = (seen, 0)
+    tally = Tally()
+    check_row(row, tally)
+    return tally.ambient_capped == 1 and tally.ambient_bad == 0
+
+
 def selftest(folder):
+    if not saturated_ambient(65535) or saturated_ambient(40000):
+        print('accuracy self-test failed: ambient beyond the field maximum')
+        return 1
     rng = np.random.default_rng(7)
     good = f'{folder}/accuracy_selftest_good.txt'
     bad = f'{folder}/accuracy_selftest_bad.txt'
