@@ -7,7 +7,8 @@
 Each ID must have a line in equivalent.tsv. Its fault is applied to a copy of
 rtl/, and eqy compares the module of the fault's file (one module per file,
 so the smallest module that holds the line) in the product and in the copy,
-with the parameters that the table gives for the large build. The module is
+with each parameter set that the table gives for the large build (sets are
+separated by semicolons, one for each distinct instance). The module is
 flattened with its submodules. Submodules are not read as black boxes,
 because a black box takes one port width for all its parameter sets and
 would cut the wider connections.
@@ -63,9 +64,7 @@ def module_of(text):
     return re.search(r'^module\s+(\w+)', text, re.M).group(1)
 
 
-def prove(row, entry, build, jobs):
-    module, parameters = entry[0], entry[1].split()
-    work = os.path.join(build, f"{row['ident']}_eqy")
+def prove(row, module, parameters, work, jobs):
     copy = os.path.join(work, 'copy')
     os.makedirs(work, exist_ok=True)
 
@@ -121,11 +120,17 @@ def main():
             print(f'NOT PROVED {ident}: no such row in mutants.tsv and equivalent.tsv')
             code = 1
             continue
-        try:
-            passed, detail = prove(by_id[ident], listed[ident], build, jobs)
-        except table.LineError as error:
-            passed, detail = False, str(error)
-        print(f"{'PROVED' if passed else 'NOT PROVED'} {ident} {detail}")
+        module, sets = listed[ident][0], listed[ident][1].split(';')
+        passed, details = True, []
+        for index, parameters in enumerate(sets):
+            work = os.path.join(build, f'{ident}_eqy' + (f'_{index}' if len(sets) > 1 else ''))
+            try:
+                good, detail = prove(by_id[ident], module, parameters.split(), work, jobs)
+            except table.LineError as error:
+                good, detail = False, str(error)
+            passed = passed and good
+            details.append(detail)
+        print(f"{'PROVED' if passed else 'NOT PROVED'} {ident} {'; '.join(details)}")
         code |= 0 if passed else 1
     return code
 
