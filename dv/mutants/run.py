@@ -105,6 +105,7 @@ def main():
             passed = True
             if os.path.exists(os.path.join(table.HERE, 'equiv', f'{ident}.sv')):
                 passed, detail = proof('equiv.py', ident)
+                detail = 'harness proof passed' if passed else detail
             if passed:
                 print(f'WAIVED   {ident} {kind:7s} {where} ({detail}) {waived[ident]}')
                 counts['waived'] += 1
