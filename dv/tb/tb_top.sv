@@ -868,28 +868,40 @@ module tb_top;
       bit dma_error,
       bit invalid_shot
   );
-    cp_coarse_width: coverpoint (c.coarse_width) {bins code[] = {[0 : 3]};}
-    cp_coarse_bins: coverpoint (c.coarse_bins) {
+    cp_started: coverpoint valid_coarse {bins started = {-1};}
+    cp_coarse_width: coverpoint (c.coarse_width) iff (valid_coarse >= 0) {bins code[] = {[0 : 3]};}
+    cp_coarse_bins: coverpoint (c.coarse_bins) iff (valid_coarse >= 0) {
       bins low = {[128 : 191]}; bins mid = {[192 : 447]}; bins high = {[448 : 512]};
     }
-    cp_fine_width: coverpoint (c.fine_width) {bins code[] = {[0 : 3]};}
-    cp_fine_bins: coverpoint (c.fine_bins) {bins low = {[16 : 31]}; bins high = {[32 : 64]};}
-    cp_windows: coverpoint (c.num_windows) {bins count[] = {[1 : 4]};}
-    cp_taps: coverpoint (c.num_taps) {bins count[] = {[1 : 8]};}
-    cp_spads: coverpoint (c.fine_spads_log2) {bins log2[] = {[0 : 4]};}
-    cp_threshold: coverpoint (c.queue_threshold) {bins refuse = {0}; bins admit = {[48 : 63]};}
-    cp_parabola: coverpoint (c.interp_parabola);
-    cp_shots: coverpoint (valid_coarse) {
+    cp_fine_width: coverpoint (c.fine_width) iff (valid_coarse >= 0) {bins code[] = {[0 : 3]};}
+    cp_fine_bins: coverpoint (c.fine_bins) iff (valid_coarse >= 0) {
+      bins low = {[16 : 31]}; bins high = {[32 : 64]};
+    }
+    cp_windows: coverpoint (c.num_windows) iff (valid_coarse >= 0) {bins count[] = {[1 : 4]};}
+    cp_taps: coverpoint (c.num_taps) iff (valid_coarse >= 0) {bins count[] = {[1 : 8]};}
+    cp_spads: coverpoint (c.fine_spads_log2) iff (valid_coarse >= 0) {bins log2[] = {[0 : 4]};}
+    cp_threshold: coverpoint (c.queue_threshold) iff (valid_coarse >= 0) {
+      bins refuse = {0}; bins admit = {[48 : 63]};
+    }
+    cp_parabola: coverpoint (c.interp_parabola) iff (valid_coarse >= 0);
+    cp_shots: coverpoint (valid_coarse) iff (valid_coarse >= 0) {
       bins few = {[1 : 31]}; bins many = {[32 : 1023]}; bins all = {1024};
     }
-    cp_link_fault: coverpoint (link_fault);
-    cp_port_down: coverpoint (port_down);
-    cp_dma_error: coverpoint (dma_error);
-    cp_invalid_shot: coverpoint (invalid_shot);
+    cp_link_fault: coverpoint (link_fault) iff (valid_coarse >= 0);
+    cp_port_down: coverpoint (port_down) iff (valid_coarse >= 0);
+    cp_dma_error: coverpoint (dma_error) iff (valid_coarse >= 0);
+    cp_invalid_shot: coverpoint (invalid_shot) iff (valid_coarse >= 0);
     x_widths: cross cp_coarse_width, cp_fine_width;
   endgroup
 
   row_cg row_cover = new();
+
+  // sampled once into its started bin only, see mlh_tb_cover
+  initial begin
+    mlh_row_cfg blank;
+    blank = new(NUM_PIXELS, NUM_ECHOES);
+    row_cover.sample(blank, -1, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+  end
 
   function automatic void sample_records();
     for (int r = 0; r < u_sink.packets; r++) begin
