@@ -36,7 +36,8 @@ package mlh_tb_pkg;
     INJ_SINGLE_LO,
     INJ_MULTI,
     INJ_SLIP,
-    INJ_DOWN
+    INJ_DOWN,
+    INJ_SLIP_HI
   } inject_e;
 
   // ---------------------------------------------------------------------------

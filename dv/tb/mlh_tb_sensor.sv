@@ -240,6 +240,11 @@ module mlh_tb_sensor
               seg  = 1'b1;
               data = w[15:0];
             end
+            INJ_SLIP_HI: begin
+              // the lower half is never sent, so the next upper half slips
+              seg  = 1'b0;
+              data = w[31:16];
+            end
             default: begin
               seg = 1'b0;
               data = w[31:16];
