@@ -56,11 +56,13 @@ module mlh_tb_axi_slave
   int                              max_beats = 16;
   logic      [                1:0] error_of_burst                 [int];
   // the response of burst hold_index waits until release_count bursts of ID
-  // release_id have been accepted, and responses of other IDs pass it
+  // release_id have been accepted and cycle release_cycle has come, and
+  // responses of other IDs pass it
   int                              hold_index = -1;
   int                              release_id = -1;
   int                              release_count = 0;
   int                              release_seen = 0;
+  longint                          release_cycle = 0;
   longint                          seed = 64'hae15_0000_0000_0005;
   mlh_tb_rng                       rng = new(seed);
 
@@ -123,7 +125,8 @@ module mlh_tb_axi_slave
     foreach (b_queue[k]) begin
       burst_t b;
       b = bursts[b_queue[k]];
-      if (b.index == hold_index && release_seen < release_count) blocked[b.id] = 1'b1;
+      if (b.index == hold_index && (release_seen < release_count || cycle < release_cycle))
+        blocked[b.id] = 1'b1;
       else if (!blocked[b.id]) return k;
     end
     return -1;
