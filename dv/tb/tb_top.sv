@@ -1312,6 +1312,8 @@ module tb_top;
     wait_packets(count);
   endtask
 
+  `include "tb_top_cover_tests.svh"
+
   initial begin
     rst_n = 1'b0;
     u_watchdog.limit = 400_000;
@@ -2188,6 +2190,16 @@ module tb_top;
       measure($sformatf("%s_events_dropped", test_name), real'(dropped), "events", 0.0, 1'b1);
       $display("%s: %0d events sent in %0d shots", test_name, received, u_laser.shots.size());
     end
+`elsif MLH_TEST_COVER_COMMIT
+    cover_commit_phases();
+`elsif MLH_TEST_COVER_SLIP
+    cover_slip_upper();
+`elsif MLH_TEST_COVER_BURSTS
+    cover_port_bursts();
+`elsif MLH_TEST_COVER_DMA_SLOT
+    cover_dma_same_slot();
+`elsif MLH_TEST_COVER_ROWS
+    cover_row_ends();
 `else
     $error("no test selected");
     errors++;
