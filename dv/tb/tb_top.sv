@@ -1312,7 +1312,7 @@ module tb_top;
     wait_packets(count);
   endtask
 
-  `include "tb_top_cover_tests.svh"
+  `include "dv/tb/tb_top_cover_tests.svh"
 
   initial begin
     rst_n = 1'b0;
