@@ -32,6 +32,7 @@ endtask
 task automatic cover_commit_phases();
   mlh_row_cfg        zoom_set;
   mlh_row_cfg        end_set;
+  mlh_row_cfg        end_bad;
   logic       [31:0] data;
   logic       [31:0] status;
   bit                error;
@@ -49,11 +50,14 @@ task automatic cover_commit_phases();
   zoom_set.taps       = '{1, 3, 1, 0, 0, 0, 0, 0};
   for (int p = 0; p < NUM_PIXELS; p++) zoom_set.cal[p] = (p % 5) - 2;
   for (int i = 0; i < 64; i++) zoom_set.walk[i] = 4 * i;
-  end_set                 = cfg.copy();
+  end_set                 = zoom_set.copy();
+  end_set.fine_width      = 1;
   end_set.fine_bins       = 48;
   end_set.num_taps        = 5;
   end_set.taps            = '{1, 2, 4, 2, 1, 0, 0, 0};
   end_set.interp_parabola = 1'b1;
+  end_bad                 = end_set.copy();
+  end_bad.coarse_bins     = 600;
   apply_reset(8);
   num_rows = 2;
 
@@ -77,11 +81,20 @@ task automatic cover_commit_phases();
   program_set(zoom_set);
   commit();
   zoom_commit = commit_write_cycle();
+  u_apb.transfer(1'b1, REG_ROW_PEAK, cfg.word(REG_ROW_PEAK), 4'hf, data, error);
+  check(error, "row register write while a commit is pending was not refused");
+  u_apb.transfer(1'b1, REG_CTRL, 32'(1 << CTRL_COMMIT), 4'hf, data, error);
+  check(error, "commit request while a commit is pending was not refused");
 
   // run end, after the last fine pass and before the last trailer
   wait_fires(2 * (cfg.coarse_shots + cfg.fine_shots));
   fine_end = u_pins.log.fires[2*(cfg.coarse_shots+cfg.fine_shots)-1].cycle + cfg.retire_time + 40;
   wait_until_cycle(fine_end);
+  program_set(end_bad);
+  commit(1'b1);
+  u_apb.read(REG_COMMIT_RULES, data);
+  check(data == 32'(end_bad.rules(NUM_ECHOES)), $sformatf(
+        "COMMIT_RULES 0x%04h, 0x%04h broken", data, end_bad.rules(NUM_ECHOES)));
   program_set(end_set);
   commit();
   end_commit = commit_write_cycle();
@@ -104,6 +117,13 @@ task automatic cover_commit_phases();
         end_commit,
         u_sink.beat_cycle[u_sink.beats.size()-1]
         ));
+
+  $display(
+      "%s: commits in cycle %0d (row 0 fires from %0d), %0d (coarse fires end %0d, fine fires start %0d), %0d (fine fires end %0d, last trailer %0d)",
+      test_name, wait_commit, u_pins.log.fires[0].cycle, zoom_commit,
+      u_pins.log.fires[cfg.coarse_shots-1].cycle, u_pins.log.fires[cfg.coarse_shots].cycle,
+      end_commit, u_pins.log.fires[2*(cfg.coarse_shots+cfg.fine_shots)-1].cycle,
+      u_sink.beat_cycle[u_sink.beats.size()-1]);
 
   // row 0 took the first set, row 1 the zoom set, the run end set waits
   u_apb.read(REG_COMMIT_ROW, data);
