@@ -135,8 +135,13 @@ Two parts of the event path are predicted only at the ends of their range.
 The admission threshold is predicted for 0, which refuses every pixel-shot,
 and for 48 and above, which the router section states refuses none inside the
 sensor contract. The random rows draw from these. Port overrun cannot happen
-inside the sensor contract, so the model predicts none and the overrun
-statistics, flags and interrupt are compared against zero.
+inside the sensor contract under the load that the router's queue sizing
+covers, the throughput load with one 64-event burst at a time, so the model
+predicts none and the overrun statistics, flags and interrupt are compared
+against zero. ``top_cover_port_bursts`` runs the 1 MHz worst load with a
+burst in every shot on every port in turn. Traffic that keeps the pin rules
+but exceeds that load, such as strong returns at one time on several pixels
+of one bank from different ports, is neither predicted nor used by any test.
 
 Scoreboard
 ==========
@@ -289,6 +294,22 @@ review row they cover.
                                  and pass                                                         denominator
    ``top_empty_window``          no ambient, targets on even pixels only, minimum signal count,   MIN_SIGNAL
                                  then a commit with a minimum of 0 refused
+   ``top_cover_commit_phases``   in the row wait after reset a commit taken by row 0 and a        commit in each
+                                 second request refused; in row 0's zoom decision a commit        phase
+                                 taken by row 1, a shadow write and a request refused; at the
+                                 run end a set refused by a rule and one accepted, which the
+                                 first row of the next run takes
+   ``top_cover_slip_upper``      the lower half of an event never sent, on every port, and once   upper-half slip
+                                 followed by an upper half with a parity error
+   ``top_cover_port_bursts``     1 MHz, 8 events a pixel-shot on every pixel, a 64-event burst    no overrun
+                                 in every shot on the next port and bank, stream stalled 25%
+   ``top_cover_dma_same_slot``   five rows, the write response of row 0's last coarse burst       DMA slot wait
+                                 held until row 4 has read out part of its coarse pass
+   ``top_cover_row_ends``        fifteen rows, each taking its own set by commit: every bin       row set ranges
+                                 width pair the commit rules allow, bin counts, windows, taps,
+                                 SPADS and interpolation at both ends, thresholds 0 and 63,
+                                 64 coarse shots, with a parity fault, a port down, SLVERR and
+                                 a missing strobe in the run
    ``top_meas_*``                400 kHz, 8 events a pixel-shot on average, 64-event bursts,      throughput,
                                  stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
                                  of 8 ns, with 16 and 1,024 shots                                 accuracy,
