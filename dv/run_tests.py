@@ -2,18 +2,28 @@
 # =============================================================================
 # run_tests.py : runs the test list and prints one closing line
 # =============================================================================
-"""Each line of the list is: name top dut filelist testbench seeds... [known].
+"""Each line of the list is: name top dut filelist testbench seeds...
+[+define+NAME...] [+plusarg...] [known].
+
+The defines are build options. The testbench, top, file list and defines
+form the build key, and every test of one key runs on one model. The other
+plusargs are given to each run and select the test and its settings.
 
 A test passes when the simulator exits 0 and the log holds the line
 TEST PASSED. A test marked known is a listed known issue: it runs, its
 result is printed, and it does not fail the run. A test marked
 known-verilator is a known issue in Verilator runs only.
 
-With SIM=verilator every test name is built once by Verilator and run once
-per seed, from a random initial state drawn from the seed.
+With SIM=verilator every build key is built once by Verilator, the builds
+side by side, and each test and seed runs on its model as soon as the build
+is done, from a random initial state drawn from the seed. A build that fails
+fails every test of its key. The simulator compiles and runs each test in
+one call, since its compile is a small part of a run.
 """
 import glob
+import itertools
 import os
+import queue
 import re
 import shlex
 import signal
@@ -21,18 +31,19 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+import traceback
 
 VERILATOR = os.environ.get('VERILATOR', 'verilator')
 
-# C++ at -O0 builds about four times faster than the default, and most
-# tests spend far less time running than building
+# C++ at -O0 builds about four times faster than the default, which the
+# coverage models keep; test models take VERILATOR_OPT
 VERILATOR_FLAGS = [
     '--binary', '--timing', '--assert',
     '--x-assign', 'unique', '--x-initial', 'unique', '--timescale', '1ns/1ps',
     '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-MULTIDRIVEN',
 ]
 COVERAGE_FLAGS = ['--coverage-line', '--coverage-user']
+LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_large.sh')
 
 
 def parse(path, only, verilator=None):
@@ -105,7 +116,8 @@ def verilator_build(test, folder, timeout, coverage=False, optimize='-O0'):
     and the build output."""
     os.makedirs(folder, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    flags += ['-MAKEFLAGS', f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize}']
+    flags += ['-MAKEFLAGS', f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize} '
+              f'OBJCACHE={LARGE_SOURCE}']
     cmd = [VERILATOR] + flags + ['-j', '1', '-Mdir', os.path.join(folder, 'obj'),
                                  '--top-module', test['top'], '-f', test['filelist']]
     cmd += test['defines'].split() + ([test['tb']] if test['tb'] else [])
@@ -133,49 +145,144 @@ def first_error(text):
 
 
 # -----------------------------------------------------------------------------
+# Shared builds
+# -----------------------------------------------------------------------------
+def build_key(test):
+    return (test['tb'], test['top'], test['filelist'], test['defines'])
+
+
+def build_names(keys):
+    """A folder name for each build key, from the testbench and defines."""
+    names = {}
+    taken = set()
+    for key in keys:
+        bench, top, _, defines = key
+        stem = os.path.splitext(os.path.basename(bench))[0] if bench else top
+        words = [word.split('+')[-1] for word in defines.split()]
+        name = re.sub(r'[^A-Za-z0-9_]+', '_', '_'.join([stem] + words)).lower()
+        unique = name
+        for number in itertools.count(2):
+            if unique not in taken:
+                break
+            unique = f'{name}_{number}'
+        taken.add(unique)
+        names[key] = unique
+    return names
+
+
+class Pool:
+    """Worker threads that take the job of lowest rank first, so runs of a
+    finished build go ahead of builds still waiting."""
+
+    def __init__(self, workers):
+        self.jobs = queue.PriorityQueue()
+        self.done = queue.Queue()
+        self.order = itertools.count()
+        for _ in range(workers):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, rank, tag, function, *args):
+        self.jobs.put((rank, next(self.order), tag, function, args))
+
+    def work(self):
+        while True:
+            _, _, tag, function, args = self.jobs.get()
+            try:
+                self.done.put((tag, function(*args), None))
+            except Exception:  # noqa: BLE001, reported with the job
+                self.done.put((tag, None, traceback.format_exc()))
+
+
+def run_shared(tests, workers, build, run, report, rank=None, finish=None):
+    """Builds each build key of tests once and runs every test on its model.
+
+    build(key, name, group) returns (model, output), the model None where the
+    build failed; run(test, model, output) returns a result for report(). The
+    builds start in the order of tests, runs go by rank(test), lowest first.
+    finish(key, model) follows the last run of a key."""
+    groups = {}
+    for test in tests:
+        groups.setdefault(build_key(test), []).append(test)
+    names = build_names(groups)
+    pool = Pool(workers)
+    left = {key: len(group) for key, group in groups.items()}
+    built = {}
+    for number, key in enumerate(groups):
+        pool.submit((1, number), ('build', key), build, key, names[key], groups[key])
+    outstanding = len(groups)
+    while outstanding:
+        (kind, item), value, error = pool.done.get()
+        outstanding -= 1
+        if kind == 'build':
+            built[item] = value if error is None else (None, error)
+            if built[item][0] is None:
+                named = sorted({test['name'] for test in groups[item]})
+                print(f"BUILD FAILED {names[item]}, failing {' '.join(named)}", flush=True)
+            for test in groups[item]:
+                pool.submit((0, rank(test) if rank else 0), ('run', test), run, test,
+                            *built[item])
+                outstanding += 1
+            continue
+        if error is not None:
+            value = run_error(item, error)
+        report(value)
+        key = build_key(item)
+        left[key] -= 1
+        if left[key] == 0 and finish:
+            finish(key, built[key][0])
+    return names
+
+
+def run_error(test, error):
+    return dict(test=test, ok=False, secs=0.0, log='', error=error.strip().splitlines()[-1])
+
+
+# -----------------------------------------------------------------------------
 # Runners
 # -----------------------------------------------------------------------------
+def log_path(build, test):
+    return os.path.join(build, f"{test['name']}_s{test['seed']}.log")
+
+
 def run_template(test, template, build, timeout):
-    log = os.path.join(build, f"{test['name']}_s{test['seed']}.log")
+    log = log_path(build, test)
     cmd = template.format(**test)
     start = time.time()
     code, out = call(shlex.split(cmd), log, timeout, header=cmd)
     ok = code == 0 and 'TEST PASSED' in out
-    return test, ok, time.time() - start, log
+    return dict(test=test, ok=ok, secs=time.time() - start, log=log)
 
 
-class VerilatorRunner:
-    """Builds every test name once, the first seed to arrive builds it."""
+def verilator_model(build, timeout, optimize):
+    def make(key, name, group):
+        folder = os.path.join(build, 'verilator', name)
+        binary, out = verilator_build(group[0], folder, timeout, optimize=optimize)
+        if binary is None:
+            out = f'build {name} failed\n{out}'
+        return binary, out
+    return make
 
-    def __init__(self, build, timeout):
-        self.build = build
-        self.timeout = timeout
-        self.optimize = os.environ.get('VERILATOR_OPT', '-O1')
-        self.locks = {}
-        self.binaries = {}
-        self.guard = threading.Lock()
 
-    def binary(self, test):
-        with self.guard:
-            lock = self.locks.setdefault(test['name'], threading.Lock())
-        with lock:
-            if test['name'] not in self.binaries:
-                folder = os.path.join(self.build, 'verilator', test['name'])
-                self.binaries[test['name']] = verilator_build(test, folder, self.timeout,
-                                                              optimize=self.optimize)
-            return self.binaries[test['name']]
-
-    def __call__(self, test):
-        log = os.path.join(self.build, f"{test['name']}_s{test['seed']}.log")
+def verilator_run(build, timeout):
+    def run(test, binary, out):
+        log = log_path(build, test)
         start = time.time()
-        binary, out = self.binary(test)
         if binary is None:
             with open(log, 'w') as handle:
-                handle.write(f"build of {test['name']} failed\n{out}")
-            return test, False, time.time() - start, log
-        code, out = call([binary] + verilator_args(test), log, self.timeout)
+                handle.write(out)
+            return dict(test=test, ok=False, secs=0.0, log=log)
+        code, out = call([binary] + verilator_args(test), log, timeout)
         ok = code == 0 and 'TEST PASSED' in out and '%Error' not in out
-        return test, ok, time.time() - start, log
+        return dict(test=test, ok=ok, secs=time.time() - start, log=log)
+    return run
+
+
+def long_first(test):
+    """Rank of a run, the long top-level measurements first."""
+    words = test['plusargs'].split()
+    if '+test=meas' in words or '+test=dr13' in words:
+        return 0
+    return 1 if test['top'] == 'tb_top' else 2
 
 
 # -----------------------------------------------------------------------------
@@ -191,8 +298,12 @@ def summarize(results, path):
     are also summed."""
     rows = []
     totals = {}
-    for test, ok, secs, log in results:
+    for result in results:
+        test, ok, log = result['test'], result['ok'], result['log']
         tag = f"{test['name']} seed {test['seed']}"
+        if not log or not os.path.exists(log):
+            rows.append((tag, 'test', 'failed', '', '', 'no log'))
+            continue
         with open(log, errors='replace') as handle:
             for line in handle:
                 match = MEASURE.match(line)
@@ -245,35 +356,43 @@ def main():
     if not tests:
         print('no test selected')
         return 2
-    if simulator == 'verilator':
-        runner = VerilatorRunner(build, timeout)
-    else:
-        def runner(test):
-            return run_template(test, template, build, timeout)
-
-    passed = failed = known_fail = known_pass = 0
+    for number, test in enumerate(tests):
+        test['index'] = number
+    counts = dict(passed=0, failed=0, known_fail=0, known_pass=0)
     results = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(runner, t) for t in tests]
-        for future in futures:
-            test, ok, secs, log = future.result()
-            results.append((test, ok, secs, log))
-            tag = f"{test['name']} seed {test['seed']}"
-            if test['known']:
-                state = 'PASS (known issue)' if ok else 'FAIL (known issue)'
-                known_pass += ok
-                known_fail += not ok
-            else:
-                state = 'PASS' if ok else 'FAIL'
-                passed += ok
-                failed += not ok
-            print(f'{state:20s} {tag:40s} {secs:7.1f} s  {log}', flush=True)
+
+    def report(result):
+        test, ok = result['test'], result['ok']
+        results.append(result)
+        tag = f"{test['name']} seed {test['seed']}"
+        if test['known']:
+            state = 'PASS (known issue)' if ok else 'FAIL (known issue)'
+            counts['known_pass' if ok else 'known_fail'] += 1
+        else:
+            state = 'PASS' if ok else 'FAIL'
+            counts['passed' if ok else 'failed'] += 1
+        detail = result['log'] or result.get('error', '')
+        print(f"{state:20s} {tag:40s} {result['secs']:7.1f} s  {detail}", flush=True)
+
+    if simulator == 'verilator':
+        optimize = os.environ.get('VERILATOR_OPT', '-O1')
+        tests.sort(key=lambda test: test['top'] != 'tb_top')
+        run_shared(tests, jobs, verilator_model(build, timeout, optimize),
+                   verilator_run(build, timeout), report, rank=long_first)
+    else:
+        pool = Pool(jobs)
+        for number, test in enumerate(tests):
+            pool.submit((long_first(test), number), test, run_template, test, template, build,
+                        timeout)
+        for _ in tests:
+            test, value, error = pool.done.get()
+            report(value if error is None else run_error(test, error))
     summary = os.environ.get('SUMMARY')
     if summary:
-        summarize(results, summary)
-    print(f'known issues: {known_fail} failing, {known_pass} passing')
-    print(f'{passed} passed, {failed} failed')
-    return 1 if failed else 0
+        summarize(sorted(results, key=lambda result: result['test']['index']), summary)
+    print(f"known issues: {counts['known_fail']} failing, {counts['known_pass']} passing")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts['failed'] else 0
 
 
 if __name__ == '__main__':
