@@ -18,6 +18,10 @@ A case without default has no point for the fall-through.
 Every point of a line in a generate loop or in several parameter sets
 counts once, hit when any copy was hit. Zero-count points of mlh_top in
 both builds are merged in, so logic that no test reaches still counts.
+
+Each build key (testbench, top, file list and defines) is built once, and
+every test of the key runs on that model with its own plusargs, log and
+coverage data file. Each test runs once, on the first seed of its list line.
 """
 import glob
 import json
@@ -28,11 +32,10 @@ import shutil
 import signal
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
-from run_tests import (call, first_error, parse, stop_running, verilator_args,  # noqa: E402
-                       verilator_build)
+from run_tests import (call, first_error, long_first, parse, run_shared,  # noqa: E402
+                       stop_running, verilator_args, verilator_build)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -52,36 +55,56 @@ class ReportError(Exception):
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def build_and_run(job, build, limits):
+# One model is built for each build key and every test of the key runs on it,
+# each with its own folder, log and coverage data.
+def job_files(build, job):
     folder = os.path.join(build, job['name'])
-    data = os.path.join(folder, 'coverage.dat')
-    state = os.path.join(folder, 'result.json')
+    return folder, os.path.join(folder, 'coverage.dat'), os.path.join(folder, 'result.json')
 
-    # a rerun of the report alone takes the results of an earlier run
+
+def reused(build, job):
+    """The result of an earlier run, where a rerun of the report alone asks for it."""
+    _, _, state = job_files(build, job)
     if os.environ.get('COVERAGE_REUSE') and os.path.exists(state):
         with open(state) as handle:
             return dict(job, **json.load(handle))
-    for stale in (data, state):
-        if os.path.exists(stale):
-            os.remove(stale)
-    result = run_job(job, folder, data, limits)
-    with open(state, 'w') as handle:
-        json.dump({key: result[key] for key in ('state', 'error', 'secs', 'data')
-                   if key in result}, handle)
-    return result
+    return None
 
 
-def run_job(job, folder, data, limits):
-    start = time.time()
-    binary, out = verilator_build(job, folder, limits['build'], coverage=True)
+def model_builder(build, limits, optimize):
+    def make(key, name, group):
+        folder = os.path.join(build, 'models', name)
+        binary, out = verilator_build(group[0], folder, limits['build'], coverage=True,
+                                      optimize=optimize)
+        if binary is None:
+            out = f'build {name} failed\n{out}'
+        return binary, out
+    return make
+
+
+def job_runner(build, limits):
+    def run(job, binary, out):
+        folder, data, state = job_files(build, job)
+        os.makedirs(folder, exist_ok=True)
+        for stale in (data, state):
+            if os.path.exists(stale):
+                os.remove(stale)
+        result = run_job(job, binary, out, folder, data, limits)
+        with open(state, 'w') as handle:
+            json.dump({key: result[key] for key in ('state', 'error', 'secs', 'data')
+                       if key in result}, handle)
+        return result
+    return run
+
+
+def run_job(job, binary, out, folder, data, limits):
     if binary is None:
-        return dict(job, state='build', error=first_error(out), secs=time.time() - start)
-
+        with open(os.path.join(folder, 'run.log'), 'w') as handle:
+            handle.write(out)
+        return dict(job, state='build', error=first_error(out), secs=0.0)
+    start = time.time()
     code, out = call([binary] + verilator_args(job, data), os.path.join(folder, 'run.log'),
                      limits['run'])
-
-    # a whole-design model takes up to a gigabyte of objects
-    shutil.rmtree(os.path.join(folder, 'obj'), ignore_errors=True)
     if job['inventory']:
         ok = code == 0
     else:
@@ -90,6 +113,35 @@ def run_job(job, folder, data, limits):
         return dict(job, state='run', error='no coverage data written', secs=time.time() - start)
     return dict(job, state='pass' if ok else 'run', error='' if ok else first_error(out),
                 data=data, secs=time.time() - start)
+
+
+def remove_model(key, binary):
+    # a whole-design model takes up to a gigabyte of objects
+    if binary:
+        shutil.rmtree(os.path.dirname(binary), ignore_errors=True)
+
+
+def build_and_run(jobs, build, limits, workers):
+    """Results in the order of jobs, one for each."""
+    results = {}
+    fresh = []
+    for job in jobs:
+        earlier = reused(build, job)
+        if earlier is None:
+            fresh.append(job)
+        else:
+            results[job['name']] = earlier
+
+    def report(result):
+        if 'state' not in result:
+            # the runner itself failed, its last line says how
+            result = dict(result['test'], state='run', error=result['error'], secs=0.0)
+        results[result['name']] = result
+
+    optimize = os.environ.get('COVERAGE_OPT', '-O0')
+    run_shared(fresh, workers, model_builder(build, limits, optimize), job_runner(build, limits),
+               report, rank=long_first, finish=remove_model)
+    return [results[job['name']] for job in jobs]
 
 
 def collect(only):
@@ -318,15 +370,12 @@ def main():
         return 2
     for name, params in BUILDS.items():
         jobs.append(dict(name=f'mlh_top_{name}', top='mlh_top', filelist='rtl/mlh_sim.f',
-                         seed='1', known=False, defines=' '.join(params), tb='',
+                         seed='1', known=False, defines=' '.join(params), plusargs='', tb='',
                          inventory=True))
 
-    # whole-design builds first, they take longest, and the long runs among them
-    jobs.sort(key=lambda job: (not (job['inventory'] or job['top'] == 'tb_top'),
-                               'MLH_TEST_MEAS' not in job['defines']
-                               and 'MLH_TEST_DR13' not in job['defines']))
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(lambda job: build_and_run(job, build, limits), jobs))
+    # whole-design builds first, they take longest
+    jobs.sort(key=lambda job: not (job['inventory'] or job['top'] == 'tb_top'))
+    results = build_and_run(jobs, build, limits, workers)
 
     inventory = [r for r in results if r['inventory']]
     results = [r for r in results if not r['inventory']]
