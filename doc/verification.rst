@@ -16,8 +16,12 @@ models of everything at its ports. It is written from the specification and
 the port list of ``mlh_top`` only, and it runs in the simulator and in
 Verilator. The build is chosen at compile time: ``MLH_SMALL`` selects 32
 pixels, two ports and two echoes, and its absence the large build of 128
-pixels, eight ports and four echoes. Each test is one define (``MLH_TEST_*``)
-in the same testbench. The models are listed below.
+pixels, eight ports and four echoes. The test is chosen at run time, so every
+test of one build runs on the same compiled testbench. The plusarg
+``+test=NAME`` selects the test, and the measurement settings (``+meas_*``)
+and the random row seed (``+rand_seed``) are plusargs too. A missing or
+unknown test name ends the run with a fatal error. The models are listed
+below.
 
 .. table:: Testbench models
 
@@ -299,7 +303,7 @@ Random rows
 -----------
 
 The random rows (``top_rand_large_1`` to ``_10`` and ``top_rand_small_11`` to
-``_20``) each take a fixed seed from their list line (``MLH_RAND_SEED``),
+``_20``) each take a fixed seed from their list line (``+rand_seed``),
 which draws everything below, and a different initial state of the block. A
 row set is drawn as follows, always legal:
 
