@@ -10,11 +10,8 @@ module tb_accum;
   import mlh_accum_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Scenario, chosen by the test list
+  // Scenario, chosen by the test list at run time (+scenario=N)
   // ---------------------------------------------------------------------------
-`ifndef SCENARIO
-  `define SCENARIO 2
-`endif
 `ifndef PIXB
   `define PIXB 16
 `endif
@@ -25,7 +22,7 @@ module tb_accum;
   localparam int SC_RATE = 5;  // measured update rates
   localparam int SC_ORDER = 6;  // readout order, flags, odd sizes, second pass
   localparam int SC_RESET = 7;  // reset under traffic, first passes after the clear
-  localparam int SCENARIO = `SCENARIO;
+  int scenario = 0;
 
   localparam int PPB = `PIXB;
   localparam int NUM_PIXELS = PPB * NUM_BANKS;
@@ -895,7 +892,8 @@ module tb_accum;
 
     oow_on = 1'b1;
 
-    case (SCENARIO)
+    if (!$value$plusargs("scenario=%d", scenario)) $fatal(1, "no scenario, +scenario=N expected");
+    case (scenario)
       SC_HITS:     run_hits();
       SC_RANDOM:   run_random();
       SC_SATURATE: run_saturate();
@@ -904,7 +902,7 @@ module tb_accum;
       SC_ORDER:    run_order();
       SC_RESET:    run_reset();
       default: begin
-        $error("unknown scenario %0d", SCENARIO);
+        $error("unknown scenario %0d", scenario);
         errors++;
       end
     endcase
