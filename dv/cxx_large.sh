@@ -19,11 +19,14 @@ for arg; do
       ;;
   esac
 done
+# the precompiled header was built at the higher level, so the header itself
+# is included instead
 if [ $large = 1 ]; then
   for arg; do
     shift
     case $arg in
       -O1 | -O2 | -O3 | -Os) set -- "$@" -O0 ;;
+      *__pch.h.fast | *__pch.h.slow) set -- "$@" "${arg%.*}" ;;
       *) set -- "$@" "$arg" ;;
     esac
   done
