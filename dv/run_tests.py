@@ -377,7 +377,10 @@ def main():
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
         tests.sort(key=lambda test: test['top'] != 'tb_top')
-        run_shared(tests, jobs, verilator_model(build, timeout, optimize),
+        # a shared model holds every test body of its testbench, so its
+        # build has a limit of its own
+        build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
+        run_shared(tests, jobs, verilator_model(build, build_timeout, optimize),
                    verilator_run(build, timeout), report, rank=long_first)
     else:
         pool = Pool(jobs)

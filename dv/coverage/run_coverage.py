@@ -359,7 +359,8 @@ def main():
     root = os.getcwd()
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/coverage'))
     workers = int(os.environ.get('JOBS', os.cpu_count() or 2))
-    limits = dict(build=int(os.environ.get('BUILD_TIMEOUT', '900')),
+    # a shared top-level model took ten minutes to build on a loaded machine
+    limits = dict(build=int(os.environ.get('BUILD_TIMEOUT', '1800')),
                   run=int(os.environ.get('RUN_TIMEOUT', '1800')))
     only = sys.argv[1:]
     os.makedirs(build, exist_ok=True)
