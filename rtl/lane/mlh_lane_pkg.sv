@@ -74,6 +74,26 @@ package mlh_lane_pkg;
     logic [CNT_W-1:0]  count;
   } bin_t;
 
+  // row settings of the peak detector, registered from the active set
+  typedef struct packed {
+    logic [NUM_SLOTS-1:0][TAP_W-1:0] slot_taps;
+    logic [NUM_SLOTS-1:0]            slot_used;
+    index_t                          coarse_bins;
+    index_t                          fine_bins;
+    logic [3:0]                      taps;
+    logic [2:0]                      half_taps;
+    logic [COARSE_BINS_W-1:0]        min_outside;
+    logic [15:0]                     min_signal;
+    logic [15:0]                     k_thresh;
+    logic [2:0]                      fine_shift;
+    logic [1:0]                      fine_width;
+  } peak_cfg_t;
+
+  // latency of mlh_mul_pipe
+  function automatic int mul_latency(input int product_w, input int slice_w);
+    return (product_w + slice_w - 1) / slice_w + 1;
+  endfunction
+
   // template helpers
   function automatic logic [3:0] taps_used(input logic [3:0] num_taps);
     if (num_taps == 4'd0) return 4'd1;
@@ -118,6 +138,11 @@ package mlh_lane_pkg;
     end
     return (coarse_bins > COARSE_BINS_W'(COARSE_BINS_MAX)) ? index_t'(COARSE_BINS_MAX)
                                                            : index_t'(coarse_bins);
+  endfunction
+
+  function automatic index_t pick_bins(input index_t coarse_bins, input index_t fine_bins,
+                                       input pass_e pass);
+    return (pass == PASS_FINE) ? fine_bins : coarse_bins;
   endfunction
 
 endpackage

@@ -44,6 +44,66 @@ module mlh_peak
   } slot_t;
 
   // ---------------------------------------------------------------------------
+  // Row settings
+  // ---------------------------------------------------------------------------
+  // The settings of both sets are registered on their way in, and the template
+  // sums are formed over two more stages. A set is loaded at the start of its
+  // row, long before the first bin of that row is read out, so the delay is
+  // never seen by a pixel.
+  row_cfg_t  [1:0]                            row_r;
+  peak_cfg_t [1:0]                            cfg_r;
+  logic      [1:0][NUM_TAPS-1:0][2*TAP_W-1:0] square_r;
+  logic      [1:0][NUM_TAPS-1:0][  TAP_W-1:0] tap_r;
+  logic      [1:0][    W1_W-1:0]              sum_w1_r;
+  logic      [1:0][    W2_W-1:0]              sum_w2_r;
+
+  always_ff @(posedge i_clk) begin
+    row_r <= i_row_cfg;
+    for (int parity = 0; parity < 2; parity++) begin
+      logic [     3:0] used;
+      logic [W1_W-1:0] w1;
+      logic [W2_W-1:0] w2;
+      used = taps_used(row_r[parity].num_taps);
+      cfg_r[parity].slot_taps <= slot_taps(row_r[parity].taps, row_r[parity].num_taps);
+      cfg_r[parity].slot_used <= slot_used(row_r[parity].num_taps);
+      cfg_r[parity].coarse_bins <= block_bins(
+          row_r[parity].coarse_bins, row_r[parity].fine_bins, PASS_COARSE
+      );
+      cfg_r[parity].fine_bins <= block_bins(
+          row_r[parity].coarse_bins, row_r[parity].fine_bins, PASS_FINE
+      );
+      cfg_r[parity].taps <= used;
+      cfg_r[parity].half_taps <= 3'(used >> 1);
+      if (row_r[parity].ambient_min_bins == '0) begin
+        cfg_r[parity].min_outside <= COARSE_BINS_W'(1);
+      end else begin
+        cfg_r[parity].min_outside <= row_r[parity].ambient_min_bins;
+      end
+      cfg_r[parity].min_signal <= row_r[parity].min_signal;
+      cfg_r[parity].k_thresh <= row_r[parity].k_thresh;
+      cfg_r[parity].fine_shift <= 3'(3'd4 + 3'(row_r[parity].coarse_width)
+                                     - 3'(row_r[parity].fine_width));
+      cfg_r[parity].fine_width <= row_r[parity].fine_width;
+
+      w1 = '0;
+      w2 = '0;
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        if (tap < int'(used)) begin
+          tap_r[parity][tap]    <= row_r[parity].taps[tap];
+          square_r[parity][tap] <= row_r[parity].taps[tap] * row_r[parity].taps[tap];
+        end else begin
+          tap_r[parity][tap]    <= '0;
+          square_r[parity][tap] <= '0;
+        end
+        w1 = w1 + W1_W'(tap_r[parity][tap]);
+        w2 = w2 + W2_W'(square_r[parity][tap]);
+      end
+      sum_w1_r[parity] <= w1;
+      sum_w2_r[parity] <= w2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Filter
   // ---------------------------------------------------------------------------
   logic                 enable;
@@ -53,18 +113,18 @@ module mlh_peak
   block_meta_t [   1:0] blocks;
 
   mlh_peak_filter u_filter (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_en     (enable),
-      .i_row_cfg(i_row_cfg),
-      .i_valid  (i_valid),
-      .i_item   (i_item),
-      .i_ctx    (i_ctx),
-      .o_ready  (o_ready),
-      .o_valid  (filt_valid),
-      .o_meta   (filt_meta),
-      .o_bins   (filt_bin),
-      .o_blocks (blocks)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_en    (enable),
+      .i_cfg   (cfg_r),
+      .i_valid (i_valid),
+      .i_item  (i_item),
+      .i_ctx   (i_ctx),
+      .o_ready (o_ready),
+      .o_valid (filt_valid),
+      .o_meta  (filt_meta),
+      .o_bins  (filt_bin),
+      .o_blocks(blocks)
   );
 
   // ---------------------------------------------------------------------------
@@ -72,7 +132,6 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Output word m holds bins 2m and 2m+1. Its arrival decides the bins of
   // word m-1, whose right neighbours it holds.
-  row_cfg_t                                     filt_cfg;
   index_t                                       filt_bins;
   index_t                                       bin_even;
   index_t                                       bin_odd;
@@ -99,8 +158,11 @@ module mlh_peak
   index_t                                       store_word;
 
   assign store_word = filt_meta.index - index_t'(2);
-  assign filt_cfg = i_row_cfg[filt_meta.pass.parity];
-  assign filt_bins = block_bins(filt_cfg.coarse_bins, filt_cfg.fine_bins, filt_meta.pass.pass);
+  assign filt_bins = pick_bins(
+      cfg_r[filt_meta.pass.parity].coarse_bins,
+      cfg_r[filt_meta.pass.parity].fine_bins,
+      filt_meta.pass.pass
+  );
   assign bin_even = index_t'((filt_meta.index - index_t'(3)) <<< 1);
   assign bin_odd = bin_even + index_t'(1);
   assign even_ok = (bin_even >= 0) && (bin_even < filt_bins);
@@ -175,22 +237,20 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Collector, eight candidates sorted by strength
   // ---------------------------------------------------------------------------
-  slot_t    [NUM_CANDS-1:0] list_r;
-  logic                     last_valid_r;
-  logic     [BIN_IDX_W-1:0] last_bin_r;
-  logic     [   FILT_W-1:0] last_y_r;
+  slot_t [NUM_CANDS-1:0] list_r;
+  logic                  last_valid_r;
+  logic  [BIN_IDX_W-1:0] last_bin_r;
+  logic  [   FILT_W-1:0] last_y_r;
 
-  row_cfg_t                 d_cfg;
-  logic     [          3:0] d_taps;
-  logic                     within_span;
-  logic                     insert;
-  slot_t    [NUM_CANDS-1:0] compact;
-  slot_t    [NUM_CANDS-1:0] merged;
-  int                       remove_at;
-  int                       position;
+  logic  [          3:0] d_taps;
+  logic                  within_span;
+  logic                  insert;
+  slot_t [NUM_CANDS-1:0] compact;
+  slot_t [NUM_CANDS-1:0] merged;
+  int                    remove_at;
+  int                    position;
 
-  assign d_cfg       = i_row_cfg[d_meta_r.pass.parity];
-  assign d_taps      = taps_used(d_cfg.num_taps);
+  assign d_taps      = cfg_r[d_meta_r.pass.parity].taps;
   assign within_span = last_valid_r && ((d_new_r.bin - last_bin_r) < BIN_IDX_W'(d_taps));
 
   always_comb begin
@@ -310,72 +370,43 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Threshold requests
   // ---------------------------------------------------------------------------
-  logic                     coarse_pend_r;
-  logic     [  TOTAL_W-1:0] coarse_num_r;
-  logic     [RECIP_X_W-1:0] coarse_div_r;
-  logic                     fine_pend_r;
-  logic     [  TOTAL_W-1:0] fine_num_r;
-  logic     [  SHOTS_W-1:0] fine_denom_r;
-  logic     [RECIP_X_W-1:0] fine_div_r;
-  logic     [          2:0] fine_shift_r;
-  logic                     req_parity_r;
-  logic                     fine_parity_r;
+  logic                 coarse_pend_r;
+  logic [  TOTAL_W-1:0] coarse_num_r;
+  logic [RECIP_X_W-1:0] coarse_div_r;
+  logic                 fine_pend_r;
+  logic [  TOTAL_W-1:0] fine_num_r;
+  logic [  SHOTS_W-1:0] fine_denom_r;
+  logic [RECIP_X_W-1:0] fine_div_r;
+  logic [          2:0] fine_shift_r;
+  logic                 req_parity_r;
+  logic                 fine_parity_r;
 
-  logic                     eng_req;
-  logic                     eng_kind;
-  logic                     eng_parity;
-  row_cfg_t                 eng_cfg;
-  logic     [     W1_W-1:0] eng_w1;
-  logic     [     W2_W-1:0] eng_w2;
-  logic                     eng_done;
-  logic                     eng_done_kind;
-  logic     [   CBIN_W-1:0] eng_ambient;
-  logic     [   FILT_W-1:0] eng_response;
-  logic     [    THR_W-1:0] eng_thr;
+  logic                 eng_req;
+  logic                 eng_kind;
+  logic                 eng_parity;
+  logic                 eng_done;
+  logic                 eng_done_kind;
+  logic [   CBIN_W-1:0] eng_ambient;
+  logic [   FILT_W-1:0] eng_response;
+  logic [    THR_W-1:0] eng_thr;
 
   assign eng_req    = coarse_pend_r || fine_pend_r;
   assign eng_kind   = !coarse_pend_r;
   assign eng_parity = coarse_pend_r ? req_parity_r : fine_parity_r;
-  assign eng_cfg    = i_row_cfg[eng_parity];
-
-  // template sums of both row sets, static while a row is read out
-  logic [1:0][W1_W-1:0] sum_w1_r;
-  logic [1:0][W2_W-1:0] sum_w2_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int parity = 0; parity < 2; parity++) begin
-      logic [     3:0] used;
-      logic [W1_W-1:0] w1;
-      logic [W2_W-1:0] w2;
-      used = taps_used(i_row_cfg[parity].num_taps);
-      w1   = '0;
-      w2   = '0;
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        if (tap < int'(used)) begin
-          w1 = w1 + W1_W'(i_row_cfg[parity].taps[tap]);
-          w2 = w2 + W2_W'(i_row_cfg[parity].taps[tap] * i_row_cfg[parity].taps[tap]);
-        end
-      end
-      sum_w1_r[parity] <= w1;
-      sum_w2_r[parity] <= w2;
-    end
-  end
-
-  assign eng_w1 = sum_w1_r[eng_parity];
-  assign eng_w2 = sum_w2_r[eng_parity];
 
   mlh_peak_thr u_thr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_w1      (sum_w1_r),
+      .i_w2      (sum_w2_r),
+      .i_k       ({cfg_r[1].k_thresh, cfg_r[0].k_thresh}),
       .i_req     (eng_req),
       .i_kind    (eng_kind),
+      .i_parity  (eng_parity),
       .i_num_a   (coarse_pend_r ? coarse_num_r : fine_num_r),
       .i_num_b   (coarse_pend_r ? SHOTS_W'(1) : fine_denom_r),
       .i_x       (coarse_pend_r ? coarse_div_r : fine_div_r),
       .i_shift   (coarse_pend_r ? 3'd0 : fine_shift_r),
-      .i_w1      (eng_w1),
-      .i_w2      (eng_w2),
-      .i_k       (eng_cfg.k_thresh),
       .o_done    (eng_done),
       .o_kind    (eng_done_kind),
       .o_ambient (eng_ambient),
@@ -386,12 +417,10 @@ module mlh_peak
   // fine request at the first word of a pixel
   block_meta_t filt_block;
   zoom_pixel_t filt_zoom;
-  row_cfg_t    filt_row;
   logic        fine_start;
 
   assign filt_block = blocks[filt_meta.slot];
   assign filt_zoom = i_zoom[filt_meta.pass.parity][filt_block.lpix[PIX_W-1:0]];
-  assign filt_row = i_row_cfg[filt_meta.pass.parity];
   assign fine_start = enable && filt_valid && filt_meta.start && filt_meta.pixel_first
                       && filt_meta.pass.pass == PASS_FINE;
 
@@ -419,7 +448,7 @@ module mlh_peak
       fine_num_r <= (filt_zoom.coarse_denom == '0) ? '0 : TOTAL_W'(filt_zoom.ambient);
       fine_denom_r <= filt_block.ctx.denom;
       fine_div_r <= (filt_zoom.coarse_denom == '0) ? RECIP_X_W'(1) : RECIP_X_W'(filt_zoom.coarse_denom);
-      fine_shift_r <= 3'(3'd4 + 3'(filt_row.coarse_width) - 3'(filt_row.fine_width));
+      fine_shift_r <= cfg_r[filt_meta.pass.parity].fine_shift;
     end
     if (eng_done && eng_done_kind) begin
       fine_ambient_r  <= eng_ambient;
@@ -434,24 +463,25 @@ module mlh_peak
   slot_t       [    NUM_CANDS-1:0]              snap_list_r;
   block_meta_t                                  snap_meta_r;
   pass_ctx_t                                    snap_pass_r;
-  logic        [              2:0]              coarse_step_r;  // one-hot, sums then request
+  logic        [              3:0]              coarse_step_r;  // one-hot, sums then request
   logic        [              3:0][BOX_W+1-1:0] union_pair_r;
   logic        [              3:0][CNT_W+1-1:0] count_pair_r;
+  logic        [              1:0][BOX_W+2-1:0] union_half_r;
+  logic        [              1:0][CNT_W+2-1:0] count_half_r;
   logic        [      TOTAL_W-1:0]              union_sum_r;
   logic        [COARSE_BINS_W-1:0]              union_count_r;
   logic                                         fallback_r;
 
-  row_cfg_t                                     snap_cfg;
   index_t                                       snap_bins;
   logic        [COARSE_BINS_W-1:0]              outside;
   logic        [COARSE_BINS_W-1:0]              min_outside;
   logic                                         fallback;
 
-  assign snap_cfg = i_row_cfg[snap_pass_r.parity];
-  assign snap_bins = block_bins(snap_cfg.coarse_bins, snap_cfg.fine_bins, snap_pass_r.pass);
+  assign snap_bins = pick_bins(
+      cfg_r[snap_pass_r.parity].coarse_bins, cfg_r[snap_pass_r.parity].fine_bins, snap_pass_r.pass
+  );
   assign outside = COARSE_BINS_W'(snap_bins) - union_count_r;
-  assign min_outside = (snap_cfg.ambient_min_bins == '0) ? COARSE_BINS_W'(1)
-                                                         : snap_cfg.ambient_min_bins;
+  assign min_outside = cfg_r[snap_pass_r.parity].min_outside;
   assign fallback = outside < min_outside;
 
   always_ff @(posedge i_clk) begin
@@ -459,8 +489,8 @@ module mlh_peak
       coarse_step_r <= '0;
       coarse_pend_r <= 1'b0;
     end else begin
-      coarse_step_r <= {coarse_step_r[1:0], c_fire_coarse};
-      if (coarse_step_r[2]) begin
+      coarse_step_r <= {coarse_step_r[2:0], c_fire_coarse};
+      if (coarse_step_r[3]) begin
         coarse_pend_r <= 1'b1;
       end else begin
         coarse_pend_r <= 1'b0;
@@ -483,11 +513,15 @@ module mlh_peak
                           + (snap_list_r[2*pair+1].valid
                              ? (CNT_W + 1)'(snap_list_r[2*pair+1].count) : '0);
     end
-    union_sum_r   <= TOTAL_W'(union_pair_r[0]) + TOTAL_W'(union_pair_r[1])
-                   + TOTAL_W'(union_pair_r[2]) + TOTAL_W'(union_pair_r[3]);
-    union_count_r <= COARSE_BINS_W'(count_pair_r[0]) + COARSE_BINS_W'(count_pair_r[1])
-                   + COARSE_BINS_W'(count_pair_r[2]) + COARSE_BINS_W'(count_pair_r[3]);
-    if (coarse_step_r[2]) begin
+    for (int half = 0; half < 2; half++) begin
+      union_half_r[half] <= (BOX_W + 2)'(union_pair_r[2*half])
+                          + (BOX_W + 2)'(union_pair_r[2*half+1]);
+      count_half_r[half] <= (CNT_W + 2)'(count_pair_r[2*half])
+                          + (CNT_W + 2)'(count_pair_r[2*half+1]);
+    end
+    union_sum_r   <= TOTAL_W'(union_half_r[0]) + TOTAL_W'(union_half_r[1]);
+    union_count_r <= COARSE_BINS_W'(count_half_r[0]) + COARSE_BINS_W'(count_half_r[1]);
+    if (coarse_step_r[3]) begin
       req_parity_r <= snap_pass_r.parity;
       fallback_r   <= fallback;
       if (fallback) begin
@@ -590,7 +624,7 @@ module mlh_peak
   localparam int LOW_W = 16;  // y - R is split at this bit over two steps
   localparam int HIGH_W = FILT_W - LOW_W;
 
-  logic        [          3:0]             fine_step_r;
+  logic        [          4:0]             fine_step_r;
   block_meta_t                             w_meta_r;
   pass_ctx_t                               w_pass_r;
   index_t                                  w_bin_r;
@@ -605,19 +639,21 @@ module mlh_peak
   logic        [   HIGH_W-1:0]             w_response_r;  // high part of R
   logic        [    THR_W-1:0]             w_thr_r;
 
-  row_cfg_t                                c_cfg;
   index_t                                  c_bins;
   logic        [          2:0]             c_half_taps;
 
-  assign c_cfg       = i_row_cfg[c_meta_r.pass.parity];
-  assign c_bins      = block_bins(c_cfg.coarse_bins, c_cfg.fine_bins, c_meta_r.pass.pass);
-  assign c_half_taps = 3'(taps_used(c_cfg.num_taps) >> 1);
+  assign c_bins = pick_bins(
+      cfg_r[c_meta_r.pass.parity].coarse_bins,
+      cfg_r[c_meta_r.pass.parity].fine_bins,
+      c_meta_r.pass.pass
+  );
+  assign c_half_taps = cfg_r[c_meta_r.pass.parity].half_taps;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fine_step_r <= '0;
     end else begin
-      fine_step_r <= {fine_step_r[2:0], c_fire_fine};
+      fine_step_r <= {fine_step_r[3:0], c_fire_fine};
     end
   end
 
@@ -687,8 +723,9 @@ module mlh_peak
 
   always_ff @(posedge i_clk) begin
     for (int offset = 0; offset < SPAN_BINS; offset++) begin
-      x_signal_r[offset] <= (w_inside_r[offset] && w_span_r[offset] > w_ambient_r)
-                            ? w_span_r[offset] - w_ambient_r : '0;
+      logic [CBIN_W:0] excess;
+      excess = {1'b0, w_span_r[offset]} - {1'b0, w_ambient_r};
+      x_signal_r[offset] <= (w_inside_r[offset] && !excess[CBIN_W]) ? excess[CBIN_W-1:0] : '0;
     end
     x_width_r <= w_above_en_r ? above_count : '0;
     x_prev_r  <= x_diff[0];
@@ -697,7 +734,48 @@ module mlh_peak
     x_found_r <= THR_W'(w_peak_r) >= w_thr_r;
   end
 
-  // step 2, centroid sums
+  // step 2, centroid sums of the near and the far bins
+  logic        [     1:0][CSUM_W-1:0] v_den_r;
+  logic        [     1:0][CNUM_W-2:0] v_right_r;
+  logic        [     1:0][CNUM_W-2:0] v_left_r;
+  logic        [     6:0]             v_width_r;
+  logic signed [FILT_W:0]             v_prev_r;
+  logic signed [FILT_W:0]             v_peak_r;
+  logic signed [FILT_W:0]             v_next_r;
+  logic                               v_found_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [1:0][CSUM_W-1:0] den;
+    logic [1:0][CNUM_W-2:0] right;
+    logic [1:0][CNUM_W-2:0] left;
+    den   = '0;
+    right = '0;
+    left  = '0;
+    for (int offset = 0; offset < SPAN_BINS; offset++) begin
+      if (offset <= HALF_TAPS) begin
+        den[0] = den[0] + CSUM_W'(x_signal_r[offset]);
+      end else begin
+        den[1] = den[1] + CSUM_W'(x_signal_r[offset]);
+      end
+      if (offset > HALF_TAPS) begin
+        right[(offset-HALF_TAPS)>2] = right[(offset-HALF_TAPS)>2]
+            + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(offset - HALF_TAPS);
+      end else if (offset < HALF_TAPS) begin
+        left[(HALF_TAPS-offset)>2] = left[(HALF_TAPS-offset)>2]
+            + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(HALF_TAPS - offset);
+      end
+    end
+    v_den_r   <= den;
+    v_right_r <= right;
+    v_left_r  <= left;
+    v_width_r <= x_width_r;
+    v_prev_r  <= x_prev_r;
+    v_peak_r  <= x_peak_r;
+    v_next_r  <= x_next_r;
+    v_found_r <= x_found_r;
+  end
+
+  // step 3, centroid sums
   logic        [CSUM_W-1:0] y_den_r;
   logic        [CNUM_W-2:0] y_right_r;
   logic        [CNUM_W-2:0] y_left_r;
@@ -708,33 +786,19 @@ module mlh_peak
   logic                     y_found_r;
 
   always_ff @(posedge i_clk) begin
-    logic [CSUM_W-1:0] den;
-    logic [CNUM_W-2:0] right;
-    logic [CNUM_W-2:0] left;
-    den   = '0;
-    right = '0;
-    left  = '0;
-    for (int offset = 0; offset < SPAN_BINS; offset++) begin
-      den = den + CSUM_W'(x_signal_r[offset]);
-      if (offset > HALF_TAPS) begin
-        right = right + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(offset - HALF_TAPS);
-      end else if (offset < HALF_TAPS) begin
-        left = left + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(HALF_TAPS - offset);
-      end
-    end
-    y_den_r   <= den;
-    y_right_r <= right;
-    y_left_r  <= left;
-    y_width_r <= x_width_r;
-    y_prev_r  <= x_prev_r;
-    y_peak_r  <= x_peak_r;
-    y_next_r  <= x_next_r;
-    y_found_r <= x_found_r;
+    y_den_r   <= v_den_r[0] + v_den_r[1];
+    y_right_r <= v_right_r[0] + v_right_r[1];
+    y_left_r  <= v_left_r[0] + v_left_r[1];
+    y_width_r <= v_width_r;
+    y_prev_r  <= v_prev_r;
+    y_peak_r  <= v_peak_r;
+    y_next_r  <= v_next_r;
+    y_found_r <= v_found_r;
   end
 
-  // step 3, record
+  // step 4, record
   zoom_pixel_t                w_zoom;
-  row_cfg_t                   w_cfg;
+  peak_cfg_t                  w_cfg;
   echo_meas_t                 meas;
   logic                       meas_push;
   logic                       meas_full;
@@ -743,9 +807,9 @@ module mlh_peak
   logic        [CBIN_W+3-1:0] noise;
 
   assign w_zoom    = i_zoom[w_pass_r.parity][w_meta_r.lpix[PIX_W-1:0]];
-  assign w_cfg     = i_row_cfg[w_pass_r.parity];
-  assign meas_push = fine_step_r[3];
-  assign tap_count = 3'(taps_used(w_cfg.num_taps) - 4'd1);
+  assign w_cfg     = cfg_r[w_pass_r.parity];
+  assign meas_push = fine_step_r[4];
+  assign tap_count = 3'(w_cfg.taps - 4'd1);
   assign noise     = (CBIN_W + 3)'(w_ambient_r) * (CBIN_W + 3)'({1'b0, tap_count} + 4'd1);
 
   always_comb begin
@@ -764,7 +828,7 @@ module mlh_peak
     meas.cen_den = y_den_r;
     meas.width = y_width_r;
     meas.at_edge = (w_bin_r == 0) ||
-        (w_bin_r == block_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_pass_r.pass) - 1);
+        (w_bin_r == pick_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_pass_r.pass) - 1);
     meas.tot_sum = i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
     meas.tot_count = w_meta_r.tot_count;
     meas.win_start = w_zoom.windows[w_meta_r.window].start;
@@ -816,8 +880,8 @@ module mlh_peak
   // fields used only in part
   logic unused_bits;
 
-  assign unused_bits = ^{cand_level, d_cfg, snap_cfg, c_cfg, w_cfg,
-                         filt_cfg, filt_row, filt_zoom, store_word, w_zoom, eng_cfg, d_taps, noise,
+  assign unused_bits = ^{cand_level, row_r, w_cfg,
+                         filt_zoom, store_word, w_zoom, d_taps, noise,
                          snap_meta_r, w_meta_r, c_meta_r, filt_block, snap_pass_r, w_pass_r};
 
   // ---------------------------------------------------------------------------
@@ -832,7 +896,7 @@ module mlh_peak
     c_fire_coarse |-> !snap_busy_r)
     else $error("coarse pixel ended while the previous one is pending");
   a_result_snapshot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_valid_r |-> snap_busy_r && !c_fire_coarse && !coarse_step_r[2])
+    result_valid_r |-> snap_busy_r && !c_fire_coarse && !coarse_step_r[3])
     else $error("coarse snapshot changed before its result was pushed");
   a_fine_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_fire_fine |-> $past(fine_ok_r))

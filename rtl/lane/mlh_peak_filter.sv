@@ -10,7 +10,7 @@ module mlh_peak_filter
     input logic i_rst_n,
     input logic i_en,
 
-    input row_cfg_t [1:0] i_row_cfg,
+    input peak_cfg_t [1:0] i_cfg,
 
     input  logic       i_valid,
     input  cbin_item_t i_item,
@@ -28,6 +28,8 @@ module mlh_peak_filter
   localparam int SPLIT_W = 20;  // the eight products are summed in two parts
   localparam int LOW_W = SPLIT_W + 3;
   localparam int HIGH_W = FILT_W - SPLIT_W;
+  localparam int BOX_SPLIT_W = CBIN_W / 2;  // the box sums are split here
+  localparam int BOX_PART_W = CBIN_W - BOX_SPLIT_W + 3;
 
   typedef struct packed {
     cbin_item_t item;
@@ -110,8 +112,6 @@ module mlh_peak_filter
         front_block.lpix       = head.lpix;
         front_block.window     = head.window;
         front_block.no_denom   = head.no_denom;
-        front_block.total      = '0;
-        front_block.tot_count  = '0;
       end
       if (pixel_first) begin
         front_block.ctx   = buf_head.ctx;
@@ -119,12 +119,39 @@ module mlh_peak_filter
       end
       front_block.pix_last = head.pix_last;
       front_block.clamp    = front_block.clamp | head.live_clamp;
-      for (int b = 0; b < NB; b++) begin
-        if (head.bin_ok[b]) begin
-          front_block.total     = front_block.total + TOTAL_W'(head.cbins[b]);
-          front_block.tot_count = front_block.tot_count + TOTC_W'(head.raw[b]);
-        end
-      end
+    end
+  end
+
+  // Block sums, added one cycle after the word is taken to keep them off the
+  // buffer read. They are read at the stop word, at least six cycles later.
+  logic                         sum_valid_r;
+  logic                         sum_first_r;
+  logic                         sum_slot_r;
+  logic [CBIN_W:0]              sum_c_r;
+  logic [ BIN_W:0]              sum_raw_r;
+  logic [     1:0][TOTAL_W-1:0] total_r;
+  logic [     1:0][ TOTC_W-1:0] tot_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= buf_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_pop) begin
+      sum_first_r <= head.first;
+      sum_slot_r <= front_meta.slot;
+      sum_c_r     <= (head.bin_ok[0] ? (CBIN_W + 1)'(head.cbins[0]) : '0)
+                   + (head.bin_ok[1] ? (CBIN_W + 1)'(head.cbins[1]) : '0);
+      sum_raw_r   <= (head.bin_ok[0] ? (BIN_W + 1)'(head.raw[0]) : '0)
+                   + (head.bin_ok[1] ? (BIN_W + 1)'(head.raw[1]) : '0);
+    end
+    if (sum_valid_r) begin
+      total_r[sum_slot_r]     <= (sum_first_r ? '0 : total_r[sum_slot_r]) + TOTAL_W'(sum_c_r);
+      tot_count_r[sum_slot_r] <= (sum_first_r ? '0 : tot_count_r[sum_slot_r]) + TOTC_W'(sum_raw_r);
     end
   end
 
@@ -153,7 +180,13 @@ module mlh_peak_filter
     end
   end
 
-  assign o_blocks = block_r;
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      o_blocks[slot]           = block_r[slot];
+      o_blocks[slot].total     = total_r[slot];
+      o_blocks[slot].tot_count = tot_count_r[slot];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shift register of corrected bins
@@ -163,17 +196,20 @@ module mlh_peak_filter
   word_meta_t                                s_meta_r;
   logic       [  NUM_SLOTS:0][   CBIN_W-1:0] window_r;
   logic       [       NB-1:0][NUM_SLOTS-1:0] s_mask_r;  // slots in the template and the block
+  logic       [NUM_SLOTS-1:0][    TAP_W-1:0] s_taps_r;
 
   // box mask of the word entering the shift register
-  row_cfg_t                                  front_cfg;
   logic       [NUM_SLOTS-1:0]                front_used;
   index_t                                    front_bins;
   index_t                                    front_first_bin;
   logic       [       NB-1:0][NUM_SLOTS-1:0] front_mask;
 
-  assign front_cfg = i_row_cfg[front_meta.pass.parity];
-  assign front_used = slot_used(front_cfg.num_taps);
-  assign front_bins = block_bins(front_cfg.coarse_bins, front_cfg.fine_bins, front_meta.pass.pass);
+  assign front_used = i_cfg[front_meta.pass.parity].slot_used;
+  assign front_bins = pick_bins(
+      i_cfg[front_meta.pass.parity].coarse_bins,
+      i_cfg[front_meta.pass.parity].fine_bins,
+      front_meta.pass.pass
+  );
   assign front_first_bin = index_t'((front_meta.index - index_t'(2)) <<< 1);
 
   always_comb begin
@@ -198,6 +234,7 @@ module mlh_peak_filter
     if (i_en && front_valid) begin
       s_meta_r <= front_meta;
       s_mask_r <= front_mask;
+      s_taps_r <= i_cfg[front_meta.pass.parity].slot_taps;
       if (front_meta.start) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           window_r[slot] <= front_c[0];
@@ -215,18 +252,12 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  row_cfg_t                            s_cfg;
-  logic     [NUM_SLOTS-1:0][TAP_W-1:0] s_taps;
-
-  assign s_cfg  = i_row_cfg[s_meta_r.pass.parity];
-  assign s_taps = slot_taps(s_cfg.taps, s_cfg.num_taps);
-
-  logic                                           m_valid_r;
-  word_meta_t                                     m_meta_r;
-  logic       [NB-1:0][NUM_SLOTS-1:0][PROD_W-1:0] m_prod_r;
-  logic       [NB-1:0][          1:0][ BOX_W-2:0] m_box_r;  // box sum of each half
-  logic       [NB-1:0][    CNT_W-1:0]             m_count_r;
-  logic       [NB-1:0][   CBIN_W-1:0]             m_c_r;
+  logic                                               m_valid_r;
+  word_meta_t                                         m_meta_r;
+  logic       [NB-1:0][NUM_SLOTS-1:0][    PROD_W-1:0] m_prod_r;
+  logic       [NB-1:0][          1:0][BOX_PART_W-1:0] m_box_r;  // low and high bits of the box sum
+  logic       [NB-1:0][    CNT_W-1:0]                 m_count_r;
+  logic       [NB-1:0][   CBIN_W-1:0]                 m_c_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,19 +271,22 @@ module mlh_peak_filter
     if (i_en && s_valid_r) begin
       m_meta_r <= s_meta_r;
       for (int b = 0; b < NB; b++) begin
-        logic [CNT_W-1:0] count;
-        logic [BOX_W-2:0] box   [2];
-        count = '0;
-        box   = '{default: '0};
+        logic [     CNT_W-1:0] count;
+        logic [BOX_PART_W-1:0] box_low;
+        logic [BOX_PART_W-1:0] box_high;
+        count    = '0;
+        box_low  = '0;
+        box_high = '0;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          m_prod_r[b][slot] <= s_taps[slot] * window_r[slot+b];
+          m_prod_r[b][slot] <= s_taps_r[slot] * window_r[slot+b];
           if (s_mask_r[b][slot]) begin
-            box[slot/4] = box[slot/4] + (BOX_W - 1)'(window_r[slot+b]);
-            count = count + 1'b1;
+            box_low  = box_low + BOX_PART_W'(window_r[slot+b][BOX_SPLIT_W-1:0]);
+            box_high = box_high + BOX_PART_W'(window_r[slot+b][CBIN_W-1:BOX_SPLIT_W]);
+            count    = count + 1'b1;
           end
         end
-        m_box_r[b][0] <= box[0];
-        m_box_r[b][1] <= box[1];
+        m_box_r[b][0] <= box_low;
+        m_box_r[b][1] <= box_high;
         m_count_r[b]  <= count;
         m_c_r[b]      <= window_r[SLOT_PRE+b];
       end
@@ -306,8 +340,11 @@ module mlh_peak_filter
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
       for (int b = 0; b < NB; b++) begin
-        a1_box_r[b]  <= BOX_W'(m_box_r[b][0]) + BOX_W'(m_box_r[b][1]);
-        a1_low_r[b]  <= low_sum(m_prod_r[b]);
+        a1_box_r[b] <= {
+          m_box_r[b][1] + BOX_PART_W'(m_box_r[b][0][BOX_PART_W-1:BOX_SPLIT_W]),
+          m_box_r[b][0][BOX_SPLIT_W-1:0]
+        };
+        a1_low_r[b] <= low_sum(m_prod_r[b]);
         a1_high_r[b] <= high_sum(m_prod_r[b]);
       end
     end
@@ -334,7 +371,7 @@ module mlh_peak_filter
   // fields used only in part
   logic unused_bits;
 
-  assign unused_bits = ^{buf_level, s_cfg, front_cfg};
+  assign unused_bits = ^{buf_level};
 
   // ---------------------------------------------------------------------------
   // Assertions
