@@ -20,8 +20,9 @@ cycles for a block of ``W`` words. It also stops taking words in the following
 cases:
 
 - a fine window ends before the threshold of its pixel is known, which is about
-  40 cycles after the first word of the pixel was taken, so only the first
-  window of a pixel can wait and only when it is shorter than about 60 bins,
+  47 cycles after the first word of the pixel was taken, so only the first
+  window of a pixel waits, by about 7 cycles when it has 64 bins and longer
+  when it is shorter,
 - a coarse pixel ends while the result of the previous pixel still waits for
   ``i_cand_ready``,
 - a fine window ends while the four-entry measurement queue holds more than
@@ -35,6 +36,13 @@ at least 16 bins).
 Both outputs follow the valid/ready handshake and come from small queues
 (two coarse results, four measurements). The coarse results leave in pixel
 order, and the measurements in pixel and window order. Nothing is dropped.
+
+The unit registers the settings it uses from both active sets on their way
+in. A change of a set reaches the filter, the collector and the echo
+measurement two cycles later, and the template sums ``W1`` and ``W2`` three
+cycles later. A set is loaded at the start of its row, and the first item of
+that row arrives only after the coarse pass, so every pixel of a row uses the
+set of its row.
 
 A reset empties the unit, and the items and results in it are lost.
 ``o_ready``, ``o_cand_valid`` and ``o_meas_valid`` are low while ``i_rst_n`` is
