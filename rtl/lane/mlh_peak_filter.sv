@@ -39,26 +39,50 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Input buffer and stall
   // ---------------------------------------------------------------------------
+  // The free entry is written in every cycle, so that i_valid moves only the
+  // pointers and the level and not the enables of the whole entry.
+  in_entry_t [1:0] buf_mem_r;
+  logic            buf_wr_ptr_r;
+  logic            buf_rd_ptr_r;
+  logic      [1:0] buf_level_r;
   logic            buf_full;
   logic            buf_empty;
+  logic            buf_push;
   logic            buf_pop;
-  logic      [1:0] buf_level;
   in_entry_t       buf_head;
 
-  mlh_fifo #(
-      .WIDTH($bits(in_entry_t)),
-      .DEPTH(2)
-  ) u_in_buf (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_valid && !buf_full),
-      .i_data ({i_item, i_ctx}),
-      .o_full (buf_full),
-      .i_pop  (buf_pop),
-      .o_data (buf_head),
-      .o_empty(buf_empty),
-      .o_level(buf_level)
-  );
+  assign buf_full  = (buf_level_r == 2'd2);
+  assign buf_empty = (buf_level_r == 2'd0);
+  assign buf_push  = i_valid && !buf_full;
+  assign buf_head  = buf_mem_r[buf_rd_ptr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_wr_ptr_r <= 1'b0;
+      buf_rd_ptr_r <= 1'b0;
+      buf_level_r  <= '0;
+    end else begin
+      if (buf_push) begin
+        buf_wr_ptr_r <= !buf_wr_ptr_r;
+      end
+      if (buf_pop) begin
+        buf_rd_ptr_r <= !buf_rd_ptr_r;
+      end
+      case ({
+        buf_push, buf_pop
+      })
+        2'b10:   buf_level_r <= buf_level_r + 1'b1;
+        2'b01:   buf_level_r <= buf_level_r - 1'b1;
+        default: buf_level_r <= buf_level_r;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!buf_full) begin
+      buf_mem_r[buf_wr_ptr_r] <= {i_item, i_ctx};
+    end
+  end
 
   assign o_ready = i_rst_n && !buf_full;
 
@@ -368,16 +392,14 @@ module mlh_peak_filter
   assign o_meta  = a2_meta_r;
   assign o_bins  = a2_bin_r;
 
-  // fields used only in part
-  logic unused_bits;
-
-  assign unused_bits = ^{buf_level};
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
+  a_buf_level : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_level_r <= 2'd2 && ((buf_level_r == 2'd1) == (buf_wr_ptr_r != buf_rd_ptr_r)))
+    else $error("input buffer level out of step with its pointers");
   a_no_pop_in_pad : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop |-> pad_left_r == '0)
     else $error("word taken during block padding");
