@@ -240,6 +240,7 @@ module mlh_peak
   slot_t [NUM_CANDS-1:0] list_r;
   logic                  last_valid_r;
   logic  [BIN_IDX_W-1:0] last_bin_r;
+  logic  [          2:0] last_slot_r;
   logic  [   FILT_W-1:0] last_y_r;
 
   logic  [          3:0] d_taps;
@@ -254,12 +255,9 @@ module mlh_peak
   assign within_span = last_valid_r && ((d_new_r.bin - last_bin_r) < BIN_IDX_W'(d_taps));
 
   always_comb begin
-    remove_at = NUM_CANDS;
-    for (int slot = 0; slot < NUM_CANDS; slot++) begin
-      if (within_span && list_r[slot].valid && list_r[slot].bin == last_bin_r) begin
-        remove_at = slot;
-      end
-    end
+    // The last kept candidate is always the latest one inserted, so its slot
+    // is known from that insert and no bin compare is needed here.
+    remove_at = within_span ? int'(last_slot_r) : NUM_CANDS;
     for (int slot = 0; slot < NUM_CANDS; slot++) begin
       if (slot < remove_at) begin
         compact[slot] = list_r[slot];
@@ -320,6 +318,7 @@ module mlh_peak
         list_r       <= merged;
         last_valid_r <= 1'b1;
         last_bin_r   <= d_new_r.bin;
+        last_slot_r  <= 3'(position);
         last_y_r     <= d_new_r.y;
       end
     end
@@ -796,8 +795,10 @@ module mlh_peak
     y_found_r <= v_found_r;
   end
 
-  // step 4, record
-  zoom_pixel_t                w_zoom;
+  // step 4, record, with the zoom entry and the ToT sum of the window taken
+  // at step 1 to keep the other units' tables off the queue write
+  zoom_pixel_t                w_zoom_r;
+  logic        [TOTSUM_W-1:0] w_tot_sum_r;
   peak_cfg_t                  w_cfg;
   echo_meas_t                 meas;
   logic                       meas_push;
@@ -805,12 +806,20 @@ module mlh_peak
   logic                       meas_empty;
   logic        [         2:0] tap_count;
   logic        [CBIN_W+3-1:0] noise;
+  logic        [CBIN_W+3-1:0] noise_r;
 
-  assign w_zoom    = i_zoom[w_pass_r.parity][w_meta_r.lpix[PIX_W-1:0]];
   assign w_cfg     = cfg_r[w_pass_r.parity];
   assign meas_push = fine_step_r[4];
   assign tap_count = 3'(w_cfg.taps - 4'd1);
   assign noise     = (CBIN_W + 3)'(w_ambient_r) * (CBIN_W + 3)'({1'b0, tap_count} + 4'd1);
+
+  always_ff @(posedge i_clk) begin
+    if (fine_step_r[0]) begin
+      w_zoom_r    <= i_zoom[w_pass_r.parity][w_meta_r.lpix[PIX_W-1:0]];
+      w_tot_sum_r <= i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
+      noise_r     <= noise;
+    end
+  end
 
   always_comb begin
     meas = '0;
@@ -818,7 +827,7 @@ module mlh_peak
     meas.window = w_meta_r.window;
     meas.parity = w_pass_r.parity;
     meas.pix_last = w_meta_r.pix_last;
-    meas.found = w_zoom.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r
+    meas.found = w_zoom_r.windows[w_meta_r.window].valid && !w_meta_r.no_denom && y_found_r
         && (y_den_r >= (CSUM_W'(w_cfg.min_signal) << CBIN_FRAC_W));
     meas.peak_bin = 6'(w_bin_r);
     meas.y_prev = y_prev_r;
@@ -829,21 +838,21 @@ module mlh_peak
     meas.width = y_width_r;
     meas.at_edge = (w_bin_r == 0) ||
         (w_bin_r == pick_bins(w_cfg.coarse_bins, w_cfg.fine_bins, w_pass_r.pass) - 1);
-    meas.tot_sum = i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
+    meas.tot_sum = w_tot_sum_r;
     meas.tot_count = w_meta_r.tot_count;
-    meas.win_start = w_zoom.windows[w_meta_r.window].start;
+    meas.win_start = w_zoom_r.windows[w_meta_r.window].start;
     meas.fine_width = w_cfg.fine_width;
     meas.denom = w_meta_r.ctx.denom;
-    meas.noise = (noise[CBIN_W+3-1:CBIN_W] != '0) ? '1 : noise[CBIN_W-1:0];
-    meas.ambient    = (w_zoom.ambient[CBIN_W-1:AMBIENT_W+4] != '0) ? '1
-                                                                    : w_zoom.ambient[AMBIENT_W+4-1:4];
-    meas.flags = w_zoom.coarse_flags;
-    meas.flags.no_denom = w_zoom.coarse_flags.no_denom | w_meta_r.no_denom;
-    meas.flags.live_clamp = w_zoom.coarse_flags.live_clamp | w_meta_r.clamp;
-    meas.flags.saturated = w_zoom.coarse_flags.saturated | w_meta_r.ctx.saturated;
-    meas.flags.discarded = w_zoom.coarse_flags.discarded | w_meta_r.ctx.discarded;
-    meas.flags.overrun = w_zoom.coarse_flags.overrun | w_meta_r.ctx.overrun;
-    meas.flags.link_err = w_zoom.coarse_flags.link_err | w_meta_r.ctx.link_err;
+    meas.noise = (noise_r[CBIN_W+3-1:CBIN_W] != '0) ? '1 : noise_r[CBIN_W-1:0];
+    meas.ambient    = (w_zoom_r.ambient[CBIN_W-1:AMBIENT_W+4] != '0) ? '1
+                                                                    : w_zoom_r.ambient[AMBIENT_W+4-1:4];
+    meas.flags = w_zoom_r.coarse_flags;
+    meas.flags.no_denom = w_zoom_r.coarse_flags.no_denom | w_meta_r.no_denom;
+    meas.flags.live_clamp = w_zoom_r.coarse_flags.live_clamp | w_meta_r.clamp;
+    meas.flags.saturated = w_zoom_r.coarse_flags.saturated | w_meta_r.ctx.saturated;
+    meas.flags.discarded = w_zoom_r.coarse_flags.discarded | w_meta_r.ctx.discarded;
+    meas.flags.overrun = w_zoom_r.coarse_flags.overrun | w_meta_r.ctx.overrun;
+    meas.flags.link_err = w_zoom_r.coarse_flags.link_err | w_meta_r.ctx.link_err;
   end
 
   mlh_fifo #(
@@ -881,7 +890,7 @@ module mlh_peak
   logic unused_bits;
 
   assign unused_bits = ^{cand_level, row_r, w_cfg,
-                         filt_zoom, store_word, w_zoom, d_taps, noise,
+                         filt_zoom, store_word, w_zoom_r, d_taps,
                          snap_meta_r, w_meta_r, c_meta_r, filt_block, snap_pass_r, w_pass_r};
 
   // ---------------------------------------------------------------------------
