@@ -62,6 +62,11 @@ module mlh_peak_thr
     logic [2:0] shift;
   } meta_t;
 
+  // factors of the row set, chosen a stage before the products that use them
+  logic  [    W2_W-1:0] w2_r;
+  logic  [    W1_W-1:0] w1_r;
+  logic  [        15:0] k_r;
+
   // ---------------------------------------------------------------------------
   // Valid and request chain
   // ---------------------------------------------------------------------------
@@ -111,7 +116,7 @@ module mlh_peak_thr
   mlh_mul_pipe #(
       .A_W     (TOTAL_W),
       .B_W     (SHOTS_W),
-      .A_PART_W(13),
+      .A_PART_W(10),
       .B_PART_W(SHOTS_W),
       .SLICE_W (PROD_SLICE_W)
   ) u_prod (
@@ -142,7 +147,7 @@ module mlh_peak_thr
   mlh_mul_pipe #(
       .A_W     (PROD_W),
       .B_W     (RECIP_Q_W),
-      .A_PART_W(12),
+      .A_PART_W(10),
       .B_PART_W(12),
       .SLICE_W (PQ_SLICE_W)
   ) u_pq (
@@ -160,6 +165,12 @@ module mlh_peak_thr
   end
 
   assign pq_shifted = pq >> right_shift_r[PQ_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    w2_r <= i_w2[meta_r[ST_AMB-1].parity];
+    w1_r <= i_w1[meta_r[ST_ROOT-1].parity];
+    k_r  <= i_k[meta_r[ST_ROOT-1].parity];
+  end
 
   always_ff @(posedge i_clk) begin
     if (pq_shifted[PQ_W-1:CBIN_W] != '0) begin
@@ -181,13 +192,13 @@ module mlh_peak_thr
   mlh_mul_pipe #(
       .A_W     (CBIN_W),
       .B_W     (W2_W),
-      .A_PART_W(14),
+      .A_PART_W(10),
       .B_PART_W(10),
       .SLICE_W (VAR_SLICE_W)
   ) u_variance (
       .i_clk    (i_clk),
       .i_a      (ambient_r),
-      .i_b      (i_w2[meta_r[ST_AMB].parity]),
+      .i_b      (w2_r),
       .o_product(variance)
   );
 
@@ -228,26 +239,26 @@ module mlh_peak_thr
   mlh_mul_pipe #(
       .A_W     (SQRT_OUT_W),
       .B_W     (16),
-      .A_PART_W(14),
+      .A_PART_W(10),
       .B_PART_W(8),
       .SLICE_W (OUT_SLICE_W)
   ) u_margin (
       .i_clk    (i_clk),
       .i_a      (root),
-      .i_b      (i_k[meta_r[ST_ROOT].parity]),
+      .i_b      (k_r),
       .o_product(margin)
   );
 
   mlh_mul_pipe #(
       .A_W     (CBIN_W),
       .B_W     (W1_W),
-      .A_PART_W(14),
+      .A_PART_W(10),
       .B_PART_W(W1_W),
       .SLICE_W (OUT_SLICE_W)
   ) u_response (
       .i_clk    (i_clk),
       .i_a      (ambient_pipe_r[ST_ROOT-ST_AMB-1]),
-      .i_b      (i_w1[meta_r[ST_ROOT].parity]),
+      .i_b      (w1_r),
       .o_product(response)
   );
 
