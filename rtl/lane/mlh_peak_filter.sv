@@ -24,12 +24,12 @@ module mlh_peak_filter
 );
 
   localparam int NB = BINS_PER_WORD;
-  localparam int PROD_W = CBIN_W + TAP_W;
-  localparam int SPLIT_W = 20;  // the eight products are summed in two parts
-  localparam int LOW_W = SPLIT_W + 3;
-  localparam int HIGH_W = FILT_W - SPLIT_W;
-  localparam int BOX_SPLIT_W = CBIN_W / 2;  // the box sums are split here
-  localparam int BOX_PART_W = CBIN_W - BOX_SPLIT_W + 3;
+  localparam int PART_SPLIT_W = CBIN_W / 2;  // bins are split here for the products and box sums
+  localparam int PART_W = CBIN_W - PART_SPLIT_W;
+  localparam int PROD_W = PART_W + TAP_W;
+  localparam int PROD_SUM_W = PROD_W + 3;
+  localparam int BOX_GROUP_W = PART_W + 2;
+  localparam int BOX_PART_W = PART_W + 3;
 
   typedef struct packed {
     cbin_item_t item;
@@ -276,12 +276,12 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  logic                                               m_valid_r;
-  word_meta_t                                         m_meta_r;
-  logic       [NB-1:0][NUM_SLOTS-1:0][    PROD_W-1:0] m_prod_r;
-  logic       [NB-1:0][          1:0][BOX_PART_W-1:0] m_box_r;  // low and high bits of the box sum
-  logic       [NB-1:0][    CNT_W-1:0]                 m_count_r;
-  logic       [NB-1:0][   CBIN_W-1:0]                 m_c_r;
+  logic m_valid_r;
+  word_meta_t m_meta_r;
+  logic [NB-1:0][NUM_SLOTS-1:0][1:0][PROD_W-1:0] m_prod_r;  // low and high part of the bin
+  logic [NB-1:0][1:0][1:0][BOX_GROUP_W-1:0] m_box_r;  // part and group of four slots
+  logic [NB-1:0][CNT_W-1:0] m_count_r;
+  logic [NB-1:0][CBIN_W-1:0] m_c_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,24 +295,22 @@ module mlh_peak_filter
     if (i_en && s_valid_r) begin
       m_meta_r <= s_meta_r;
       for (int b = 0; b < NB; b++) begin
-        logic [     CNT_W-1:0] count;
-        logic [BOX_PART_W-1:0] box_low;
-        logic [BOX_PART_W-1:0] box_high;
-        count    = '0;
-        box_low  = '0;
-        box_high = '0;
+        logic [CNT_W-1:0] count;
+        logic [1:0][1:0][BOX_GROUP_W-1:0] box;
+        count = '0;
+        box   = '0;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          m_prod_r[b][slot] <= s_taps_r[slot] * window_r[slot+b];
+          m_prod_r[b][slot][0] <= s_taps_r[slot] * window_r[slot+b][PART_SPLIT_W-1:0];
+          m_prod_r[b][slot][1] <= s_taps_r[slot] * window_r[slot+b][CBIN_W-1:PART_SPLIT_W];
           if (s_mask_r[b][slot]) begin
-            box_low  = box_low + BOX_PART_W'(window_r[slot+b][BOX_SPLIT_W-1:0]);
-            box_high = box_high + BOX_PART_W'(window_r[slot+b][CBIN_W-1:BOX_SPLIT_W]);
-            count    = count + 1'b1;
+            box[0][slot/4] = box[0][slot/4] + BOX_GROUP_W'(window_r[slot+b][PART_SPLIT_W-1:0]);
+            box[1][slot/4] = box[1][slot/4] + BOX_GROUP_W'(window_r[slot+b][CBIN_W-1:PART_SPLIT_W]);
+            count = count + 1'b1;
           end
         end
-        m_box_r[b][0] <= box_low;
-        m_box_r[b][1] <= box_high;
-        m_count_r[b]  <= count;
-        m_c_r[b]      <= window_r[SLOT_PRE+b];
+        m_box_r[b]   <= box;
+        m_count_r[b] <= count;
+        m_c_r[b]     <= window_r[SLOT_PRE+b];
       end
     end
   end
@@ -320,33 +318,19 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
-  // The sum of the products is split at SPLIT_W bits, and the carry of the
-  // low part joins the high part one stage later, to keep both stages short.
-  function automatic logic [LOW_W-1:0] low_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
-    low_sum = '0;
-    for (int term = 0; term < NUM_SLOTS; term++) begin
-      low_sum = low_sum + LOW_W'(prod[term][SPLIT_W-1:0]);
-    end
-  endfunction
+  // The products and box sums are summed in their low and high parts, and the
+  // carry of the low part joins the high part one stage later, to keep every
+  // carry chain short.
+  logic                                            a1_valid_r;
+  word_meta_t                                      a1_meta_r;
+  logic       [NB-1:0][       1:0][PROD_SUM_W-1:0] a1_prod_r;
+  logic       [NB-1:0][       1:0][BOX_PART_W-1:0] a1_box_r;
+  logic       [NB-1:0][ CNT_W-1:0]                 a1_count_r;
+  logic       [NB-1:0][CBIN_W-1:0]                 a1_c_r;
 
-  function automatic logic [HIGH_W-1:0] high_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
-    high_sum = '0;
-    for (int part = 0; part < NUM_SLOTS; part++) begin
-      high_sum = high_sum + HIGH_W'(prod[part][PROD_W-1:SPLIT_W]);
-    end
-  endfunction
-
-  logic                            a1_valid_r;
-  word_meta_t                      a1_meta_r;
-  logic       [NB-1:0][ LOW_W-1:0] a1_low_r;
-  logic       [NB-1:0][HIGH_W-1:0] a1_high_r;
-  logic       [NB-1:0][ BOX_W-1:0] a1_box_r;
-  logic       [NB-1:0][ CNT_W-1:0] a1_count_r;
-  logic       [NB-1:0][CBIN_W-1:0] a1_c_r;
-
-  logic                            a2_valid_r;
-  word_meta_t                      a2_meta_r;
-  bin_t       [NB-1:0]             a2_bin_r;
+  logic                                            a2_valid_r;
+  word_meta_t                                      a2_meta_r;
+  bin_t       [NB-1:0]                             a2_bin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,12 +348,15 @@ module mlh_peak_filter
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
       for (int b = 0; b < NB; b++) begin
-        a1_box_r[b] <= {
-          m_box_r[b][1] + BOX_PART_W'(m_box_r[b][0][BOX_PART_W-1:BOX_SPLIT_W]),
-          m_box_r[b][0][BOX_SPLIT_W-1:0]
-        };
-        a1_low_r[b] <= low_sum(m_prod_r[b]);
-        a1_high_r[b] <= high_sum(m_prod_r[b]);
+        for (int part = 0; part < 2; part++) begin
+          logic [PROD_SUM_W-1:0] sum;
+          sum = '0;
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            sum = sum + PROD_SUM_W'(m_prod_r[b][slot][part]);
+          end
+          a1_prod_r[b][part] <= sum;
+          a1_box_r[b][part]  <= BOX_PART_W'(m_box_r[b][part][0]) + BOX_PART_W'(m_box_r[b][part][1]);
+        end
       end
     end
   end
@@ -380,9 +367,13 @@ module mlh_peak_filter
       for (int b = 0; b < NB; b++) begin
         a2_bin_r[b].c <= a1_c_r[b];
         a2_bin_r[b].y <= {
-          a1_high_r[b] + HIGH_W'(a1_low_r[b][LOW_W-1:SPLIT_W]), a1_low_r[b][SPLIT_W-1:0]
+          a1_prod_r[b][1] + PROD_SUM_W'(a1_prod_r[b][0][PROD_SUM_W-1:PART_SPLIT_W]),
+          a1_prod_r[b][0][PART_SPLIT_W-1:0]
         };
-        a2_bin_r[b].box <= a1_box_r[b];
+        a2_bin_r[b].box <= {
+          a1_box_r[b][1] + BOX_PART_W'(a1_box_r[b][0][BOX_PART_W-1:PART_SPLIT_W]),
+          a1_box_r[b][0][PART_SPLIT_W-1:0]
+        };
         a2_bin_r[b].count <= a1_count_r[b];
       end
     end
