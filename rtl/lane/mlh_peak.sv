@@ -459,22 +459,26 @@ module mlh_peak
   // ---------------------------------------------------------------------------
   // Coarse finish, ambient outside the exclusion spans
   // ---------------------------------------------------------------------------
-  slot_t       [    NUM_CANDS-1:0]              snap_list_r;
-  block_meta_t                                  snap_meta_r;
-  pass_ctx_t                                    snap_pass_r;
-  logic        [              3:0]              coarse_step_r;  // one-hot, sums then request
-  logic        [              3:0][BOX_W+1-1:0] union_pair_r;
-  logic        [              3:0][CNT_W+1-1:0] count_pair_r;
-  logic        [              1:0][BOX_W+2-1:0] union_half_r;
-  logic        [              1:0][CNT_W+2-1:0] count_half_r;
-  logic        [      TOTAL_W-1:0]              union_sum_r;
-  logic        [COARSE_BINS_W-1:0]              union_count_r;
-  logic                                         fallback_r;
+  slot_t       [NUM_CANDS-1:0] snap_list_r;
+  block_meta_t                 snap_meta_r;
+  pass_ctx_t                   snap_pass_r;
+  localparam int UNION_SPLIT_W = 16;  // the union sum is kept in two parts up to here
+  localparam int UNION_PART_W = UNION_SPLIT_W + 3;
 
-  index_t                                       snap_bins;
-  logic        [COARSE_BINS_W-1:0]              outside;
-  logic        [COARSE_BINS_W-1:0]              min_outside;
-  logic                                         fallback;
+  logic [4:0] coarse_step_r;  // one-hot, sums then request
+  logic [3:0][1:0][UNION_PART_W-1:0] union_pair_r;
+  logic [3:0][CNT_W+1-1:0] count_pair_r;
+  logic [1:0][1:0][UNION_PART_W-1:0] union_half_r;
+  logic [1:0][UNION_PART_W-1:0] union_part_r;
+  logic [1:0][CNT_W+2-1:0] count_half_r;
+  logic [TOTAL_W-1:0] union_sum_r;
+  logic [COARSE_BINS_W-1:0] union_count_r;
+  logic fallback_r;
+
+  index_t snap_bins;
+  logic [COARSE_BINS_W-1:0] outside;
+  logic [COARSE_BINS_W-1:0] min_outside;
+  logic fallback;
 
   assign snap_bins = pick_bins(
       cfg_r[snap_pass_r.parity].coarse_bins, cfg_r[snap_pass_r.parity].fine_bins, snap_pass_r.pass
@@ -488,8 +492,8 @@ module mlh_peak
       coarse_step_r <= '0;
       coarse_pend_r <= 1'b0;
     end else begin
-      coarse_step_r <= {coarse_step_r[2:0], c_fire_coarse};
-      if (coarse_step_r[3]) begin
+      coarse_step_r <= {coarse_step_r[3:0], c_fire_coarse};
+      if (coarse_step_r[4]) begin
         coarse_pend_r <= 1'b1;
       end else begin
         coarse_pend_r <= 1'b0;
@@ -504,23 +508,36 @@ module mlh_peak
       snap_pass_r <= c_meta_r.pass;
     end
     for (int pair = 0; pair < 4; pair++) begin
-      union_pair_r[pair] <= (snap_list_r[2*pair].valid ? (BOX_W + 1)'(snap_list_r[2*pair].box) : '0)
-                          + (snap_list_r[2*pair+1].valid ? (BOX_W + 1)'(snap_list_r[2*pair+1].box)
-                                                         : '0);
+      logic [1:0][BOX_W-1:0] box;
+      for (int k = 0; k < 2; k++) begin
+        box[k] = snap_list_r[2*pair+k].valid ? snap_list_r[2*pair+k].box : '0;
+      end
+      union_pair_r[pair][0] <= UNION_PART_W'(box[0][UNION_SPLIT_W-1:0])
+                             + UNION_PART_W'(box[1][UNION_SPLIT_W-1:0]);
+      union_pair_r[pair][1] <= UNION_PART_W'(box[0][BOX_W-1:UNION_SPLIT_W])
+                             + UNION_PART_W'(box[1][BOX_W-1:UNION_SPLIT_W]);
       count_pair_r[pair] <= (snap_list_r[2*pair].valid ? (CNT_W + 1)'(snap_list_r[2*pair].count)
                                                        : '0)
                           + (snap_list_r[2*pair+1].valid
                              ? (CNT_W + 1)'(snap_list_r[2*pair+1].count) : '0);
     end
     for (int half = 0; half < 2; half++) begin
-      union_half_r[half] <= (BOX_W + 2)'(union_pair_r[2*half])
-                          + (BOX_W + 2)'(union_pair_r[2*half+1]);
+      for (int part = 0; part < 2; part++) begin
+        union_half_r[half][part] <= union_pair_r[2*half][part] + union_pair_r[2*half+1][part];
+      end
       count_half_r[half] <= (CNT_W + 2)'(count_pair_r[2*half])
                           + (CNT_W + 2)'(count_pair_r[2*half+1]);
     end
-    union_sum_r   <= TOTAL_W'(union_half_r[0]) + TOTAL_W'(union_half_r[1]);
+    for (int part = 0; part < 2; part++) begin
+      union_part_r[part] <= union_half_r[0][part] + union_half_r[1][part];
+    end
+    union_sum_r <= {
+      (TOTAL_W - UNION_SPLIT_W)'(union_part_r[1])
+          + (TOTAL_W - UNION_SPLIT_W)'(union_part_r[0][UNION_PART_W-1:UNION_SPLIT_W]),
+      union_part_r[0][UNION_SPLIT_W-1:0]
+    };
     union_count_r <= COARSE_BINS_W'(count_half_r[0]) + COARSE_BINS_W'(count_half_r[1]);
-    if (coarse_step_r[3]) begin
+    if (coarse_step_r[4]) begin
       req_parity_r <= snap_pass_r.parity;
       fallback_r   <= fallback;
       if (fallback) begin
@@ -623,7 +640,7 @@ module mlh_peak
   localparam int LOW_W = 16;  // y - R is split at this bit over two steps
   localparam int HIGH_W = FILT_W - LOW_W;
 
-  logic        [          4:0]             fine_step_r;
+  logic        [          5:0]             fine_step_r;
   block_meta_t                             w_meta_r;
   pass_ctx_t                               w_pass_r;
   index_t                                  w_bin_r;
@@ -652,7 +669,7 @@ module mlh_peak
     if (!i_rst_n) begin
       fine_step_r <= '0;
     end else begin
-      fine_step_r <= {fine_step_r[3:0], c_fire_fine};
+      fine_step_r <= {fine_step_r[4:0], c_fire_fine};
     end
   end
 
@@ -693,15 +710,20 @@ module mlh_peak
     end
   end
 
-  // step 1, signal above ambient and width
-  logic        [SPAN_BINS-1:0][CBIN_W-1:0] x_signal_r;
-  logic        [          6:0]             x_width_r;
-  logic signed [     FILT_W:0]             x_prev_r;
-  logic signed [     FILT_W:0]             x_peak_r;
-  logic signed [     FILT_W:0]             x_next_r;
-  logic                                    x_found_r;
-  logic        [          6:0]             above_count;
-  logic signed [     FILT_W:0]             x_diff      [3];
+  // step 1, signal above ambient in two parts, and width
+  localparam int SIG_SPLIT_W = CBIN_W / 2;  // the signal and its sums are split here
+  localparam int SIG_PART_W = SIG_SPLIT_W + 5;
+
+  logic [SPAN_BINS-1:0][SIG_SPLIT_W:0] x_low_r;  // low part less ambient, with borrow
+  logic [SPAN_BINS-1:0][CBIN_W-SIG_SPLIT_W:0] x_high_r;
+  logic [SPAN_BINS-1:0] x_inside_r;
+  logic [6:0] x_width_r;
+  logic signed [FILT_W:0] x_prev_r;
+  logic signed [FILT_W:0] x_peak_r;
+  logic signed [FILT_W:0] x_next_r;
+  logic x_found_r;
+  logic [6:0] above_count;
+  logic signed [FILT_W:0] x_diff[3];
 
   // y - R in two parts, the low part and its borrow from step 0
   always_comb begin
@@ -722,59 +744,83 @@ module mlh_peak
 
   always_ff @(posedge i_clk) begin
     for (int offset = 0; offset < SPAN_BINS; offset++) begin
-      logic [CBIN_W:0] excess;
-      excess = {1'b0, w_span_r[offset]} - {1'b0, w_ambient_r};
-      x_signal_r[offset] <= (w_inside_r[offset] && !excess[CBIN_W]) ? excess[CBIN_W-1:0] : '0;
+      x_low_r[offset] <= {1'b0, w_span_r[offset][SIG_SPLIT_W-1:0]}
+                       - {1'b0, w_ambient_r[SIG_SPLIT_W-1:0]};
+      x_high_r[offset] <= {1'b0, w_span_r[offset][CBIN_W-1:SIG_SPLIT_W]}
+                        - {1'b0, w_ambient_r[CBIN_W-1:SIG_SPLIT_W]};
     end
-    x_width_r <= w_above_en_r ? above_count : '0;
-    x_prev_r  <= x_diff[0];
-    x_peak_r  <= x_diff[1];
-    x_next_r  <= x_diff[2];
-    x_found_r <= THR_W'(w_peak_r) >= w_thr_r;
+    x_inside_r <= w_inside_r;
+    x_width_r  <= w_above_en_r ? above_count : '0;
+    x_prev_r   <= x_diff[0];
+    x_peak_r   <= x_diff[1];
+    x_next_r   <= x_diff[2];
+    x_found_r  <= THR_W'(w_peak_r) >= w_thr_r;
   end
 
-  // step 2, centroid sums of the near and the far bins
-  logic        [     1:0][CSUM_W-1:0] v_den_r;
-  logic        [     1:0][CNUM_W-2:0] v_right_r;
-  logic        [     1:0][CNUM_W-2:0] v_left_r;
-  logic        [     6:0]             v_width_r;
-  logic signed [FILT_W:0]             v_prev_r;
-  logic signed [FILT_W:0]             v_peak_r;
-  logic signed [FILT_W:0]             v_next_r;
-  logic                               v_found_r;
+  // step 2, signal clamped at zero
+  logic        [SPAN_BINS-1:0][1:0][SIG_SPLIT_W-1:0] u_signal_r;
+  logic        [          6:0]                       u_width_r;
+  logic signed [     FILT_W:0]                       u_prev_r;
+  logic signed [     FILT_W:0]                       u_peak_r;
+  logic signed [     FILT_W:0]                       u_next_r;
+  logic                                              u_found_r;
 
   always_ff @(posedge i_clk) begin
-    logic [1:0][CSUM_W-1:0] den;
-    logic [1:0][CNUM_W-2:0] right;
-    logic [1:0][CNUM_W-2:0] left;
-    den   = '0;
-    right = '0;
-    left  = '0;
     for (int offset = 0; offset < SPAN_BINS; offset++) begin
-      if (offset <= HALF_TAPS) begin
-        den[0] = den[0] + CSUM_W'(x_signal_r[offset]);
+      logic [CBIN_W-SIG_SPLIT_W:0] high;
+      high = x_high_r[offset] - (CBIN_W - SIG_SPLIT_W + 1)'(x_low_r[offset][SIG_SPLIT_W]);
+      if (x_inside_r[offset] && !high[CBIN_W-SIG_SPLIT_W]) begin
+        u_signal_r[offset][0] <= x_low_r[offset][SIG_SPLIT_W-1:0];
+        u_signal_r[offset][1] <= high[CBIN_W-SIG_SPLIT_W-1:0];
       end else begin
-        den[1] = den[1] + CSUM_W'(x_signal_r[offset]);
-      end
-      if (offset > HALF_TAPS) begin
-        right[(offset-HALF_TAPS)>2] = right[(offset-HALF_TAPS)>2]
-            + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(offset - HALF_TAPS);
-      end else if (offset < HALF_TAPS) begin
-        left[(HALF_TAPS-offset)>2] = left[(HALF_TAPS-offset)>2]
-            + (CNUM_W - 1)'(x_signal_r[offset]) * (CNUM_W - 1)'(HALF_TAPS - offset);
+        u_signal_r[offset] <= '0;
       end
     end
-    v_den_r   <= den;
-    v_right_r <= right;
-    v_left_r  <= left;
-    v_width_r <= x_width_r;
-    v_prev_r  <= x_prev_r;
-    v_peak_r  <= x_peak_r;
-    v_next_r  <= x_next_r;
-    v_found_r <= x_found_r;
+    u_width_r <= x_width_r;
+    u_prev_r  <= x_prev_r;
+    u_peak_r  <= x_peak_r;
+    u_next_r  <= x_next_r;
+    u_found_r <= x_found_r;
   end
 
-  // step 3, centroid sums
+  // step 3, centroid sums of the low and the high parts
+  logic        [     1:0][SIG_PART_W-1:0] v_den_r;
+  logic        [     1:0][SIG_PART_W-1:0] v_right_r;
+  logic        [     1:0][SIG_PART_W-1:0] v_left_r;
+  logic        [     6:0]                 v_width_r;
+  logic signed [FILT_W:0]                 v_prev_r;
+  logic signed [FILT_W:0]                 v_peak_r;
+  logic signed [FILT_W:0]                 v_next_r;
+  logic                                   v_found_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < 2; part++) begin
+      logic [SIG_PART_W-1:0] den;
+      logic [SIG_PART_W-1:0] right;
+      logic [SIG_PART_W-1:0] left;
+      den   = '0;
+      right = '0;
+      left  = '0;
+      for (int offset = 0; offset < SPAN_BINS; offset++) begin
+        den = den + SIG_PART_W'(u_signal_r[offset][part]);
+        if (offset > HALF_TAPS) begin
+          right = right + SIG_PART_W'(u_signal_r[offset][part]) * SIG_PART_W'(offset - HALF_TAPS);
+        end else if (offset < HALF_TAPS) begin
+          left = left + SIG_PART_W'(u_signal_r[offset][part]) * SIG_PART_W'(HALF_TAPS - offset);
+        end
+      end
+      v_den_r[part]   <= den;
+      v_right_r[part] <= right;
+      v_left_r[part]  <= left;
+    end
+    v_width_r <= u_width_r;
+    v_prev_r  <= u_prev_r;
+    v_peak_r  <= u_peak_r;
+    v_next_r  <= u_next_r;
+    v_found_r <= u_found_r;
+  end
+
+  // step 4, centroid sums
   logic        [CSUM_W-1:0] y_den_r;
   logic        [CNUM_W-2:0] y_right_r;
   logic        [CNUM_W-2:0] y_left_r;
@@ -784,10 +830,18 @@ module mlh_peak
   logic signed [  FILT_W:0] y_next_r;
   logic                     y_found_r;
 
+  function automatic logic [CNUM_W-2:0] join_parts(input logic [1:0][SIG_PART_W-1:0] parts);
+    return {
+      (CNUM_W - 1 - SIG_SPLIT_W)'(parts[1])
+          + (CNUM_W - 1 - SIG_SPLIT_W)'(parts[0][SIG_PART_W-1:SIG_SPLIT_W]),
+      parts[0][SIG_SPLIT_W-1:0]
+    };
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    y_den_r   <= v_den_r[0] + v_den_r[1];
-    y_right_r <= v_right_r[0] + v_right_r[1];
-    y_left_r  <= v_left_r[0] + v_left_r[1];
+    y_den_r   <= CSUM_W'(join_parts(v_den_r));
+    y_right_r <= join_parts(v_right_r);
+    y_left_r  <= join_parts(v_left_r);
     y_width_r <= v_width_r;
     y_prev_r  <= v_prev_r;
     y_peak_r  <= v_peak_r;
@@ -795,7 +849,7 @@ module mlh_peak
     y_found_r <= v_found_r;
   end
 
-  // step 4, record, with the zoom entry and the ToT sum of the window taken
+  // step 5, record, with the zoom entry and the ToT sum of the window taken
   // at step 1 to keep the other units' tables off the queue write
   zoom_pixel_t                w_zoom_r;
   logic        [TOTSUM_W-1:0] w_tot_sum_r;
@@ -809,7 +863,7 @@ module mlh_peak
   logic        [CBIN_W+3-1:0] noise_r;
 
   assign w_cfg     = cfg_r[w_pass_r.parity];
-  assign meas_push = fine_step_r[4];
+  assign meas_push = fine_step_r[5];
   assign tap_count = 3'(w_cfg.taps - 4'd1);
   assign noise     = (CBIN_W + 3)'(w_ambient_r) * (CBIN_W + 3)'({1'b0, tap_count} + 4'd1);
 
@@ -905,7 +959,7 @@ module mlh_peak
     c_fire_coarse |-> !snap_busy_r)
     else $error("coarse pixel ended while the previous one is pending");
   a_result_snapshot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_valid_r |-> snap_busy_r && !c_fire_coarse && !coarse_step_r[3])
+    result_valid_r |-> snap_busy_r && !c_fire_coarse && !coarse_step_r[4])
     else $error("coarse snapshot changed before its result was pushed");
   a_fine_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_fire_fine |-> $past(fine_ok_r))
