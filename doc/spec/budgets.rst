@@ -48,9 +48,9 @@ the last pixel. Readout takes one word a cycle over 16 pixels, and the peak
 detector adds three padding cycles after every pixel, so 512 bins take
 16 x 256 + 15 x 3 = 4,141 cycles. The padding of the last pixel is counted in
 the pipeline term, which runs from the last readout command to
-``o_zoom_done``: two cycles to the lane, 32 in pile-up correction, about 58 in
+``o_zoom_done``: two cycles to the lane, 32 in pile-up correction, about 59 in
 the peak detector (filter, padding, ambient and threshold) and 21 in the zoom
-controller, about 113 cycles in all. The budget for the cases of the
+controller, about 114 cycles in all. The budget for the cases of the
 requirements is given below, with the retire-time terms of the example above.
 At 8 ns those terms allow at most 234 bins, because the range and the margins
 must fit 32,768 steps.
@@ -67,7 +67,7 @@ must fit 32,768 steps.
 
 Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.24 us.
 Of its drain, 1.20 us is the window in steps and the other 498 cycles are
-counted in cycles. With the readout and the pipeline that makes 4,752 cycles
+counted in cycles. With the readout and the pipeline that makes 4,753 cycles
 in 10.8 us, so the target holds down to about 440 MHz. The fine-pass seed does
 not enter this budget, because the coarse readout never waits for the coarse
 record.
@@ -94,7 +94,7 @@ sent 2 x 128 + 2 beats plus the error records. The terms for four windows of
    Padding, three cycles after every window      192           0.43 us
    Seed wait, about four cycles a used window    256           0.57 us
    Threshold wait, about seven cycles a pixel    112           0.25 us
-   Pipeline and the last records                 about 126     0.28 us
+   Pipeline and the last records                 about 127     0.28 us
    Total                                                       about 9.2 us
    ============================================  ============  =========
 
@@ -105,18 +105,18 @@ absorbed by the padding of the window before. The threshold wait is the stall
 of the peak detector at the end of the first window of a pixel until the
 threshold of the pixel is known (section Peak Detector, Handshake and order).
 The pipeline term covers pile-up correction (32 cycles), the echo measurement
-of the last window (about 14), the
+of the last window (about 15), the
 range estimator, which takes the 32 measurements of the last eight pixels at
 one a cycle and gives each 26 cycles later, and the last 16 beats of the
 stream. The stream needs 258 beats, which take 344 cycles with 25% of the
 cycles stalled and overlap the readout.
 
 The total of about 9.2 us meets the 15 us target. Of the drain, 2.05 us is the
-window in steps, and the other 3,232 cycles fit the remaining 12.95 us down to
+window in steps, and the other 3,233 cycles fit the remaining 12.95 us down to
 about 250 MHz.
 
 A fine dump of four 64-bin windows is 4,096 beats, and the readout slows to
 the pace of the DMA, one beat of eight bins a cycle. The 2,048 words then take
 4,096 cycles, which also cover the padding. With the seed wait, the threshold
-wait and the pipeline that is 4,590 cycles (10.2 us), and with the largest
+wait and the pipeline that is 4,591 cycles (10.2 us), and with the largest
 drain about 13.4 us, so a row with a fine dump keeps the row target.
