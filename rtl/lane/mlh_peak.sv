@@ -821,14 +821,14 @@ module mlh_peak
   end
 
   // step 4, centroid sums
-  logic        [CSUM_W-1:0] y_den_r;
-  logic        [CNUM_W-2:0] y_right_r;
-  logic        [CNUM_W-2:0] y_left_r;
-  logic        [       6:0] y_width_r;
-  logic signed [  FILT_W:0] y_prev_r;
-  logic signed [  FILT_W:0] y_peak_r;
-  logic signed [  FILT_W:0] y_next_r;
-  logic                     y_found_r;
+  logic        [  CSUM_W-1:0] y_den_r;
+  logic signed [SIG_PART_W:0] y_num_low_r;  // right less left, low and high part
+  logic signed [SIG_PART_W:0] y_num_high_r;
+  logic        [         6:0] y_width_r;
+  logic signed [    FILT_W:0] y_prev_r;
+  logic signed [    FILT_W:0] y_peak_r;
+  logic signed [    FILT_W:0] y_next_r;
+  logic                       y_found_r;
 
   function automatic logic [CNUM_W-2:0] join_parts(input logic [1:0][SIG_PART_W-1:0] parts);
     return {
@@ -839,13 +839,13 @@ module mlh_peak
   endfunction
 
   always_ff @(posedge i_clk) begin
-    y_den_r   <= CSUM_W'(join_parts(v_den_r));
-    y_right_r <= join_parts(v_right_r);
-    y_left_r  <= join_parts(v_left_r);
+    y_den_r <= CSUM_W'(join_parts(v_den_r));
+    y_num_low_r <= $signed({1'b0, v_right_r[0]}) - $signed({1'b0, v_left_r[0]});
+    y_num_high_r <= $signed({1'b0, v_right_r[1]}) - $signed({1'b0, v_left_r[1]});
     y_width_r <= v_width_r;
-    y_prev_r  <= v_prev_r;
-    y_peak_r  <= v_peak_r;
-    y_next_r  <= v_next_r;
+    y_prev_r <= v_prev_r;
+    y_peak_r <= v_peak_r;
+    y_next_r <= v_next_r;
     y_found_r <= v_found_r;
   end
 
@@ -875,6 +875,12 @@ module mlh_peak
     end
   end
 
+  // right less left from its parts, with the low part's sign carried up
+  logic signed [CNUM_W-SIG_SPLIT_W-1:0] num_upper;
+
+  assign num_upper = (CNUM_W - SIG_SPLIT_W)'(y_num_high_r)
+                   + (CNUM_W - SIG_SPLIT_W)'(y_num_low_r >>> SIG_SPLIT_W);
+
   always_comb begin
     meas = '0;
     meas.lpix = w_meta_r.lpix;
@@ -887,7 +893,7 @@ module mlh_peak
     meas.y_prev = y_prev_r;
     meas.y_peak = y_peak_r;
     meas.y_next = y_next_r;
-    meas.cen_num = $signed({1'b0, y_right_r}) - $signed({1'b0, y_left_r});
+    meas.cen_num = {num_upper, y_num_low_r[SIG_SPLIT_W-1:0]};
     meas.cen_den = y_den_r;
     meas.width = y_width_r;
     meas.at_edge = (w_bin_r == 0) ||
