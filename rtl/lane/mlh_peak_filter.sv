@@ -10,7 +10,7 @@ module mlh_peak_filter
     input logic i_rst_n,
     input logic i_en,
 
-    input row_cfg_t [1:0] i_row_cfg,
+    input peak_cfg_t [1:0] i_cfg,
 
     input  logic       i_valid,
     input  cbin_item_t i_item,
@@ -24,10 +24,12 @@ module mlh_peak_filter
 );
 
   localparam int NB = BINS_PER_WORD;
-  localparam int PROD_W = CBIN_W + TAP_W;
-  localparam int SPLIT_W = 20;  // the eight products are summed in two parts
-  localparam int LOW_W = SPLIT_W + 3;
-  localparam int HIGH_W = FILT_W - SPLIT_W;
+  localparam int PART_SPLIT_W = CBIN_W / 2;  // bins are split here for the products and box sums
+  localparam int PART_W = CBIN_W - PART_SPLIT_W;
+  localparam int PROD_W = PART_W + TAP_W;
+  localparam int PROD_SUM_W = PROD_W + 3;
+  localparam int BOX_GROUP_W = PART_W + 2;
+  localparam int BOX_PART_W = PART_W + 3;
 
   typedef struct packed {
     cbin_item_t item;
@@ -37,26 +39,50 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Input buffer and stall
   // ---------------------------------------------------------------------------
+  // The free entry is written in every cycle, so that i_valid moves only the
+  // pointers and the level and not the enables of the whole entry.
+  in_entry_t [1:0] buf_mem_r;
+  logic            buf_wr_ptr_r;
+  logic            buf_rd_ptr_r;
+  logic      [1:0] buf_level_r;
   logic            buf_full;
   logic            buf_empty;
+  logic            buf_push;
   logic            buf_pop;
-  logic      [1:0] buf_level;
   in_entry_t       buf_head;
 
-  mlh_fifo #(
-      .WIDTH($bits(in_entry_t)),
-      .DEPTH(2)
-  ) u_in_buf (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_valid && !buf_full),
-      .i_data ({i_item, i_ctx}),
-      .o_full (buf_full),
-      .i_pop  (buf_pop),
-      .o_data (buf_head),
-      .o_empty(buf_empty),
-      .o_level(buf_level)
-  );
+  assign buf_full  = (buf_level_r == 2'd2);
+  assign buf_empty = (buf_level_r == 2'd0);
+  assign buf_push  = i_valid && !buf_full;
+  assign buf_head  = buf_mem_r[buf_rd_ptr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_wr_ptr_r <= 1'b0;
+      buf_rd_ptr_r <= 1'b0;
+      buf_level_r  <= '0;
+    end else begin
+      if (buf_push) begin
+        buf_wr_ptr_r <= !buf_wr_ptr_r;
+      end
+      if (buf_pop) begin
+        buf_rd_ptr_r <= !buf_rd_ptr_r;
+      end
+      case ({
+        buf_push, buf_pop
+      })
+        2'b10:   buf_level_r <= buf_level_r + 1'b1;
+        2'b01:   buf_level_r <= buf_level_r - 1'b1;
+        default: buf_level_r <= buf_level_r;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!buf_full) begin
+      buf_mem_r[buf_wr_ptr_r] <= {i_item, i_ctx};
+    end
+  end
 
   assign o_ready = i_rst_n && !buf_full;
 
@@ -110,8 +136,6 @@ module mlh_peak_filter
         front_block.lpix       = head.lpix;
         front_block.window     = head.window;
         front_block.no_denom   = head.no_denom;
-        front_block.total      = '0;
-        front_block.tot_count  = '0;
       end
       if (pixel_first) begin
         front_block.ctx   = buf_head.ctx;
@@ -119,12 +143,39 @@ module mlh_peak_filter
       end
       front_block.pix_last = head.pix_last;
       front_block.clamp    = front_block.clamp | head.live_clamp;
-      for (int b = 0; b < NB; b++) begin
-        if (head.bin_ok[b]) begin
-          front_block.total     = front_block.total + TOTAL_W'(head.cbins[b]);
-          front_block.tot_count = front_block.tot_count + TOTC_W'(head.raw[b]);
-        end
-      end
+    end
+  end
+
+  // Block sums, added one cycle after the word is taken to keep them off the
+  // buffer read. They are read at the stop word, at least six cycles later.
+  logic                         sum_valid_r;
+  logic                         sum_first_r;
+  logic                         sum_slot_r;
+  logic [CBIN_W:0]              sum_c_r;
+  logic [ BIN_W:0]              sum_raw_r;
+  logic [     1:0][TOTAL_W-1:0] total_r;
+  logic [     1:0][ TOTC_W-1:0] tot_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= buf_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_pop) begin
+      sum_first_r <= head.first;
+      sum_slot_r <= front_meta.slot;
+      sum_c_r     <= (head.bin_ok[0] ? (CBIN_W + 1)'(head.cbins[0]) : '0)
+                   + (head.bin_ok[1] ? (CBIN_W + 1)'(head.cbins[1]) : '0);
+      sum_raw_r   <= (head.bin_ok[0] ? (BIN_W + 1)'(head.raw[0]) : '0)
+                   + (head.bin_ok[1] ? (BIN_W + 1)'(head.raw[1]) : '0);
+    end
+    if (sum_valid_r) begin
+      total_r[sum_slot_r]     <= (sum_first_r ? '0 : total_r[sum_slot_r]) + TOTAL_W'(sum_c_r);
+      tot_count_r[sum_slot_r] <= (sum_first_r ? '0 : tot_count_r[sum_slot_r]) + TOTC_W'(sum_raw_r);
     end
   end
 
@@ -153,7 +204,13 @@ module mlh_peak_filter
     end
   end
 
-  assign o_blocks = block_r;
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      o_blocks[slot]           = block_r[slot];
+      o_blocks[slot].total     = total_r[slot];
+      o_blocks[slot].tot_count = tot_count_r[slot];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shift register of corrected bins
@@ -163,17 +220,20 @@ module mlh_peak_filter
   word_meta_t                                s_meta_r;
   logic       [  NUM_SLOTS:0][   CBIN_W-1:0] window_r;
   logic       [       NB-1:0][NUM_SLOTS-1:0] s_mask_r;  // slots in the template and the block
+  logic       [NUM_SLOTS-1:0][    TAP_W-1:0] s_taps_r;
 
   // box mask of the word entering the shift register
-  row_cfg_t                                  front_cfg;
   logic       [NUM_SLOTS-1:0]                front_used;
   index_t                                    front_bins;
   index_t                                    front_first_bin;
   logic       [       NB-1:0][NUM_SLOTS-1:0] front_mask;
 
-  assign front_cfg = i_row_cfg[front_meta.pass.parity];
-  assign front_used = slot_used(front_cfg.num_taps);
-  assign front_bins = block_bins(front_cfg.coarse_bins, front_cfg.fine_bins, front_meta.pass.pass);
+  assign front_used = i_cfg[front_meta.pass.parity].slot_used;
+  assign front_bins = pick_bins(
+      i_cfg[front_meta.pass.parity].coarse_bins,
+      i_cfg[front_meta.pass.parity].fine_bins,
+      front_meta.pass.pass
+  );
   assign front_first_bin = index_t'((front_meta.index - index_t'(2)) <<< 1);
 
   always_comb begin
@@ -198,6 +258,7 @@ module mlh_peak_filter
     if (i_en && front_valid) begin
       s_meta_r <= front_meta;
       s_mask_r <= front_mask;
+      s_taps_r <= i_cfg[front_meta.pass.parity].slot_taps;
       if (front_meta.start) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           window_r[slot] <= front_c[0];
@@ -215,18 +276,12 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  row_cfg_t                            s_cfg;
-  logic     [NUM_SLOTS-1:0][TAP_W-1:0] s_taps;
-
-  assign s_cfg  = i_row_cfg[s_meta_r.pass.parity];
-  assign s_taps = slot_taps(s_cfg.taps, s_cfg.num_taps);
-
-  logic                                           m_valid_r;
-  word_meta_t                                     m_meta_r;
-  logic       [NB-1:0][NUM_SLOTS-1:0][PROD_W-1:0] m_prod_r;
-  logic       [NB-1:0][          1:0][ BOX_W-2:0] m_box_r;  // box sum of each half
-  logic       [NB-1:0][    CNT_W-1:0]             m_count_r;
-  logic       [NB-1:0][   CBIN_W-1:0]             m_c_r;
+  logic m_valid_r;
+  word_meta_t m_meta_r;
+  logic [NB-1:0][NUM_SLOTS-1:0][1:0][PROD_W-1:0] m_prod_r;  // low and high part of the bin
+  logic [NB-1:0][1:0][1:0][BOX_GROUP_W-1:0] m_box_r;  // part and group of four slots
+  logic [NB-1:0][CNT_W-1:0] m_count_r;
+  logic [NB-1:0][CBIN_W-1:0] m_c_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,20 +296,21 @@ module mlh_peak_filter
       m_meta_r <= s_meta_r;
       for (int b = 0; b < NB; b++) begin
         logic [CNT_W-1:0] count;
-        logic [BOX_W-2:0] box   [2];
+        logic [1:0][1:0][BOX_GROUP_W-1:0] box;
         count = '0;
-        box   = '{default: '0};
+        box   = '0;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          m_prod_r[b][slot] <= s_taps[slot] * window_r[slot+b];
+          m_prod_r[b][slot][0] <= s_taps_r[slot] * window_r[slot+b][PART_SPLIT_W-1:0];
+          m_prod_r[b][slot][1] <= s_taps_r[slot] * window_r[slot+b][CBIN_W-1:PART_SPLIT_W];
           if (s_mask_r[b][slot]) begin
-            box[slot/4] = box[slot/4] + (BOX_W - 1)'(window_r[slot+b]);
+            box[0][slot/4] = box[0][slot/4] + BOX_GROUP_W'(window_r[slot+b][PART_SPLIT_W-1:0]);
+            box[1][slot/4] = box[1][slot/4] + BOX_GROUP_W'(window_r[slot+b][CBIN_W-1:PART_SPLIT_W]);
             count = count + 1'b1;
           end
         end
-        m_box_r[b][0] <= box[0];
-        m_box_r[b][1] <= box[1];
-        m_count_r[b]  <= count;
-        m_c_r[b]      <= window_r[SLOT_PRE+b];
+        m_box_r[b]   <= box;
+        m_count_r[b] <= count;
+        m_c_r[b]     <= window_r[SLOT_PRE+b];
       end
     end
   end
@@ -262,33 +318,19 @@ module mlh_peak_filter
   // ---------------------------------------------------------------------------
   // Adder tree
   // ---------------------------------------------------------------------------
-  // The sum of the products is split at SPLIT_W bits, and the carry of the
-  // low part joins the high part one stage later, to keep both stages short.
-  function automatic logic [LOW_W-1:0] low_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
-    low_sum = '0;
-    for (int term = 0; term < NUM_SLOTS; term++) begin
-      low_sum = low_sum + LOW_W'(prod[term][SPLIT_W-1:0]);
-    end
-  endfunction
+  // The products and box sums are summed in their low and high parts, and the
+  // carry of the low part joins the high part one stage later, to keep every
+  // carry chain short.
+  logic                                            a1_valid_r;
+  word_meta_t                                      a1_meta_r;
+  logic       [NB-1:0][       1:0][PROD_SUM_W-1:0] a1_prod_r;
+  logic       [NB-1:0][       1:0][BOX_PART_W-1:0] a1_box_r;
+  logic       [NB-1:0][ CNT_W-1:0]                 a1_count_r;
+  logic       [NB-1:0][CBIN_W-1:0]                 a1_c_r;
 
-  function automatic logic [HIGH_W-1:0] high_sum(input logic [NUM_SLOTS-1:0][PROD_W-1:0] prod);
-    high_sum = '0;
-    for (int part = 0; part < NUM_SLOTS; part++) begin
-      high_sum = high_sum + HIGH_W'(prod[part][PROD_W-1:SPLIT_W]);
-    end
-  endfunction
-
-  logic                            a1_valid_r;
-  word_meta_t                      a1_meta_r;
-  logic       [NB-1:0][ LOW_W-1:0] a1_low_r;
-  logic       [NB-1:0][HIGH_W-1:0] a1_high_r;
-  logic       [NB-1:0][ BOX_W-1:0] a1_box_r;
-  logic       [NB-1:0][ CNT_W-1:0] a1_count_r;
-  logic       [NB-1:0][CBIN_W-1:0] a1_c_r;
-
-  logic                            a2_valid_r;
-  word_meta_t                      a2_meta_r;
-  bin_t       [NB-1:0]             a2_bin_r;
+  logic                                            a2_valid_r;
+  word_meta_t                                      a2_meta_r;
+  bin_t       [NB-1:0]                             a2_bin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,9 +348,15 @@ module mlh_peak_filter
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
       for (int b = 0; b < NB; b++) begin
-        a1_box_r[b]  <= BOX_W'(m_box_r[b][0]) + BOX_W'(m_box_r[b][1]);
-        a1_low_r[b]  <= low_sum(m_prod_r[b]);
-        a1_high_r[b] <= high_sum(m_prod_r[b]);
+        for (int part = 0; part < 2; part++) begin
+          logic [PROD_SUM_W-1:0] sum;
+          sum = '0;
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            sum = sum + PROD_SUM_W'(m_prod_r[b][slot][part]);
+          end
+          a1_prod_r[b][part] <= sum;
+          a1_box_r[b][part]  <= BOX_PART_W'(m_box_r[b][part][0]) + BOX_PART_W'(m_box_r[b][part][1]);
+        end
       end
     end
   end
@@ -319,9 +367,13 @@ module mlh_peak_filter
       for (int b = 0; b < NB; b++) begin
         a2_bin_r[b].c <= a1_c_r[b];
         a2_bin_r[b].y <= {
-          a1_high_r[b] + HIGH_W'(a1_low_r[b][LOW_W-1:SPLIT_W]), a1_low_r[b][SPLIT_W-1:0]
+          a1_prod_r[b][1] + PROD_SUM_W'(a1_prod_r[b][0][PROD_SUM_W-1:PART_SPLIT_W]),
+          a1_prod_r[b][0][PART_SPLIT_W-1:0]
         };
-        a2_bin_r[b].box <= a1_box_r[b];
+        a2_bin_r[b].box <= {
+          a1_box_r[b][1] + BOX_PART_W'(a1_box_r[b][0][BOX_PART_W-1:PART_SPLIT_W]),
+          a1_box_r[b][0][PART_SPLIT_W-1:0]
+        };
         a2_bin_r[b].count <= a1_count_r[b];
       end
     end
@@ -331,16 +383,14 @@ module mlh_peak_filter
   assign o_meta  = a2_meta_r;
   assign o_bins  = a2_bin_r;
 
-  // fields used only in part
-  logic unused_bits;
-
-  assign unused_bits = ^{buf_level, s_cfg, front_cfg};
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // verilog_format: off
+  a_buf_level : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_level_r <= 2'd2 && ((buf_level_r == 2'd1) == (buf_wr_ptr_r != buf_rd_ptr_r)))
+    else $error("input buffer level out of step with its pointers");
   a_no_pop_in_pad : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop |-> pad_left_r == '0)
     else $error("word taken during block padding");
