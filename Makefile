@@ -192,10 +192,13 @@ equiv-run-%: | $(BUILD)
 # Gate-level simulation of the small build's synthesized netlist, from unknown
 # state: one top-level test and a reset check of every control output
 # -----------------------------------------------------------------------------
+# The row test prints its progress every 10,000 cycles and stops at the first
+# unknown control output. A run past GLS_WALL_S seconds fails.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
 GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
 GLS_TEST    := +define+MLH_TEST_ROW +define+MLH_SMALL
+GLS_WALL_S  ?= 2400
 
 gls: | $(BUILD)
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
@@ -204,8 +207,10 @@ gls: | $(BUILD)
 	@grep -q '^module mlh_top_gates' $(GLS_DIR)/mlh_top_gates.v || { echo "no module mlh_top in $(GLS_NETLIST)"; exit 1; }
 	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/gls/tb_reset_x.sv,tb_reset_x,$(GLS_BUILD),$(GLS_DIR)/reset_x.log); \
 	  status=$$?; tail -3 $(GLS_DIR)/reset_x.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/reset_x.log
-	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv,tb_top,$(GLS_BUILD) $(GLS_TEST),$(GLS_DIR)/top_row_small.log); \
-	  status=$$?; tail -3 $(GLS_DIR)/top_row_small.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/top_row_small.log
+	timeout $(GLS_WALL_S) $(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv dv/gls/mlh_gls_watch.sv,tb_top mlh_gls_watch,$(GLS_BUILD) $(GLS_TEST),$(GLS_DIR)/top_row_small.log); \
+	  status=$$?; tail -3 $(GLS_DIR)/top_row_small.log; \
+	  if [ $$status = 124 ]; then echo "top_row_small: no end within $(GLS_WALL_S) s"; fi; \
+	  test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/top_row_small.log
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
