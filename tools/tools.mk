@@ -71,10 +71,13 @@ PNR_FLOW_VARS  = OPENROAD_EXE=$(PNR_EXE)
 EQUIV_WALL_S ?= 1500
 
 # $(1) unit folder, $(2) top, $(3) mode (replace, or reset from two cycles of
-# i_rst_n low); the job reads ref/, equiv/ and synth/ there
+# i_rst_n low), $(4) "any" where an x of the RTL may stand for any value;
+# the job reads ref/, equiv/ and synth/ there
 comma := ,
 equiv_mode = $(if $(filter reset,$(1)),reset\nreset: {i_rst_n: 0}\nreset_cycles: 2,replace)
+equiv_x    = $(if $(filter any,$(1)),dont_care,free)
 equiv_unit = sed -e 's|@TOP@|$(2)|' -e 's|@MODE@|$(call equiv_mode,$(3))|' -e "s|@LIBS@|$(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))|" \
+               -e 's|@GOLDEN_X@|$(call equiv_x,$(4))|' \
                -e 's|@THREADS@|$(SYNTH_THREADS)|' -e 's|@WALL@|$(EQUIV_WALL_S)|' tools/equiv_job.yaml > $(1)/equiv.yaml && \
              cd $(1) && eqcheck --config equiv.yaml > equiv/run.log 2>&1; echo $$? > $(1)/equiv/exit.txt
 
