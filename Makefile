@@ -138,10 +138,11 @@ PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
 
-# The bank queue's 96-entry array is read at a pointer that can exceed 95
-# only in states that no reset reaches, and the proof from every power-up
-# found no answer in 25 minutes, so it is proved from reset.
-EQUIV_MODE_mlh_bank_queue := reset
+# The bank queue's 96-entry array is read at a pointer that passes 95 only in
+# states that no reset reaches, where the RTL leaves the read undefined. Its
+# proof takes an undefined RTL value as any value, so that the routed netlist
+# is proved from every power-up like the other units.
+EQUIV_UNDEFINED_mlh_bank_queue := any
 
 ifneq ($(UNIT),)
   PNR_RUN := $(UNIT)
@@ -179,7 +180,7 @@ equiv-unit:
 	date +%s > $(PNR_UNIT_DIR)/equiv_start.txt
 	$(call synth_ref,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/ref/ref.v)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/equiv/routed.v
-	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)),$(or $(EQUIV_MODE_$(UNIT)),replace))
+	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)),$(or $(EQUIV_MODE_$(UNIT)),replace),$(EQUIV_UNDEFINED_$(UNIT)))
 	date +%s > $(PNR_UNIT_DIR)/end.txt
 
 equiv: $(addprefix equiv-run-,$(PNR_RUN))
