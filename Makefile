@@ -113,7 +113,7 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 
 PNR_UNITS := mlh_peak mlh_pileup mlh_regs mlh_zoom mlh_hist_bank mlh_bank_queue mlh_crossbar \
              mlh_range mlh_hist_dma mlh_out_fmt mlh_admit mlh_readout_seq mlh_bin_map mlh_shot_seq \
-             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats
+             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats mlh_router
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
@@ -135,6 +135,10 @@ PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
 PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
 PNR_PARAMS_mlh_regs        := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
+# The router of the large build is about 241,000 cells, so the whole router,
+# with its admission stages, crossbar and bank queues, is laid out at two
+# ports, 16 pixels and 16-entry bank queues.
+PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
 
