@@ -88,5 +88,8 @@ equiv_unit = sed -e 's|@TOP@|$(2)|' -e 's|@MODE@|$(call equiv_mode,$(3))|' -e "s
 ASAP7_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                      $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
+# register start of a gate-level run at random values of a fixed seed
+GLS_RANDOM_START := -initreg random:1
+
 # $(1) netlist, $(2) testbench files, $(3) tops, $(4) defines, $(5) log
 gls_run = poppy sim -nospecify -f dv/gls/gls.f $(ASAP7_CELL_MODELS) $(1) $(2) $(addprefix --top ,$(3)) --seed 1 $(4) > $(5) 2>&1
