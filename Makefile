@@ -194,16 +194,23 @@ equiv-run-%: | $(BUILD)
 	-$(MAKE) --no-print-directory equiv-unit UNIT=$*
 
 # -----------------------------------------------------------------------------
-# Gate-level simulation of the small build's synthesized netlist, from unknown
-# state: one top-level test and a reset check of every control output
+# Gate-level simulation of the small build's synthesized netlist: a reset check
+# of every control output from unknown state, and one top-level test
 # -----------------------------------------------------------------------------
-# The row test prints its progress every 10,000 cycles and stops at the first
-# unknown control output. A run past GLS_WALL_S seconds fails.
+# The row test runs from a random register start, as the RTL tests do, and
+# from unknown state. It prints its progress every 10,000 cycles and stops at
+# the first unknown control output. A run past GLS_WALL_S seconds fails.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
 GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
 GLS_TEST    := +define+MLH_SMALL +test=row
 GLS_WALL_S  ?= 2400
+
+# $(1) run name, $(2) start options
+gls_row = timeout $(GLS_WALL_S) $(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv dv/gls/mlh_gls_watch.sv,tb_top mlh_gls_watch,$(GLS_BUILD) $(GLS_TEST) $(2),$(GLS_DIR)/$(1).log); \
+          status=$$?; tail -3 $(GLS_DIR)/$(1).log; \
+          if [ $$status = 124 ]; then echo "$(1): no end within $(GLS_WALL_S) s"; fi; \
+          test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/$(1).log
 
 gls: | $(BUILD)
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
@@ -212,10 +219,8 @@ gls: | $(BUILD)
 	@grep -q '^module mlh_top_gates' $(GLS_DIR)/mlh_top_gates.v || { echo "no module mlh_top in $(GLS_NETLIST)"; exit 1; }
 	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/gls/tb_reset_x.sv,tb_reset_x,$(GLS_BUILD),$(GLS_DIR)/reset_x.log); \
 	  status=$$?; tail -3 $(GLS_DIR)/reset_x.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/reset_x.log
-	timeout $(GLS_WALL_S) $(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv dv/gls/mlh_gls_watch.sv,tb_top mlh_gls_watch,$(GLS_BUILD) $(GLS_TEST),$(GLS_DIR)/top_row_small.log); \
-	  status=$$?; tail -3 $(GLS_DIR)/top_row_small.log; \
-	  if [ $$status = 124 ]; then echo "top_row_small: no end within $(GLS_WALL_S) s"; fi; \
-	  test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/top_row_small.log
+	$(call gls_row,top_row_small_random,$(GLS_RANDOM_START))
+	$(call gls_row,top_row_small,)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
