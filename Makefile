@@ -28,7 +28,7 @@ all: lint elab test
 ci: lint elab test coverage formal mutants
 
 print-tools:
-	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby yosys python3 g++ make
+	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby eqy yosys python3 g++ make
 
 # -----------------------------------------------------------------------------
 # Lint, each shipped build
@@ -248,10 +248,11 @@ formal: | $(BUILD)
 	exit $$status
 
 # -----------------------------------------------------------------------------
-# One-line RTL faults, each on a copy against its catching test
+# One-line RTL faults, each on a copy against its catching test, and the
+# equivalence proofs of the survivors (MUTANTS="M17 M29" for some rows)
 # -----------------------------------------------------------------------------
 mutants: | $(BUILD)
-	BUILD_DIR=$(BUILD)/mutants python3 dv/mutants/run.py
+	BUILD_DIR=$(abspath $(BUILD))/mutants python3 dv/mutants/run.py $(MUTANTS)
 
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL in Verilator

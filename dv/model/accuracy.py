@@ -33,6 +33,7 @@ RANGE_SHARE = 0.99
 MIN_ECHOES = 1000
 AMBIENT_TOLERANCE = 0.10
 AMBIENT_FLOOR = 0.5
+AMBIENT_MAX = 65535 / 16.0  # largest value of the record's UQ12.4 field
 NUM_ECHOES = 4
 
 
@@ -228,6 +229,7 @@ class Tally:
         self.unplaced = 0
         self.moved = 0
         self.ambient_bad = 0
+        self.ambient_capped = 0
         self.pixels = 0
         self.lines = []
 
@@ -248,7 +250,10 @@ def check_row(row, tally):
         ambient = coarse_ambient(row, corrected)
         if pixel in row.pixels and cfg['coarse_valid'] > 0:
             seen = row.pixels[pixel][0] / 16.0
-            if abs(seen - ambient) > max(AMBIENT_TOLERANCE * ambient, AMBIENT_FLOOR):
+            # the record field saturates, so a larger ambient is compared at its maximum
+            expected = min(ambient, AMBIENT_MAX)
+            tally.ambient_capped += ambient > AMBIENT_MAX
+            if abs(seen - expected) > max(AMBIENT_TOLERANCE * expected, AMBIENT_FLOOR):
                 tally.ambient_bad += 1
                 tally.note(f'pixel {pixel} ambient: model {ambient:.3f}, seen {seen:.3f} counts a bin')
 
@@ -320,7 +325,8 @@ def report(name, tally, measure, min_echoes):
           f'{tally.no_signal} with no signal in the model, {tally.clamped} clamped or saturated, '
           f'{tally.unplaced} outside every placed window, '
           f'{tally.moved} dumped window starts unlike the placement, '
-          f'{tally.ambient_bad} ambient mismatches of {tally.pixels} pixels')
+          f'{tally.ambient_bad} ambient mismatches of {tally.pixels} pixels, '
+          f'{tally.ambient_capped} ambient beyond the field maximum')
     print(f'{name}: {tally.integer_same} of {tally.integer} echoes of the integer lane model equal the '
           f'echo slot seen, {tally.integer_extra} more echoes seen')
     if tally.unplaced or tally.ambient_bad:
@@ -367,7 +373,23 @@ def synthetic(path, shift, rng):
         handle.write('\n'.join(lines) + '\n')
 
 
+def saturated_ambient(seen):
+    """One pixel whose corrected ambient lies beyond the record field."""
+    row = Row()
+    row.cfg = dict(coarse_bins=128, coarse_width=0, fine_bins=32, fine_width=1, coarse_valid=1,
+                   fine_valid=1, coarse_spads_log2=0, fine_spads_log2=0, coarse_dead=0,
+                   fine_dead=0, num_taps=3, parabola=0, num_pixels=1)
+    row.coarse[0] = np.full(128, 5000.0)
+    row.pixels[0] = (seen, 0)
+    tally = Tally()
+    check_row(row, tally)
+    return tally.ambient_capped == 1 and tally.ambient_bad == 0
+
+
 def selftest(folder):
+    if not saturated_ambient(65535) or saturated_ambient(40000):
+        print('accuracy self-test failed: ambient beyond the field maximum')
+        return 1
     rng = np.random.default_rng(7)
     good = f'{folder}/accuracy_selftest_good.txt'
     bad = f'{folder}/accuracy_selftest_bad.txt'
