@@ -135,7 +135,7 @@ PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
 PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
 PNR_PARAMS_mlh_regs        := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
-# The router of the large build is about 241,000 cells, so the whole router,
+# The router of the large build is over 240,000 cells, so the whole router,
 # with its admission stages, crossbar and bank queues, is laid out at two
 # ports, 16 pixels and 16-entry bank queues.
 PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16
