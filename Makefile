@@ -113,7 +113,7 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 
 PNR_UNITS := mlh_peak mlh_pileup mlh_regs mlh_zoom mlh_hist_bank mlh_bank_queue mlh_crossbar \
              mlh_range mlh_hist_dma mlh_out_fmt mlh_admit mlh_readout_seq mlh_bin_map mlh_shot_seq \
-             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats
+             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats mlh_router
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
@@ -135,13 +135,18 @@ PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
 PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
 PNR_PARAMS_mlh_regs        := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
+# The router of the large build is over 240,000 cells, so the whole router,
+# with its admission stages, crossbar and bank queues, is laid out at two
+# ports, 16 pixels and 16-entry bank queues.
+PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
 
-# The bank queue's 96-entry array is read at a pointer that can exceed 95
-# only in states that no reset reaches, and the proof from every power-up
-# found no answer in 25 minutes, so it is proved from reset.
-EQUIV_MODE_mlh_bank_queue := reset
+# The bank queue's 96-entry array is read at a pointer that passes 95 only in
+# states that no reset reaches, where the RTL leaves the read undefined. Its
+# proof takes an undefined RTL value as any value, so that the routed netlist
+# is proved from every power-up like the other units.
+EQUIV_UNDEFINED_mlh_bank_queue := any
 
 ifneq ($(UNIT),)
   PNR_RUN := $(UNIT)
@@ -179,7 +184,7 @@ equiv-unit:
 	date +%s > $(PNR_UNIT_DIR)/equiv_start.txt
 	$(call synth_ref,$(call PNR_MODULE,$(UNIT)),$(PNR_PARAMS_$(UNIT)),$(PNR_UNIT_DIR)/ref/ref.v)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/equiv/routed.v
-	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)),$(or $(EQUIV_MODE_$(UNIT)),replace))
+	$(call equiv_unit,$(PNR_UNIT_DIR),$(call PNR_MODULE,$(UNIT)),$(or $(EQUIV_MODE_$(UNIT)),replace),$(EQUIV_UNDEFINED_$(UNIT)))
 	date +%s > $(PNR_UNIT_DIR)/end.txt
 
 equiv: $(addprefix equiv-run-,$(PNR_RUN))
@@ -189,13 +194,23 @@ equiv-run-%: | $(BUILD)
 	-$(MAKE) --no-print-directory equiv-unit UNIT=$*
 
 # -----------------------------------------------------------------------------
-# Gate-level simulation of the small build's synthesized netlist, from unknown
-# state: one top-level test and a reset check of every control output
+# Gate-level simulation of the small build's synthesized netlist: a reset check
+# of every control output from unknown state, and one top-level test
 # -----------------------------------------------------------------------------
+# The row test runs from a random register start, as the RTL tests do, and
+# from unknown state. It prints its progress every 10,000 cycles and stops at
+# the first unknown control output. A run past GLS_WALL_S seconds fails.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
 GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
 GLS_TEST    := +define+MLH_SMALL +test=row
+GLS_WALL_S  ?= 2400
+
+# $(1) run name, $(2) start options
+gls_row = timeout $(GLS_WALL_S) $(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv dv/gls/mlh_gls_watch.sv,tb_top mlh_gls_watch,$(GLS_BUILD) $(GLS_TEST) $(2),$(GLS_DIR)/$(1).log); \
+          status=$$?; tail -3 $(GLS_DIR)/$(1).log; \
+          if [ $$status = 124 ]; then echo "$(1): no end within $(GLS_WALL_S) s"; fi; \
+          test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/$(1).log
 
 gls: | $(BUILD)
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
@@ -204,8 +219,8 @@ gls: | $(BUILD)
 	@grep -q '^module mlh_top_gates' $(GLS_DIR)/mlh_top_gates.v || { echo "no module mlh_top in $(GLS_NETLIST)"; exit 1; }
 	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/gls/tb_reset_x.sv,tb_reset_x,$(GLS_BUILD),$(GLS_DIR)/reset_x.log); \
 	  status=$$?; tail -3 $(GLS_DIR)/reset_x.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/reset_x.log
-	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv,tb_top,$(GLS_BUILD) $(GLS_TEST),$(GLS_DIR)/top_row_small.log); \
-	  status=$$?; tail -3 $(GLS_DIR)/top_row_small.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/top_row_small.log
+	$(call gls_row,top_row_small_random,$(GLS_RANDOM_START))
+	$(call gls_row,top_row_small,)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
