@@ -187,7 +187,10 @@ def read_points(path, root):
             elif fields.get('o', '') not in ARMS + ('block',):
                 raise ReportError(f"{path}:{number}: point comment {fields.get('o')!r} not expected")
             line = int(fields['l'])
-            key = (source, line, int(fields.get('n', 0)), kind, fields.get('o', ''))
+            # the bins of an array, an automatic set or a cross share one
+            # source place, so a cover point is told apart by its bin name
+            label = fields.get('h', '') if kind == 'user' else fields.get('o', '')
+            key = (source, line, int(fields.get('n', 0)), kind, label)
             entry = points.setdefault(key, dict(count=0, lines=span(fields.get('S', ''), line),
                                                 page=fields.get('page', ''),
                                                 name=fields.get('h', '')))
