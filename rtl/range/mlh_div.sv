@@ -28,6 +28,7 @@ module mlh_div #(
   localparam int REM_W = DEN_W + 1;
   localparam int HIGH_W = NUM_W - QUO_W;
   localparam int CMP_W = ((HIGH_W > DEN_W) ? HIGH_W : DEN_W) + 1;
+  localparam int LOW_W = REM_W / 2;
 
   // ---------------------------------------------------------------------------
   // Stage registers, index 0 holds the operands
@@ -90,8 +91,22 @@ module mlh_div #(
     end
 
     assign trial = {rem_in, low_in[QUO_W-stage]};
-    assign diff  = {1'b0, trial} - {2'b00, den_r[stage-1]};
-    assign take  = !diff[REM_W];
+
+    // Carry-select subtract. Both results of the upper part are formed while
+    // the borrow of the lower part ripples, which halves the carry chain.
+    logic [LOW_W:0]          diff_low;
+    logic [REM_W-LOW_W:0]    diff_high;
+    logic [REM_W-LOW_W:0]    diff_high_borrow;
+    logic [REM_W-LOW_W-1:0]  trial_high;
+    logic [REM_W-LOW_W-1:0]  den_high;
+
+    assign trial_high       = trial[REM_W-1:LOW_W];
+    assign den_high         = (REM_W - LOW_W)'(den_r[stage-1][DEN_W-1:LOW_W]);
+    assign diff_low         = {1'b0, trial[LOW_W-1:0]} - {1'b0, den_r[stage-1][LOW_W-1:0]};
+    assign diff_high        = {1'b0, trial_high} - {1'b0, den_high};
+    assign diff_high_borrow = {1'b0, trial_high} + {1'b1, ~den_high};
+    assign diff             = {diff_low[LOW_W] ? diff_high_borrow : diff_high, diff_low[LOW_W-1:0]};
+    assign take             = !diff[REM_W];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
