@@ -45,7 +45,9 @@ The output fields are listed below.
    =================  =====================================================
 
 ``o_stat_echoes`` counts the items with ``found`` set that are accepted on the
-output. It saturates at 2^32 - 1 and is cleared by ``i_stats_clear``.
+output. It is updated at the clock edge after the cycle of the handshake,
+saturates at 2^32 - 1 and is cleared by ``i_stats_clear``. An item accepted
+in the cycle of a clear is not counted.
 
 While ``i_rst_n`` is low, ``o_ready`` is low, and ``o_valid`` is low from the
 first clock edge of the reset. The reset returns the arbiter to lane 0, empties
@@ -163,6 +165,7 @@ quotient width ``Q`` it gives::
 The result leaves ``Q + 1`` cycles after the operands are presented. The
 square root of the confidence comes from ``mlh_isqrt``, the integer square
 root of section Peak Detector, with a root of 13 bits in its seven digit
-stages. The confidence is then ready a cycle before the range and the
-intensity, and all three wait in the output buffer until their place is
+stages. The confidence is then ready a cycle before the intensity and two
+cycles before the range, whose curvature and slope are each added over two
+stages, and all three wait in the output buffer until their place is
 presented.

@@ -31,6 +31,8 @@ module mlh_range
   localparam int CURV_W = Y_W + 2;  // signed 2 y_peak - y_prev - y_next
   localparam int OFF_NUM_W = Y_W + 1 + 7;  // |y_next - y_prev| x 128
   localparam int OFF_DEN_W = Y_W + 1;  // positive curvature or cen_den
+  localparam int CURV_LOW_W = CURV_W / 2;
+  localparam int SLOPE_LOW_W = (Y_W + 1) / 2;
   localparam int OFF_Q_W = 8;  // 1/256 bin
   localparam int OFF_W = OFF_Q_W + 1;  // signed, -128 to 128
   localparam int TOT_Q_W = TOT_W;
@@ -40,7 +42,9 @@ module mlh_range
   localparam int BASE_W = 15;  // peak bin and offset, 1/256 bin
   localparam int TIME_W = 26;  // signed, 1/256 step
   localparam int TPOS_W = TIME_W - 1;
-  localparam int TLO_W = 12;
+  localparam int TLO_W = 8;
+  localparam int TMID_W = 8;
+  localparam int THI_LSB = TLO_W + TMID_W;
   localparam int K_W = 20;
   localparam int PROD_W = TPOS_W + K_W;
   localparam int RANGE_MAX = (1 << RANGE_W) - 1;
@@ -52,7 +56,7 @@ module mlh_range
   // Pipeline positions, in register stages after the input register
   // ---------------------------------------------------------------------------
   localparam int IDX_PREP = 1;
-  localparam int IDX_OPER = 2;
+  localparam int IDX_OPER = 3;
   localparam int IDX_TOT = IDX_PREP + 1 + TOT_Q_W;
   localparam int IDX_WALK = IDX_TOT + 1;
   localparam int IDX_WSW = IDX_WALK + 1;
@@ -183,9 +187,64 @@ module mlh_range
   assign cen_num      = meas_r.cen_num;
   assign signal_noise = SUM_W'(meas_r.cen_den) + SUM_W'(meas_r.noise);
 
+  // Curvature and slope are added over two stages, the lower half first. The
+  // curvature is 2 y_peak + ~y_prev + ~y_next + 2, reduced to two operands by
+  // one carry-save row whose free low bit and the carry input add the 2.
+  logic [CURV_W-1:0] curv_a;
+  logic [CURV_W-1:0] curv_b;
+  logic [CURV_W-1:0] curv_c;
+  logic [CURV_W-1:0] curv_save;
+  logic [CURV_W-1:0] curv_carry;
+  logic [   Y_W:0]   slope_a;
+  logic [   Y_W:0]   slope_b;
+
+  assign curv_a     = CURV_W'(y_peak) <<< 1;
+  assign curv_b     = ~CURV_W'(y_prev);
+  assign curv_c     = ~CURV_W'(y_next);
+  assign curv_save  = curv_a ^ curv_b ^ curv_c;
+  assign curv_carry = {(curv_a[CURV_W-2:0] & curv_b[CURV_W-2:0])
+                       | (curv_a[CURV_W-2:0] & curv_c[CURV_W-2:0])
+                       | (curv_b[CURV_W-2:0] & curv_c[CURV_W-2:0]), 1'b1};
+  assign slope_a    = (Y_W + 1)'(y_next);
+  assign slope_b    = ~(Y_W + 1)'(y_prev);
+
+  logic [       CURV_LOW_W:0] curv_low_r;
+  logic [CURV_W-CURV_LOW_W-1:0] curv_save_high_r;
+  logic [CURV_W-CURV_LOW_W-1:0] curv_carry_high_r;
+  logic [      SLOPE_LOW_W:0] slope_low_r;
+  logic [ Y_W-SLOPE_LOW_W:0]  slope_a_high_r;
+  logic [ Y_W-SLOPE_LOW_W:0]  slope_b_high_r;
+
   always_ff @(posedge i_clk) begin
-    curv_r      <= (CURV_W'(y_peak) <<< 1) - CURV_W'(y_prev) - CURV_W'(y_next);
-    slope_r     <= (Y_W + 1)'(y_next) - (Y_W + 1)'(y_prev);
+    curv_low_r        <= {1'b0, curv_save[CURV_LOW_W-1:0]} + {1'b0, curv_carry[CURV_LOW_W-1:0]}
+                         + (CURV_LOW_W + 1)'(1);
+    curv_save_high_r  <= curv_save[CURV_W-1:CURV_LOW_W];
+    curv_carry_high_r <= curv_carry[CURV_W-1:CURV_LOW_W];
+    slope_low_r       <= {1'b0, slope_a[SLOPE_LOW_W-1:0]} + {1'b0, slope_b[SLOPE_LOW_W-1:0]}
+                         + (SLOPE_LOW_W + 1)'(1);
+    slope_a_high_r    <= slope_a[Y_W:SLOPE_LOW_W];
+    slope_b_high_r    <= slope_b[Y_W:SLOPE_LOW_W];
+  end
+
+  // upper halves and the stage-two copies of the centroid operands
+  logic [CNUM_W-1:0] cen_mag_hold_r;
+  logic              cen_neg_hold_r;
+  logic [CSUM_W-1:0] cen_den_hold_r;
+  logic              parabola_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    curv_r          <= {curv_save_high_r + curv_carry_high_r
+                        + (CURV_W - CURV_LOW_W)'(curv_low_r[CURV_LOW_W]),
+                        curv_low_r[CURV_LOW_W-1:0]};
+    slope_r         <= {slope_a_high_r + slope_b_high_r + (Y_W + 1 - SLOPE_LOW_W)'(slope_low_r[SLOPE_LOW_W]),
+                        slope_low_r[SLOPE_LOW_W-1:0]};
+    cen_mag_hold_r  <= cen_mag_r;
+    cen_neg_hold_r  <= cen_neg_r;
+    cen_den_hold_r  <= cen_den_r;
+    parabola_hold_r <= parabola_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     cen_mag_r   <= cen_num[CNUM_W-1] ? CNUM_W'(-cen_num) : CNUM_W'(cen_num);
     cen_neg_r   <= cen_num[CNUM_W-1];
     cen_den_r   <= meas_r.cen_den;
@@ -204,7 +263,7 @@ module mlh_range
   logic [OFF_DEN_W-1:0]  off_den_r;
   logic                  off_neg_r;
 
-  assign use_parabola = parabola_r && !curv_r[CURV_W-1] && (curv_r != '0);
+  assign use_parabola = parabola_hold_r && !curv_r[CURV_W-1] && (curv_r != '0);
   assign slope_mag    = slope_r[Y_W] ? (Y_W + 1)'(-slope_r) : (Y_W + 1)'(slope_r);
 
   always_ff @(posedge i_clk) begin
@@ -213,9 +272,9 @@ module mlh_range
       off_den_r <= OFF_DEN_W'(curv_r);
       off_neg_r <= slope_r[Y_W];
     end else begin
-      off_num_r <= OFF_NUM_W'({cen_mag_r, 8'd0});
-      off_den_r <= OFF_DEN_W'(cen_den_r);
-      off_neg_r <= cen_neg_r;
+      off_num_r <= OFF_NUM_W'({cen_mag_hold_r, 8'd0});
+      off_den_r <= OFF_DEN_W'(cen_den_hold_r);
+      off_neg_r <= cen_neg_hold_r;
     end
   end
 
@@ -378,7 +437,8 @@ module mlh_range
   // Millimetres, split multiply
   // ---------------------------------------------------------------------------
   logic [TLO_W+K_W-1:0]          prod_lo_r;
-  logic [TPOS_W-TLO_W+K_W-1:0]   prod_hi_r;
+  logic [TMID_W+K_W-1:0]         prod_mid_r;
+  logic [TPOS_W-THI_LSB+K_W-1:0] prod_hi_r;
   logic [PROD_W:0]               prod_sum_r;
   logic                          prod_clamp_r;
   logic                          sum_clamp_r;
@@ -389,13 +449,14 @@ module mlh_range
 
   always_ff @(posedge i_clk) begin
     prod_lo_r    <= time_pos_r[TLO_W-1:0] * MM_PER_STEP;
-    prod_hi_r    <= time_pos_r[TPOS_W-1:TLO_W] * MM_PER_STEP;
+    prod_mid_r   <= time_pos_r[THI_LSB-1:TLO_W] * MM_PER_STEP;
+    prod_hi_r    <= time_pos_r[TPOS_W-1:THI_LSB] * MM_PER_STEP;
     prod_clamp_r <= clamp_r;
   end
 
   always_ff @(posedge i_clk) begin
-    prod_sum_r  <= (PROD_W + 1)'(prod_lo_r) + ((PROD_W + 1)'(prod_hi_r) << TLO_W)
-                 + (PROD_W + 1)'(1 << 23);
+    prod_sum_r  <= (PROD_W + 1)'(prod_lo_r) + ((PROD_W + 1)'(prod_mid_r) << TLO_W)
+                 + ((PROD_W + 1)'(prod_hi_r) << THI_LSB) + (PROD_W + 1)'(1 << 23);
     sum_clamp_r <= prod_clamp_r;
   end
 
@@ -615,6 +676,18 @@ module mlh_range
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
+  // The count is taken one cycle after the output handshake, and an item
+  // accepted in the cycle of a clear is dropped as it was before.
+  logic echo_found_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      echo_found_r <= 1'b0;
+    end else begin
+      echo_found_r <= pop && o_echo.found && !i_stats_clear;
+    end
+  end
+
   mlh_sat_counter #(
     .WIDTH (32),
     .INC_W (1)
@@ -622,7 +695,7 @@ module mlh_range
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_clear (i_stats_clear),
-    .i_inc   (pop && o_echo.found),
+    .i_inc   (echo_found_r),
     .o_count (o_stat_echoes)
   );
 
