@@ -307,7 +307,11 @@ lane stall of 25% does not reach the router, because readout works on the
 other half.
 
 The storage is 96 x 33 bits a bank queue (3,168 bits) and 16 x 33 bits a port
-FIFO, all in flops.
+FIFO, all in flops. A bank queue is held as rows of ``NUM_PORTS`` entries, so
+the heads taken in one cycle fall into different columns. They are written
+into the array one cycle after the take, and a head that is read in that
+cycle is taken from the write stage, so the queue behaves as described above.
+``NUM_PORTS`` must be a power of two that divides the queue depth.
 
 Assertions and formal proof
 ---------------------------

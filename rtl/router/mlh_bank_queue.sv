@@ -27,8 +27,11 @@ module mlh_bank_queue
     input  logic    i_ready
 );
 
-  localparam int PTR_W   = $clog2(DEPTH);
+  localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(NUM_PORTS + 1);
+  localparam int COL_W = $clog2(NUM_PORTS);
+  localparam int ROWS = DEPTH / NUM_PORTS;
+  localparam int ROW_W = PTR_W - COL_W;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -58,33 +61,96 @@ module mlh_bank_queue
   assign o_take = request;
 
   // ---------------------------------------------------------------------------
-  // Write slots, heads in port order
+  // Write columns, heads in port order
   // ---------------------------------------------------------------------------
+  // The queue is held as rows of NUM_PORTS columns, entry row x NUM_PORTS +
+  // column. Heads taken together fill consecutive entries, so each column
+  // receives at most one head a cycle. The head of each column is picked by
+  // its offset from the write pointer, which replaces a select over every
+  // entry by one select per column.
   function automatic logic [PTR_W-1:0] wrap(input logic [PTR_W:0] index);
     return (index >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(index - (PTR_W + 1)'(DEPTH)) : PTR_W'(index);
   endfunction
 
-  logic [NUM_PORTS-1:0][PTR_W-1:0] slot;
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] ahead;
 
   always_comb begin
-    logic [COUNT_W-1:0] ahead;
-    ahead = '0;
+    logic [COUNT_W-1:0] count;
+    count = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      slot[port] = wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(ahead));
-      ahead      = ahead + COUNT_W'(request[port]);
+      ahead[port] = count;
+      count       = count + COUNT_W'(request[port]);
     end
-    take_count = ahead;
+    take_count = count;
+  end
+
+  logic [COL_W-1:0] wr_col;
+  logic [ROW_W-1:0] wr_row;
+  logic [ROW_W-1:0] wr_row_next;
+
+  assign wr_col      = wr_ptr_r[COL_W-1:0];
+  assign wr_row      = wr_ptr_r[PTR_W-1:COL_W];
+  assign wr_row_next = (wr_row == ROW_W'(ROWS - 1)) ? '0 : wr_row + 1'b1;
+
+  logic    [NUM_PORTS-1:0]            col_write;
+  bevent_t [NUM_PORTS-1:0]            col_event;
+  logic    [NUM_PORTS-1:0][ROW_W-1:0] col_row;
+
+  always_comb begin
+    for (int col = 0; col < NUM_PORTS; col++) begin
+      logic [COL_W-1:0] offset;
+      offset         = COL_W'(col) - wr_col;
+      col_write[col] = 1'b0;
+      col_event[col] = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (request[port] && (ahead[port] == COUNT_W'(offset))) begin
+          col_write[col] = 1'b1;
+        end
+        col_event[col] = col_event[col]
+                         | (request[port] && (ahead[port] == COUNT_W'(offset)) ? i_head[port] : '0);
+      end
+      col_row[col] = (COL_W'(col) < wr_col) ? wr_row_next : wr_row;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+  // The columns are written into the array one cycle after the take. The level
+  // already counts them, so a head read in that cycle is taken from the stage.
+  logic    [NUM_PORTS-1:0]            write_r;
+  bevent_t [NUM_PORTS-1:0]            write_event_r;
+  logic    [NUM_PORTS-1:0][ROW_W-1:0] write_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= '0;
+    end else begin
+      write_r <= col_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_event_r <= col_event;
+    write_row_r   <= col_row;
   end
 
   // ---------------------------------------------------------------------------
   // Queue storage and pointers
   // ---------------------------------------------------------------------------
   bevent_t [DEPTH-1:0] mem_r;
+  logic    [COL_W-1:0] rd_col;
+  logic    [ROW_W-1:0] rd_row;
+  logic                rd_staged;
 
-  assign pop     = o_valid && i_ready;
-  assign o_valid = (level_r != '0);
-  assign o_event = mem_r[rd_ptr_r];
-  assign o_level = level_r;
+  assign rd_col    = rd_ptr_r[COL_W-1:0];
+  assign rd_row    = rd_ptr_r[PTR_W-1:COL_W];
+  assign rd_staged = write_r[rd_col] && (write_row_r[rd_col] == rd_row);
+
+  assign pop       = o_valid && i_ready;
+  assign o_valid   = (level_r != '0);
+  assign o_event   = rd_staged ? write_event_r[rd_col] : mem_r[rd_ptr_r];
+  assign o_level   = level_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,9 +168,11 @@ module mlh_bank_queue
 
   // data array is not reset
   always_ff @(posedge i_clk) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (request[port]) begin
-        mem_r[slot[port]] <= i_head[port];
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < NUM_PORTS; col++) begin
+        if (write_r[col] && (write_row_r[col] == ROW_W'(row))) begin
+          mem_r[row*NUM_PORTS+col] <= write_event_r[col];
+        end
       end
     end
   end
@@ -113,16 +181,27 @@ module mlh_bank_queue
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert (NUM_PORTS >= 2 && NUM_PORTS == (1 << COL_W) && DEPTH % NUM_PORTS == 0)
+    else $fatal(1, "ports must be a power of two that divides the queue depth");
+  end
+
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_event))
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_event
+  ))
   else $error("bank queue head changed before it was taken");
   a_level_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
   else $error("bank queue level past its depth");
+  a_column_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      col_write
+  ) == int'(take_count))
+  else $error("taken heads and written columns differ");
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_take & ~i_head_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_take & ~i_head_valid) == '0)
   else $error("empty head taken");
 `endif
 

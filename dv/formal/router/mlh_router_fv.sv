@@ -545,8 +545,17 @@ module mlh_router_fv
     assign fifo_level[port] = u_router.u_crossbar.g_port[port].u_port_fifo.level_r;
   end
 
+  // the array as it stands once the write stage has been written
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_view
-    assign queue_mem[bank]   = u_router.u_crossbar.g_bank[bank].u_bank_queue.mem_r;
+    always_comb begin
+      queue_mem[bank] = u_router.u_crossbar.g_bank[bank].u_bank_queue.mem_r;
+      for (int col = 0; col < NUM_PORTS; col++) begin
+        if (u_router.u_crossbar.g_bank[bank].u_bank_queue.write_r[col]) begin
+          queue_mem[bank][int'(u_router.u_crossbar.g_bank[bank].u_bank_queue.write_row_r[col])*NUM_PORTS+col] =
+              u_router.u_crossbar.g_bank[bank].u_bank_queue.write_event_r[col];
+        end
+      end
+    end
     assign queue_rd[bank]    = u_router.u_crossbar.g_bank[bank].u_bank_queue.rd_ptr_r;
     assign queue_wr[bank]    = u_router.u_crossbar.g_bank[bank].u_bank_queue.wr_ptr_r;
     assign queue_level[bank] = u_router.u_crossbar.g_bank[bank].u_bank_queue.level_r;
