@@ -84,26 +84,29 @@ module mlh_shot_table
   // Oldest waiting shot
   // ---------------------------------------------------------------------------
   // Live tags run in fire order from the retire pointer, so the first waiting
-  // tag found from there is the oldest.
+  // tag found from there is the oldest. The search takes the lowest waiting
+  // tag at or above the pointer, or else the lowest waiting tag, which avoids
+  // a rotate.
   logic [NUM_TAGS-1:0] take;
   logic                any_waiting;
+  logic [NUM_TAGS-1:0] from_retire;
+  logic [NUM_TAGS-1:0] waiting_after;
+  logic [NUM_TAGS-1:0] search;
+  logic [NUM_TAGS-1:0] oldest;
 
   always_comb begin
-    logic [TAG_W-1:0] tag;
-    logic             found;
-    take  = '0;
-    found = 1'b0;
-    for (int k = 0; k < NUM_TAGS; k++) begin
-      tag = retire_ptr_r + TAG_W'(k);
-      if (waiting_r[tag] && !found) begin
-        take[tag] = i_ref_valid;
-        found     = 1'b1;
-      end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      from_retire[t] = (TAG_W'(t) >= retire_ptr_r);
     end
-    any_waiting = found;
   end
 
-  assign o_stray = i_ref_valid && !any_waiting;
+  assign waiting_after = waiting_r & from_retire;
+  assign search        = (waiting_after != '0) ? waiting_after : waiting_r;
+  assign oldest        = search & (~search + 1'b1);
+  assign take          = i_ref_valid ? oldest : '0;
+  assign any_waiting   = (waiting_r != '0);
+
+  assign o_stray       = i_ref_valid && !any_waiting;
 
   // ---------------------------------------------------------------------------
   // Per-tag events this cycle
