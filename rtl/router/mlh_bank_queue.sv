@@ -15,6 +15,7 @@ module mlh_bank_queue
 
     // port FIFO heads
     input  logic    [NUM_PORTS-1:0] i_head_valid,
+    input  logic    [NUM_PORTS-1:0] i_head_here,   // head targets this bank
     input  bevent_t [NUM_PORTS-1:0] i_head,
     output logic    [NUM_PORTS-1:0] o_take,
 
@@ -41,7 +42,7 @@ module mlh_bank_queue
   // taken only while the queue has room for all ports, judged on the level at
   // the start of the cycle, which keeps i_ready out of the port FIFO pop path.
   logic [NUM_PORTS-1:0] request;
-  logic                 room;
+  logic                 room_r;
   logic [  COUNT_W-1:0] take_count;
 
   logic [  LEVEL_W-1:0] level_r;
@@ -49,12 +50,10 @@ module mlh_bank_queue
   logic [    PTR_W-1:0] rd_ptr_r;
   logic                 pop;
 
-  assign room = (level_r <= LEVEL_W'(DEPTH - NUM_PORTS));
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      request[port] = room && i_head_valid[port]
-                      && (i_head[port].pixel[BANK_W-1:0] == BANK_W'(BANK));
+      request[port] = room_r && i_head_valid[port] && i_head_here[port];
     end
   end
 
@@ -152,17 +151,33 @@ module mlh_bank_queue
   assign o_event   = rd_staged ? write_event_r[rd_col] : mem_r[rd_ptr_r];
   assign o_level   = level_r;
 
+  // The next write pointer and level are formed for every number of taken
+  // heads from the registers alone, and the count of this cycle selects one.
+  logic [NUM_PORTS:0][  PTR_W-1:0] wr_ptr_step;
+  logic [NUM_PORTS:0][LEVEL_W-1:0] level_step;
+  logic [NUM_PORTS:0]              room_step;
+
+  always_comb begin
+    for (int count = 0; count <= NUM_PORTS; count++) begin
+      wr_ptr_step[count] = wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(count));
+      level_step[count]  = level_r + LEVEL_W'(count) - LEVEL_W'(pop);
+      room_step[count]   = (level_step[count] <= LEVEL_W'(DEPTH - NUM_PORTS));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       level_r  <= '0;
+      room_r   <= 1'b1;
     end else begin
-      wr_ptr_r <= wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(take_count));
+      wr_ptr_r <= wr_ptr_step[take_count];
       if (pop) begin
         rd_ptr_r <= wrap((PTR_W + 1)'(rd_ptr_r) + 1'b1);
       end
-      level_r <= level_r + LEVEL_W'(take_count) - LEVEL_W'(pop);
+      level_r <= level_step[take_count];
+      room_r  <= room_step[take_count];
     end
   end
 
@@ -192,6 +207,10 @@ module mlh_bank_queue
       o_event
   ))
   else $error("bank queue head changed before it was taken");
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    room_r == (level_r <= LEVEL_W'(DEPTH - NUM_PORTS)))
+  else $error("bank queue room flag disagrees with its level");
   a_level_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
   else $error("bank queue level past its depth");

@@ -28,36 +28,83 @@ module mlh_crossbar
 );
 
   // ---------------------------------------------------------------------------
-  // Port FIFOs
+  // Port FIFOs with a registered head
   // ---------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0]    head_valid;
-  logic [NUM_PORTS-1:0]    fifo_empty;
-  bevent_t [NUM_PORTS-1:0] head;
-  logic [NUM_PORTS-1:0]    head_pop;
+  // The oldest event of each port waits in a head register with its bank
+  // decoded, so the bank queues decide their takes from registers alone. An
+  // event that finds the port empty goes straight to the head, so it can be
+  // taken in the cycle after its push, as from a plain FIFO.
+  localparam int INNER_DEPTH = PORT_FIFO_DEPTH - 1;
+
+  logic    [NUM_PORTS-1:0]                head_valid_r;
+  bevent_t [NUM_PORTS-1:0]                head_r;
+  logic    [NUM_PORTS-1:0][NUM_BANKS-1:0] head_bank_r;
+  logic    [NUM_PORTS-1:0]                head_pop;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic    fifo_empty;
+    logic    fifo_push;
+    logic    fifo_pop;
+    bevent_t fifo_head;
+    logic    head_free;
+    logic    load_fifo;
+    logic    load_push;
+    bevent_t load_event;
+
+    assign head_free  = !head_valid_r[port] || head_pop[port];
+    assign load_fifo  = head_free && !fifo_empty;
+    assign load_push  = head_free && fifo_empty && i_push[port];
+    assign fifo_push  = i_push[port] && !load_push;
+    assign fifo_pop   = load_fifo;
+    assign load_event = load_fifo ? fifo_head : i_push_event[port];
+
     mlh_fifo #(
         .WIDTH($bits(bevent_t)),
-        .DEPTH(PORT_FIFO_DEPTH)
+        .DEPTH(INNER_DEPTH)
     ) u_port_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (i_push[port]),
+        .i_push (fifo_push),
         .i_data (i_push_event[port]),
         .o_full (o_fifo_full[port]),
-        .i_pop  (head_pop[port]),
-        .o_data (head[port]),
-        .o_empty(fifo_empty[port]),
+        .i_pop  (fifo_pop),
+        .o_data (fifo_head),
+        .o_empty(fifo_empty),
         .o_level()
     );
-  end
 
-  assign head_valid = ~fifo_empty;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_valid_r[port] <= 1'b0;
+      end else if (head_free) begin
+        head_valid_r[port] <= load_fifo || load_push;
+      end
+    end
+
+    // head data is not reset
+    always_ff @(posedge i_clk) begin
+      if (load_fifo || load_push) begin
+        head_r[port] <= load_event;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          head_bank_r[port][bank] <= (load_event.pixel[BANK_W-1:0] == BANK_W'(bank));
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Bank queues
   // ---------------------------------------------------------------------------
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] take;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] head_here;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        head_here[bank][port] = head_bank_r[port][bank];
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     mlh_bank_queue #(
@@ -67,8 +114,9 @@ module mlh_crossbar
     ) u_bank_queue (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_head_valid(head_valid),
-        .i_head      (head),
+        .i_head_valid(head_valid_r),
+        .i_head_here (head_here[bank]),
+        .i_head      (head_r),
         .o_take      (take[bank]),
         .o_level     (o_queue_level[bank]),
         .o_valid     (o_bq_valid[bank]),
@@ -89,9 +137,21 @@ module mlh_crossbar
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert (PORT_FIFO_DEPTH >= 2)
+    else $fatal(1, "a port FIFO needs a head and at least one entry behind it");
+  end
+
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_pop & ~head_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_pop & ~head_valid_r) == '0)
   else $error("pop of an empty port FIFO");
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_head_check
+    a_head_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !g_port[port].fifo_empty |-> head_valid_r[port])
+    else $error("port FIFO holds events behind an empty head");
+  end
+
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_push & o_fifo_full) == '0)
   else $error("push into a full port FIFO");

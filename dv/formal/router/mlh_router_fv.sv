@@ -61,7 +61,9 @@ module mlh_router_fv
   localparam int PIXEL_IDX_W = $clog2(NUM_PIXELS);
   localparam int QUIET_W = 8;
   localparam int FIFO_LEVEL_W = $clog2(PORT_FIFO_DEPTH + 1);
-  localparam int FIFO_PTR_W = (PORT_FIFO_DEPTH > 1) ? $clog2(PORT_FIFO_DEPTH) : 1;
+  localparam int INNER_DEPTH = PORT_FIFO_DEPTH - 1;
+  localparam int INNER_PTR_W = (INNER_DEPTH > 1) ? $clog2(INNER_DEPTH) : 1;
+  localparam int INNER_LEVEL_W = $clog2(INNER_DEPTH + 1);
   localparam int QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int OCC_W = 8;
@@ -528,21 +530,31 @@ module mlh_router_fv
   typedef logic [PIX_PER_PORT-1:0][NUM_TAGS-1:0][1:0] port_states_t;
 
   port_states_t [NUM_PORTS-1:0]                      ps_state;
-  bevent_t      [NUM_PORTS-1:0][PORT_FIFO_DEPTH-1:0] fifo_mem;
-  logic         [NUM_PORTS-1:0][     FIFO_PTR_W-1:0] fifo_rd;
-  logic         [NUM_PORTS-1:0][     FIFO_PTR_W-1:0] fifo_wr;
+  bevent_t      [NUM_PORTS-1:0][    INNER_DEPTH-1:0] fifo_mem;
+  logic         [NUM_PORTS-1:0][    INNER_PTR_W-1:0] fifo_rd;
+  logic         [NUM_PORTS-1:0][    INNER_PTR_W-1:0] fifo_wr;
+  logic         [NUM_PORTS-1:0][  INNER_LEVEL_W-1:0] fifo_inner;
   logic         [NUM_PORTS-1:0][   FIFO_LEVEL_W-1:0] fifo_level;
+  logic         [NUM_PORTS-1:0]                      head_valid;
+  bevent_t      [NUM_PORTS-1:0]                      head_event;
+  logic         [NUM_PORTS-1:0][      NUM_BANKS-1:0] head_bank;
   bevent_t      [NUM_BANKS-1:0][    QUEUE_DEPTH-1:0] queue_mem;
   logic         [NUM_BANKS-1:0][    QUEUE_PTR_W-1:0] queue_rd;
   logic         [NUM_BANKS-1:0][    QUEUE_PTR_W-1:0] queue_wr;
   logic         [NUM_BANKS-1:0][  QUEUE_LEVEL_W-1:0] queue_level;
+  logic         [NUM_BANKS-1:0]                      queue_room;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_view
     assign ps_state[port]   = u_router.g_admit[port].u_admit.state_r;
     assign fifo_mem[port]   = u_router.u_crossbar.g_port[port].u_port_fifo.mem_r;
     assign fifo_rd[port]    = u_router.u_crossbar.g_port[port].u_port_fifo.rd_ptr_r;
     assign fifo_wr[port]    = u_router.u_crossbar.g_port[port].u_port_fifo.wr_ptr_r;
-    assign fifo_level[port] = u_router.u_crossbar.g_port[port].u_port_fifo.level_r;
+    assign fifo_inner[port] = u_router.u_crossbar.g_port[port].u_port_fifo.level_r;
+    assign head_valid[port] = u_router.u_crossbar.head_valid_r[port];
+    assign head_event[port] = u_router.u_crossbar.head_r[port];
+    assign head_bank[port]  = u_router.u_crossbar.head_bank_r[port];
+    // the head register and the FIFO behind it, as one queue
+    assign fifo_level[port] = FIFO_LEVEL_W'(fifo_inner[port]) + FIFO_LEVEL_W'(head_valid[port]);
   end
 
   // the array as it stands once the write stage has been written
@@ -559,6 +571,7 @@ module mlh_router_fv
     assign queue_rd[bank]    = u_router.u_crossbar.g_bank[bank].u_bank_queue.rd_ptr_r;
     assign queue_wr[bank]    = u_router.u_crossbar.g_bank[bank].u_bank_queue.wr_ptr_r;
     assign queue_level[bank] = u_router.u_crossbar.g_bank[bank].u_bank_queue.level_r;
+    assign queue_room[bank]  = u_router.u_crossbar.g_bank[bank].u_bank_queue.room_r;
   end
 
   // entries from the head, with their valid bits
@@ -569,9 +582,11 @@ module mlh_router_fv
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int pos = 0; pos < PORT_FIFO_DEPTH; pos++) begin
-        fifo_entry[port][pos] = fifo_mem[port][(int'(fifo_rd[port])+pos)%PORT_FIFO_DEPTH];
-        fifo_used[port][pos]  = (pos < int'(fifo_level[port]));
+      fifo_entry[port][0] = head_event[port];
+      fifo_used[port][0]  = head_valid[port];
+      for (int pos = 1; pos < PORT_FIFO_DEPTH; pos++) begin
+        fifo_entry[port][pos] = fifo_mem[port][(int'(fifo_rd[port])+pos-1)%INNER_DEPTH];
+        fifo_used[port][pos]  = (pos - 1 < int'(fifo_inner[port]));
       end
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -623,8 +638,12 @@ module mlh_router_fv
 
     // port FIFOs
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if ((int'(fifo_level[port]) > PORT_FIFO_DEPTH)
-          || (int'(fifo_wr[port]) != (int'(fifo_rd[port]) + int'(fifo_level[port])) % PORT_FIFO_DEPTH)) begin
+      if ((int'(fifo_inner[port]) > INNER_DEPTH)
+          || (int'(fifo_rd[port]) >= INNER_DEPTH) || (int'(fifo_wr[port]) >= INNER_DEPTH)
+          || (int'(fifo_wr[port]) != (int'(fifo_rd[port]) + int'(fifo_inner[port])) % INNER_DEPTH)
+          || ((fifo_inner[port] != '0) && !head_valid[port])
+          || (head_valid[port]
+              && (head_bank[port] != (NUM_BANKS'(1) << head_event[port].pixel[BANK_W-1:0])))) begin
         inv_queues = 1'b0;
       end
       if (fifo_level[port] != '0) begin
@@ -664,6 +683,7 @@ module mlh_router_fv
     // bank queues
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if ((int'(queue_level[bank]) > ((bank < USED_BANKS) ? QUEUE_DEPTH : 0))
+          || (queue_room[bank] != (int'(queue_level[bank]) <= QUEUE_DEPTH - NUM_PORTS))
           || (int'(queue_wr[bank]) != (int'(queue_rd[bank]) + int'(queue_level[bank])) % QUEUE_DEPTH)) begin
         inv_queues = 1'b0;
       end
