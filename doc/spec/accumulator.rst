@@ -71,7 +71,8 @@ mapping's own ``o_inflight_dec`` with ``o_inflight_half`` = ``ctx.half``. Both
 pulses come in the cycle after the event leaves the last stage, which is the
 cycle in which a binned event would appear on ``o_update``. Bin mapping and the
 bank have separate decrement outputs, so a decrement of each can fall in one
-cycle. The totals are 16-bit, saturate at 65,535 and are read on
+cycle. The total is updated at the clock edge that ends the cycle of these
+pulses. The totals are 16-bit, saturate at 65,535 and are read on
 ``o_oow_total[half][lpix]``. A pass start clears the totals of
 ``pass_start_info.ctx.half`` of every pixel at its clock edge.
 

@@ -76,9 +76,14 @@ module mlh_bin_map
     end
   end
 
+  // The calibration offset is picked as the event enters, so the stage-two
+  // subtract starts from registers.
+  logic signed [CAL_W-1:0] s1_cal_r;
+
   always_ff @(posedge i_clk) begin
     if (advance) begin
       s1_event_r <= i_event;
+      s1_cal_r   <= $signed(bank_cal[i_event.ctx.parity][LPIX_USED_W'(i_event.pixel>>BANK_W)]);
     end
   end
 
@@ -92,9 +97,6 @@ module mlh_bin_map
   logic        [      TOT_W-1:0] s2_tot_r;
   pass_ctx_t                     s2_ctx_r;
   logic signed [     TIME_W-1:0] s2_time_r;
-  logic signed [      CAL_W-1:0] s1_cal;
-
-  assign s1_cal = $signed(bank_cal[s1_event_r.ctx.parity][s1_lpix]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,30 +111,60 @@ module mlh_bin_map
       s2_lpix_r <= s1_lpix;
       s2_tot_r  <= s1_event_r.tot;
       s2_ctx_r  <= s1_event_r.ctx;
-      s2_time_r <= TIME_W'(s1_event_r.ctime) - TIME_W'(s1_cal);
+      s2_time_r <= TIME_W'(s1_event_r.ctime) - TIME_W'(s1_cal_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: settings and zoom windows of the event
+  // ---------------------------------------------------------------------------
+  // The settings and the zoom entry are picked with the calibration, a stage
+  // ahead of their use. Neither changes while events of its row parity are in
+  // flight, so the early pick reads the same values.
+  row_cfg_t    s1_cfg;
+  zoom_pixel_t s1_zoom;
+
+  assign s1_cfg  = i_row_cfg[s1_event_r.ctx.parity];
+  assign s1_zoom = i_zoom[s1_event_r.ctx.parity][s1_lpix];
+
+  logic [COARSE_BINS_W-1:0] s1_coarse_bins;
+  logic [  FINE_BINS_W-1:0] s1_fine_bins;
+
+  // bin counts past the largest layout are taken as the largest
+  always_comb begin
+    s1_coarse_bins = s1_cfg.coarse_bins;
+    if (s1_coarse_bins > COARSE_BINS_W'(COARSE_BINS_MAX)) begin
+      s1_coarse_bins = COARSE_BINS_W'(COARSE_BINS_MAX);
+    end
+    s1_fine_bins = s1_cfg.fine_bins;
+    if (s1_fine_bins > FINE_BINS_W'(FINE_BINS_MAX)) begin
+      s1_fine_bins = FINE_BINS_W'(FINE_BINS_MAX);
+    end
+  end
+
+  logic [    LIMIT_W-1:0]              s2_limit_r;
+  logic [            1:0]              s2_coarse_width_r;
+  logic [            1:0]              s2_fine_width_r;
+  logic [     SPAN_W-1:0]              s2_span_r;
+  logic [MAX_WINDOWS-1:0]              s2_win_use_r;
+  logic [MAX_WINDOWS-1:0][STAMP_W-1:0] s2_win_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s2_limit_r        <= LIMIT_W'(s1_coarse_bins) << (4 + s1_cfg.coarse_width);
+      s2_coarse_width_r <= s1_cfg.coarse_width;
+      s2_fine_width_r   <= s1_cfg.fine_width;
+      s2_span_r         <= SPAN_W'(s1_fine_bins) << s1_cfg.fine_width;
+      for (int win = 0; win < MAX_WINDOWS; win++) begin
+        s2_win_use_r[win]   <= s1_zoom.windows[win].valid && (3'(win) < s1_cfg.num_windows);
+        s2_win_start_r[win] <= s1_zoom.windows[win].start;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 3: coarse limit and window offsets
   // ---------------------------------------------------------------------------
-  row_cfg_t                        s2_cfg;
-  zoom_pixel_t                     s2_zoom;
-  logic        [COARSE_BINS_W-1:0] s2_coarse_bins;
-  logic        [      LIMIT_W-1:0] s2_limit;
-
-  assign s2_cfg  = i_row_cfg[s2_ctx_r.parity];
-  assign s2_zoom = i_zoom[s2_ctx_r.parity][s2_lpix_r];
-
-  // bin counts past the largest layout are taken as the largest
-  always_comb begin
-    s2_coarse_bins = s2_cfg.coarse_bins;
-    if (s2_coarse_bins > COARSE_BINS_W'(COARSE_BINS_MAX)) begin
-      s2_coarse_bins = COARSE_BINS_W'(COARSE_BINS_MAX);
-    end
-    s2_limit = LIMIT_W'(s2_coarse_bins) << (4 + s2_cfg.coarse_width);
-  end
-
   logic                                    s3_valid_r;
   logic      [LPIX_USED_W-1:0]             s3_lpix_r;
   logic      [      TOT_W-1:0]             s3_tot_r;
@@ -144,14 +176,6 @@ module mlh_bin_map
   logic      [     SPAN_W-1:0]             s3_span_r;
   logic      [MAX_WINDOWS-1:0]             s3_win_use_r;
   logic      [MAX_WINDOWS-1:0][DIFF_W-1:0] s3_diff_r;
-  logic      [FINE_BINS_W-1:0]             s2_fine_bins;
-
-  always_comb begin
-    s2_fine_bins = s2_cfg.fine_bins;
-    if (s2_fine_bins > FINE_BINS_W'(FINE_BINS_MAX)) begin
-      s2_fine_bins = FINE_BINS_W'(FINE_BINS_MAX);
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,13 +191,13 @@ module mlh_bin_map
       s3_tot_r          <= s2_tot_r;
       s3_ctx_r          <= s2_ctx_r;
       s3_time_r         <= s2_time_r[LIMIT_W-1:0];
-      s3_coarse_hit_r   <= !s2_time_r[TIME_W-1] && (s2_time_r[LIMIT_W-1:0] < s2_limit);
-      s3_coarse_width_r <= s2_cfg.coarse_width;
-      s3_fine_width_r   <= s2_cfg.fine_width;
-      s3_span_r         <= SPAN_W'(s2_fine_bins) << s2_cfg.fine_width;
+      s3_coarse_hit_r   <= !s2_time_r[TIME_W-1] && (s2_time_r[LIMIT_W-1:0] < s2_limit_r);
+      s3_coarse_width_r <= s2_coarse_width_r;
+      s3_fine_width_r   <= s2_fine_width_r;
+      s3_span_r         <= s2_span_r;
       for (int win = 0; win < MAX_WINDOWS; win++) begin
-        s3_win_use_r[win] <= s2_zoom.windows[win].valid && (3'(win) < s2_cfg.num_windows);
-        s3_diff_r[win]    <= DIFF_W'(s2_time_r) - DIFF_W'({1'b0, s2_zoom.windows[win].start});
+        s3_win_use_r[win] <= s2_win_use_r[win];
+        s3_diff_r[win]    <= DIFF_W'(s2_time_r) - DIFF_W'({1'b0, s2_win_start_r[win]});
       end
     end
   end
@@ -248,9 +272,10 @@ module mlh_bin_map
   // ---------------------------------------------------------------------------
   // Out-of-window totals and decrements
   // ---------------------------------------------------------------------------
-  logic s3_refuse;
-  logic oow_r;
-  logic oow_half_r;
+  logic                   s3_refuse;
+  logic                   oow_r;
+  logic                   oow_half_r;
+  logic [LPIX_USED_W-1:0] oow_lpix_r;
 
   assign s3_refuse = advance && s3_valid_r && !s3_hit;
 
@@ -264,12 +289,18 @@ module mlh_bin_map
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    oow_lpix_r <= s3_lpix_r;
+  end
+
   assign o_oow           = oow_r;
   assign o_inflight_dec  = oow_r;
   assign o_inflight_half = oow_half_r;
 
-  // a pass start clears its half, an increment of that half in the same cycle
-  // cannot occur because the previous pass has ended
+  // The total is counted from the registered pulse, a cycle after the event
+  // leaves, to keep the ready input out of the counters. A pass start clears
+  // its half, and an increment of that half in the same cycle cannot occur
+  // because the previous pass has ended.
   logic [1:0][PIX_PER_BANK-1:0][OOW_W-1:0] oow_total_r;
 
   always_ff @(posedge i_clk) begin
@@ -280,8 +311,8 @@ module mlh_bin_map
         for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
           if (i_pass_start && (i_pass_start_info.ctx.half == 1'(half))) begin
             oow_total_r[half][lpix] <= '0;
-          end else if (s3_refuse && (s3_ctx_r.half == 1'(half)) &&
-                       (s3_lpix_r == LPIX_USED_W'(lpix)) && !(&oow_total_r[half][lpix])) begin
+          end else if (oow_r && (oow_half_r == 1'(half)) &&
+                       (oow_lpix_r == LPIX_USED_W'(lpix)) && !(&oow_total_r[half][lpix])) begin
             oow_total_r[half][lpix] <= oow_total_r[half][lpix] + 1'b1;
           end
         end
@@ -298,7 +329,7 @@ module mlh_bin_map
 
   assign unused_fields = ^{i_pass_start_info.row, i_pass_start_info.valid_shots,
                            i_pass_start_info.ctx.pass, i_pass_start_info.ctx.parity,
-                           s2_cfg, s2_zoom};
+                           s1_cfg, s1_zoom};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -320,7 +351,7 @@ module mlh_bin_map
   else $error("update changed while stalled");
   a_no_clear_with_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pass_start |-> !(s3_refuse && s3_ctx_r.half == i_pass_start_info.ctx.half))
+    i_pass_start |-> !(oow_r && oow_half_r == i_pass_start_info.ctx.half))
   else $error("out-of-window event at its own pass start");
 `endif
 
