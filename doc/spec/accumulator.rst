@@ -216,7 +216,9 @@ Each is measured over the traffic named and is checked in tests ``acc_rate``
    ====================================================  ====================
 
 In a fine pass the bank also adds the event's time-over-threshold to
-``o_tot_sum[lpix][window]`` in the cycle after acceptance. The sums are 22-bit
+``o_tot_sum[lpix][window]``. The sum is read in the cycle after acceptance and
+written in the cycle after that, and a read of a sum that is being written
+takes the new value. The sums are 22-bit
 and saturate at 4,194,303. A pass start with ``ctx.pass`` = 1 clears every
 sum. Coarse updates leave the sums alone.
 
@@ -234,7 +236,7 @@ The bank's outputs toward the pass control are listed below.
                                  cycles after acceptance for an update that read
                                  its word, two for one that merged
    ``o_busy[h]``          2      an update of half ``h`` is in the read stage, the
-                                 sum stage or the write buffer
+                                 sum stage, the ToT stage or the write buffer
    ``o_saturated[h][l]``  2 x n  saturation flag of half ``h`` and local pixel ``l``
    =====================  =====  ==================================================
 

@@ -440,39 +440,68 @@ module mlh_hist_bank
   assign o_inflight_half = r0_upd_r.ctx.half;
 
   // ---------------------------------------------------------------------------
-  // Busy by half
+  // ToT sums of the fine pass
   // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      o_busy[half] = (r0_valid_r && (r0_upd_r.ctx.half == 1'(half))) ||
-          (r1_valid_r && (r1_key_r.half == 1'(half)));
-      for (int idx = 0; idx < BUF_DEPTH; idx++) begin
-        o_busy[half] = o_busy[half] || (buf_valid_r[idx] && (buf_key_r[idx].half == 1'(half)));
-      end
+  // The sum of a fine update is read in its read stage and written back in the
+  // next cycle. A read of the entry that is being written takes the new sum.
+  logic [PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum_r;
+  logic                                                   tot_valid_r;
+  logic                                                   tot_half_r;
+  logic [ LPIX_USED_W-1:0]                                tot_lpix_r;
+  logic [       WIN_W-1:0]                                tot_window_r;
+  logic [       TOT_W-1:0]                                tot_value_r;
+  logic [    TOTSUM_W-1:0]                                tot_old_r;
+  logic [      TOTSUM_W:0]                                tot_next;
+  logic [    TOTSUM_W-1:0]                                tot_new;
+  logic                                                   tot_take;
+  logic                                                   tot_same;
+
+  assign tot_take = r0_valid_r && (r0_upd_r.ctx.pass == PASS_FINE);
+  assign tot_same = tot_valid_r && (tot_lpix_r == LPIX_USED_W'(r0_upd_r.lpix))
+                    && (tot_window_r == r0_upd_r.window);
+  assign tot_next = {1'b0, tot_old_r} + (TOTSUM_W + 1)'(tot_value_r);
+  assign tot_new = tot_next[TOTSUM_W] ? '1 : tot_next[TOTSUM_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tot_valid_r <= 1'b0;
+    end else begin
+      tot_valid_r <= tot_take;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // ToT sums of the fine pass
-  // ---------------------------------------------------------------------------
-  logic [PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum_r;
-  logic [      TOTSUM_W:0]                                tot_next;
-
-  assign tot_next = {1'b0, tot_sum_r[LPIX_USED_W'(r0_upd_r.lpix)][r0_upd_r.window]} +
-                    (TOTSUM_W + 1)'(r0_upd_r.tot);
+  always_ff @(posedge i_clk) begin
+    tot_half_r   <= r0_upd_r.ctx.half;
+    tot_lpix_r   <= LPIX_USED_W'(r0_upd_r.lpix);
+    tot_window_r <= r0_upd_r.window;
+    tot_value_r  <= r0_upd_r.tot;
+    tot_old_r    <= tot_same ? tot_new : tot_sum_r[LPIX_USED_W'(r0_upd_r.lpix)][r0_upd_r.window];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tot_sum_r <= '0;
     end else if (i_pass_start && (i_pass_start_info.ctx.pass == PASS_FINE)) begin
       tot_sum_r <= '0;
-    end else if (r0_valid_r && (r0_upd_r.ctx.pass == PASS_FINE)) begin
-      tot_sum_r[LPIX_USED_W'(r0_upd_r.lpix)][r0_upd_r.window] <=
-          tot_next[TOTSUM_W] ? '1 : tot_next[TOTSUM_W-1:0];
+    end else if (tot_valid_r) begin
+      tot_sum_r[tot_lpix_r][tot_window_r] <= tot_new;
     end
   end
 
   assign o_tot_sum = tot_sum_r;
+
+  // ---------------------------------------------------------------------------
+  // Busy by half
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      o_busy[half] = (r0_valid_r && (r0_upd_r.ctx.half == 1'(half))) ||
+          (r1_valid_r && (r1_key_r.half == 1'(half))) || (tot_valid_r && (tot_half_r == 1'(half)));
+      for (int idx = 0; idx < BUF_DEPTH; idx++) begin
+        o_busy[half] = o_busy[half] || (buf_valid_r[idx] && (buf_key_r[idx].half == 1'(half)));
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Readout items
