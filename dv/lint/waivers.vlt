@@ -11,8 +11,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_acc_ctx
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_retire_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_pass_start_info*"
 
-// router: admission needs no port FIFO level, only its full flag
-lint_off -rule PINCONNECTEMPTY -file "*rtl/router/mlh_crossbar.sv" -match "*o_level*"
+// router: the port FIFO behind the head register is called full from its
+// level, one entry short of its depth, so its own full flag is left open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/router/mlh_crossbar.sv" -match "*o_full*"
 
 // range estimator: pass-through tags of the dividers are left open where the
 // caller keeps its own delay line

@@ -153,14 +153,19 @@ module mlh_bank_queue
 
   // The next write pointer and level are formed for every number of taken
   // heads from the registers alone, and the count of this cycle selects one.
-  logic [NUM_PORTS:0][  PTR_W-1:0] wr_ptr_step;
-  logic [NUM_PORTS:0][LEVEL_W-1:0] level_step;
-  logic [NUM_PORTS:0]              room_step;
+  // Counts above NUM_PORTS cannot occur and repeat the last entry.
+  localparam int STEPS = 1 << COUNT_W;
+
+  logic [STEPS-1:0][  PTR_W-1:0] wr_ptr_step;
+  logic [STEPS-1:0][LEVEL_W-1:0] level_step;
+  logic [STEPS-1:0]              room_step;
 
   always_comb begin
-    for (int count = 0; count <= NUM_PORTS; count++) begin
-      wr_ptr_step[count] = wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(count));
-      level_step[count]  = level_r + LEVEL_W'(count) - LEVEL_W'(pop);
+    for (int count = 0; count < STEPS; count++) begin
+      logic [COUNT_W-1:0] taken;
+      taken              = (count > NUM_PORTS) ? COUNT_W'(NUM_PORTS) : COUNT_W'(count);
+      wr_ptr_step[count] = wrap((PTR_W + 1)'(wr_ptr_r) + (PTR_W + 1)'(taken));
+      level_step[count]  = level_r + LEVEL_W'(taken) - LEVEL_W'(pop);
       room_step[count]   = (level_step[count] <= LEVEL_W'(DEPTH - NUM_PORTS));
     end
   end
@@ -219,6 +224,12 @@ module mlh_bank_queue
       col_write
   ) == int'(take_count))
   else $error("taken heads and written columns differ");
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take_check
+    a_take_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_take[port] |-> (i_head[port].pixel[BANK_W-1:0] == BANK_W'(BANK)))
+    else $error("head of another bank taken");
+  end
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_take & ~i_head_valid) == '0)
   else $error("empty head taken");

@@ -34,7 +34,10 @@ module mlh_crossbar
   // decoded, so the bank queues decide their takes from registers alone. An
   // event that finds the port empty goes straight to the head, so it can be
   // taken in the cycle after its push, as from a plain FIFO.
-  localparam int INNER_DEPTH = PORT_FIFO_DEPTH - 1;
+  // The FIFO behind the head is given PORT_FIFO_DEPTH entries to keep its
+  // pointers a power of two, and is called full at one less, so the port
+  // still holds PORT_FIFO_DEPTH events with the head.
+  localparam int FIFO_LEVEL_W = $clog2(PORT_FIFO_DEPTH + 1);
 
   logic    [NUM_PORTS-1:0]                head_valid_r;
   bevent_t [NUM_PORTS-1:0]                head_r;
@@ -42,14 +45,15 @@ module mlh_crossbar
   logic    [NUM_PORTS-1:0]                head_pop;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic    fifo_empty;
-    logic    fifo_push;
-    logic    fifo_pop;
-    bevent_t fifo_head;
-    logic    head_free;
-    logic    load_fifo;
-    logic    load_push;
-    bevent_t load_event;
+    logic                       fifo_empty;
+    logic    [FIFO_LEVEL_W-1:0] fifo_level;
+    logic                       fifo_push;
+    logic                       fifo_pop;
+    bevent_t                    fifo_head;
+    logic                       head_free;
+    logic                       load_fifo;
+    logic                       load_push;
+    bevent_t                    load_event;
 
     assign head_free  = !head_valid_r[port] || head_pop[port];
     assign load_fifo  = head_free && !fifo_empty;
@@ -60,18 +64,20 @@ module mlh_crossbar
 
     mlh_fifo #(
         .WIDTH($bits(bevent_t)),
-        .DEPTH(INNER_DEPTH)
+        .DEPTH(PORT_FIFO_DEPTH)
     ) u_port_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (fifo_push),
         .i_data (i_push_event[port]),
-        .o_full (o_fifo_full[port]),
+        .o_full (),
         .i_pop  (fifo_pop),
         .o_data (fifo_head),
         .o_empty(fifo_empty),
-        .o_level()
+        .o_level(fifo_level)
     );
+
+    assign o_fifo_full[port] = (fifo_level == FIFO_LEVEL_W'(PORT_FIFO_DEPTH - 1));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -61,7 +61,7 @@ module mlh_router_fv
   localparam int PIXEL_IDX_W = $clog2(NUM_PIXELS);
   localparam int QUIET_W = 8;
   localparam int FIFO_LEVEL_W = $clog2(PORT_FIFO_DEPTH + 1);
-  localparam int INNER_DEPTH = PORT_FIFO_DEPTH - 1;
+  localparam int INNER_DEPTH = PORT_FIFO_DEPTH;
   localparam int INNER_PTR_W = (INNER_DEPTH > 1) ? $clog2(INNER_DEPTH) : 1;
   localparam int INNER_LEVEL_W = $clog2(INNER_DEPTH + 1);
   localparam int QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
@@ -638,7 +638,7 @@ module mlh_router_fv
 
     // port FIFOs
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if ((int'(fifo_inner[port]) > INNER_DEPTH)
+      if ((int'(fifo_inner[port]) > INNER_DEPTH - 1)
           || (int'(fifo_rd[port]) >= INNER_DEPTH) || (int'(fifo_wr[port]) >= INNER_DEPTH)
           || (int'(fifo_wr[port]) != (int'(fifo_rd[port]) + int'(fifo_inner[port])) % INNER_DEPTH)
           || ((fifo_inner[port] != '0) && !head_valid[port])
