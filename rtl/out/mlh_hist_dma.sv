@@ -314,20 +314,59 @@ module mlh_hist_dma
   logic [DESC_LEVEL_W-1:0] desc_level_unused;
   logic [DESC_LEVEL_W-1:0] sched_level_unused;
 
+  // The oldest descriptor waits in a head register, so the issue decision
+  // starts from registers. A descriptor that finds the FIFO empty goes
+  // straight to the head, so it can issue in the cycle after its push.
+  logic desc_fifo_empty;
+  logic desc_fifo_pop;
+  logic desc_fifo_push;
+  desc_t desc_fifo_head;
+  logic desc_head_valid_r;
+  desc_t desc_head_r;
+  logic desc_head_free;
+  logic desc_load_fifo;
+  logic desc_load_push;
+
+  assign desc_head_free = !desc_head_valid_r || desc_pop;
+  assign desc_load_fifo = desc_head_free && !desc_fifo_empty;
+  assign desc_load_push = desc_head_free && desc_fifo_empty && (close || flush);
+  assign desc_fifo_push = (close || flush) && !desc_load_push;
+  assign desc_fifo_pop  = desc_load_fifo;
+
   mlh_fifo #(
       .WIDTH($bits(desc_t)),
       .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (close || flush),
+      .i_push (desc_fifo_push),
       .i_data (desc_push),
       .o_full (desc_full),
-      .i_pop  (desc_pop),
-      .o_data (desc_head),
-      .o_empty(desc_empty),
+      .i_pop  (desc_fifo_pop),
+      .o_data (desc_fifo_head),
+      .o_empty(desc_fifo_empty),
       .o_level(desc_level_unused)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_head_valid_r <= 1'b0;
+    end else if (desc_head_free) begin
+      desc_head_valid_r <= desc_load_fifo || desc_load_push;
+    end
+  end
+
+  // head data is not reset
+  always_ff @(posedge i_clk) begin
+    if (desc_load_fifo) begin
+      desc_head_r <= desc_fifo_head;
+    end else if (desc_load_push) begin
+      desc_head_r <= desc_push;
+    end
+  end
+
+  assign desc_head  = desc_head_r;
+  assign desc_empty = !desc_head_valid_r;
 
   // ===========================================================================
   // Write address
@@ -590,6 +629,9 @@ module mlh_hist_dma
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (close || flush) |-> !desc_full)
   else $error("descriptor queue overflow");
+  a_desc_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !desc_fifo_empty |-> desc_head_valid_r)
+  else $error("descriptors wait behind an empty head");
   a_close_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close |-> open_r)
   else $error("burst closed before it was opened");
