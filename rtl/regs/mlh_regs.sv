@@ -292,7 +292,18 @@ module mlh_regs
   // ---------------------------------------------------------------------------
   // Write targets, in the completing cycle
   // ---------------------------------------------------------------------------
-  assign wr_word    = strobe_merge(rdata_nxt, wdata_q, strb_q);
+  // The merged word is formed in the first access cycle, beside the read
+  // data. Only this access writes the targets, so it still holds their value
+  // when the write completes.
+  logic [APB_DATA_W-1:0] wr_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (access_first) begin
+      wr_word_r <= strobe_merge(rdata_nxt, wdata_q, strb_q);
+    end
+  end
+
+  assign wr_word    = wr_word_r;
   assign wr_ctl     = wr_go_r && in_ctl;
   assign wr_row     = wr_go_r && in_row;
   assign wr_walk    = wr_go_r && in_walk;
