@@ -312,10 +312,11 @@ the heads taken in one cycle fall into different columns. They are written
 into the array one cycle after the take, and a head that is read in that
 cycle is taken from the write stage, so the queue behaves as described above.
 ``NUM_PORTS`` must be a power of two that divides the queue depth. The
-oldest event of each port FIFO is held in a head register with its bank
-decoded, and an event that finds the FIFO empty is written straight into it,
-so the FIFO still holds 16 events and a head can still be taken in the cycle
-after its push.
+oldest event of each port is held in a head register with its bank decoded,
+and an event that finds the port empty is written straight into it. The FIFO
+behind the head has 16 entries, of which 15 are used to keep its pointers a
+power of two, so the port still holds 16 events and a head can still be taken
+in the cycle after its push.
 
 Assertions and formal proof
 ---------------------------

@@ -34,6 +34,7 @@ module mlh_crossbar
   // decoded, so the bank queues decide their takes from registers alone. An
   // event that finds the port empty goes straight to the head, so it can be
   // taken in the cycle after its push, as from a plain FIFO.
+  //
   // The FIFO behind the head is given PORT_FIFO_DEPTH entries to keep its
   // pointers a power of two, and is called full at one less, so the port
   // still holds PORT_FIFO_DEPTH events with the head.
