@@ -50,7 +50,6 @@ module mlh_bank_queue
   logic [    PTR_W-1:0] rd_ptr_r;
   logic                 pop;
 
-
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       request[port] = room_r && i_head_valid[port] && i_head_here[port];
