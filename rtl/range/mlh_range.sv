@@ -456,7 +456,8 @@ module mlh_range
 
   always_ff @(posedge i_clk) begin
     prod_sum_r  <= (PROD_W + 1)'(prod_lo_r) + ((PROD_W + 1)'(prod_mid_r) << TLO_W)
-                 + ((PROD_W + 1)'(prod_hi_r) << THI_LSB) + (PROD_W + 1)'(1 << 23);
+                 + ((PROD_W + 1)'(prod_hi_r) << THI_LSB)
+                 + (PROD_W + 1)'(1 << 23);
     sum_clamp_r <= prod_clamp_r;
   end
 

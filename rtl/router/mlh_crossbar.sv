@@ -92,9 +92,7 @@ module mlh_crossbar
     always_ff @(posedge i_clk) begin
       if (load_fifo || load_push) begin
         head_r[port] <= load_event;
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          head_bank_r[port][bank] <= (load_event.pixel[BANK_W-1:0] == BANK_W'(bank));
-        end
+        head_bank_r[port] <= NUM_BANKS'(1) << load_event.pixel[BANK_W-1:0];
       end
     end
   end
@@ -105,10 +103,11 @@ module mlh_crossbar
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] take;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] head_here;
 
+  // bank-major copy of the decoded heads
   always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int target = 0; target < NUM_BANKS; target++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        head_here[bank][port] = head_bank_r[port][bank];
+        head_here[target][port] = head_bank_r[port][target];
       end
     end
   end
