@@ -589,6 +589,10 @@ module mlh_hist_bank
   a_key_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({hit_r1, hit_buf}))
   else $error("word held twice in the pipeline");
+  a_tot_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tot_valid_r |-> !(i_pass_start && (i_pass_start_info.ctx.pass == PASS_FINE)))
+  else $error("ToT sum written in the cycle of a fine pass start");
   logic [1:0] pass_seen_r;
 
   always_ff @(posedge i_clk) begin

@@ -223,6 +223,9 @@ module mlh_bank_queue
       col_write
   ) == int'(take_count))
   else $error("taken heads and written columns differ");
+  a_stage_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(write_r) <= int'(level_r))
+  else $error("write stage holds more entries than the queue level");
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take_check
     a_take_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
