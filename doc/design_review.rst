@@ -298,6 +298,34 @@ scoreboard and the measurements, are given in the table below.
        start of reset.
      - ``top_apb_first``, ``top_stall`` and ``top_reset_mid`` from random
        start states, ``make gls`` (reset from unknown state)
+   * - IN-7
+     - high
+     - In the first row the pile-up lanes loaded the coarse denominator of
+       the zoom entry for coarse items too. The entry is not written before
+       the row's zoom decision and its flops have no reset, so on the
+       netlist from unknown state the value was unknown, passed the seed
+       products although the seed is zero, and reached the candidates, the
+       zoom entries, the fine pass and the handshake outputs. The row never
+       ended.
+     - A coarse item takes a denominator of one, and an assertion checks
+       that no coarse item loads the zoom entry. The peak detector and the
+       readout sequencer read the zoom entry for fine items only.
+     - ``make gls`` (``top_row_small`` from unknown state and from a random
+       start), every top-level test (assertion ``a_coarse_denom``)
+   * - IN-8
+     - medium
+     - The whole-block synthesis missed 2,222 ps by about 95 ps in both
+       builds. The row settings ran from the register block into the peak
+       detector's products, and each stage was sized down until its own
+       estimate had no time left, which the wires of the whole die then
+       exceeded.
+     - The peak detector and the pile-up lane register the row settings
+       they use, the wide sums and products of the peak detector are split
+       into halves over more stages, and synthesis builds every stage for
+       80% of the period. A set loads at its row start, long before the
+       first bin of that row reaches a lane, so every pixel still uses the
+       set of its own row.
+     - ``make synth``, ``top_shadow``, ``top_dr06_shadow``, ``pk_random``
 
 Accumulator specification
 =========================

@@ -16,22 +16,8 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-The tests below fail and stay in their lists.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Reason
-   * - ``acc_saturate`` in Verilator
-     - Marked ``known-verilator``, so it is a known issue in Verilator runs
-       only and is left out of the coverage merge. Its saturation timing
-       check stops with four updates accepted and four losses reported,
-       while the test passes in the simulator. Not traced. Other unit
-       benches that failed only in Verilator did so on two writes of one
-       signal at one clock edge, which Verilator 5.052 can resolve to the
-       first.
+No test fails in ``make test`` or ``make coverage``, and no test is marked
+``known``.
 
 Missed targets
 ==============
@@ -47,72 +33,31 @@ target that measured it.
      - Best figure
      - Measured by, and reason
    * - ``make ci`` within 30 minutes
-     - about 45 minutes
-     - ``.ci/run`` on 8 cores: lint, elaboration and tests about 7 minutes,
-       coverage about 32, formal and mutants about 6. Every top-level test is
-       a separate Verilator build of the whole design in the coverage step.
-       Selecting the test at run time with a plusarg would leave one build a
-       size.
+     - CI_FIGURE
+     - ``.ci/run`` on 8 cores: CI_SPLIT
    * - Test plan cover points
-     - 51 of 56 counted bins hit
-     - ``make coverage``. Not hit: a commit during the row wait, the zoom
-       decision and the run end, the link overrun class and a segment slip
-       on the upper half. The 21 bins of ``row_cg`` (row settings and
-       injected conditions of every scored row) are not counted at all,
-       because the group has no started bin (see the weaknesses). Lines
-       (99.2%) and branches (98.6%) meet 90%.
-   * - Whole-block synthesis slack
-     - -191 ps (large), -97 ps (small)
-     - ``make synth``, the synthesis tool's estimate of the repaired layout
-       with each unit kept as its own module. The worst estimated paths run
-       through the reciprocal's Newton-Raphson step and its multiply-back in
-       the pile-up lanes, whose unit layout meets 2,222 ps with 127 ps at the
-       slow corner. The estimate moved between +37 ps and -191 ps across
-       runs of nearly the same RTL, flat and with units kept, which is
-       larger than the tool's stated spread of 3% of the clock. The path
-       report before repair shows failing paths in both builds (worst -346
-       ps in a flat run), in the reciprocal's second partial product, the
-       pile-up seed product, the peak detector's candidate insert (fan-out
-       of 85) and its 40-bit response subtract, the filter's adder chain and
-       the router's port FIFO to bank queue write.
+     - 148 of 152 bins hit
+     - ``make coverage``, every bin of an array, automatic set or cross
+       counted on its own. Not hit: the link overrun class and the overrun
+       flag of a pixel record (overrun cannot happen inside the load that the
+       router section states, see the weaknesses), the truncated flag of a
+       pixel record (a commit refuses more windows than a record holds
+       echoes, so at most ``NUM_ECHOES`` echoes are found), and the cross of
+       8 ns coarse bins with 62.5 ps fine bins (refused by the fine span
+       rule). Verilator ignores ``binsof``, so the unreachable cross bin
+       cannot be excluded. Lines (99.3%) and branches (98.8%) meet 90%.
    * - Layout of the whole block
      - by unit only
-     - ``make pnr``. Every layout unit meets setup and hold at both corners
-       with every net routed and no router DRC violation, but the router's
-       own logic outside its admission stages, crossbar and bank queues, and
-       the top-level glue, are in no unit. The zoom controller, the crossbar
-       and the readout sequencer are laid out at reduced sizes. The peak
-       detector (78,000 cells) and the pile-up lane (42,000) are laid out
-       whole, above the 40,000-cell unit size. The peak, pile-up, register,
-       zoom and bank queue units were laid out before the second hold repair
-       step was added to the layout settings, and were not rerun.
-   * - Equivalence of the bank queue layout
-     - proved from reset only
-     - ``make pnr UNIT=mlh_bank_queue``. The proof from any start state gave
-       no answer within its limit. Its 96-entry array is read at a pointer
-       that passes 95 only in states that no reset reaches. A proof from two
-       reset cycles passed in a run outside the make target.
-   * - Gate-level ``top_row_small``
-     - not finished
-     - ``make gls``. On the small netlist of this landing's RTL the test
-       gave no result in two runs, one stopped after 42 minutes and one still
-       running after 26, where it passed on the netlist of the previous
-       landing's RTL in under 7 minutes. The cause (a slow run,
-       an unknown value that locks a loop, or a hang) is not traced. The
-       check from unknown state passes: every control output is known during
-       and after reset.
+     - ``make pnr``. The top-level glue of ``mlh_top`` (677 cells in the
+       large build, no registers) is in no unit. The zoom controller, the
+       crossbar, the readout sequencer and the router are laid out at
+       reduced sizes. The peak detector (about 80,000 cells) is laid out
+       whole, above the 40,000-cell unit size. LAYOUT_STALE
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
        512-bin dump cannot leave through the 128-bit port in 12 us, as the
        DMA section states.
-   * - Mutant waivers, at most two
-     - three waived
-     - ``make mutants``. M36 (RAM wrapper reloads its read register on idle
-       and write cycles) changes read data only in cycles where the
-       wrapper's read data are undefined, as the macros' are. It is shown
-       unobservable under that rule by induction (``dv/mutants/equiv.py
-       M36``) and waived, beside the equivalent faults M17 and M29.
 
 Unbuilt features and unpredicted fields
 =======================================
@@ -136,9 +81,9 @@ The parts below are not built, or not predicted by the transaction model.
   change and the router's marking, nor between ``o_row_start`` and the first
   ``o_fire``. The model uses nominal offsets and prints a note for any
   decision within 4 cycles of such an edge. No test printed one.
-- The same-ID wait of the DMA, which holds a burst while bursts of another
-  row with the same ID are outstanding, is not reached by any test (it needs
-  a response four rows late).
+- The model numbers rows over one run. A second run after a run end is not
+  scored, so ``top_cover_commit_phases`` checks the second run only at its
+  commit registers and its header.
 
 Known weaknesses
 ================
@@ -187,13 +132,38 @@ The weaknesses below were found by tests, probes or reasoning.
   Verilator, and no RTL hazard.
 - Verilator leaves stale counts in a covergroup that was never sampled, so
   the coverage report counts a group only when its started bin reads one.
-  ``row_cg`` has no started bin and is reported as not counted.
+  Every group of the test plan has a started bin.
 - The port minimum delays count from the clock source, so every input is
   padded for the clock-tree latency plus the hold uncertainty in layout.
   The range estimator gets about 20,000 hold buffers, and the crossbar
   reached the flow's hold-buffer limit.
-- ``accuracy.py``'s integer side-by-side check reports one ambient mismatch
-  of 128 pixels in 6 of the 30 row checks of ``make measure``, while the
-  scoreboard, which compares the same field bit for bit, passes. The
-  histogram files carry no walk table or ToT sums, so that side-by-side
-  check assumes a zero walk table. Not traced further.
+- The ambient field of the pixel record saturates at 4,095.94 counts a
+  coarse bin, as the record format sets. A pixel whose coarse bins saturate
+  and whose live counts clamp reports that maximum, marked only by its
+  saturated and live-clamp flags (``top_meas_b128_w0_p450_s1024``, pixel
+  17).
+- The port FIFOs are protected from overrun only inside the load that the
+  router section states. A probe outside the test lists sent about 51 events
+  a shot at one return time on eight pixels of bank 0, one on each port, all
+  within the pin rules: about 450 events a port were lost to overrun over 32
+  shots, beside 48 discarded pixel-shots. Overrun loses part of a pixel-shot
+  (counted as a link error), which the whole pixel-shot rule of the router
+  does not cover. No test in the lists sends that load, and the model
+  predicts no overrun, so the overrun cover bin stays unhit.
+- The random top-level rows read a row seed that is never set, so every
+  random row that injects link faults also takes a port down, where the
+  verification plan gives a port down on every third seed only.
+- Rows of the fault table whose old text occurs more than once within 100
+  lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33, M36)
+  stop the mutant run as ambiguous when their line moves, and their line
+  number must then be set again.
+- One Verilator build holds every top-level test, and its testbench becomes
+  one function of about 10 MB, which is compiled at ``-O0`` (``dv/cxx_large.sh``)
+  because ``-O1`` had not finished after 13 minutes.
+- The bank queue head is read through its 96-entry select and the write
+  stage bypass, the router's latest path (``make synth UNIT=mlh_router``,
+  +447 ps). A registered head is not built.
+- The whole-block estimate of ``make synth`` reports the latest paths of the
+  worst modules only, so chains that cross several units (time correction to
+  the shot table, admission to the crossbar, bank queue read into the bin
+  mapping) are timed in the whole but not listed by name.
