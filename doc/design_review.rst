@@ -320,12 +320,18 @@ scoreboard and the measurements, are given in the table below.
        estimate had no time left, which the wires of the whole die then
        exceeded.
      - The peak detector and the pile-up lane register the row settings
-       they use, the wide sums and products of the peak detector are split
-       into halves over more stages, and synthesis builds every stage for
-       80% of the period. A set loads at its row start, long before the
-       first bin of that row reaches a lane, so every pixel still uses the
-       set of its own row.
-     - ``make synth``, ``top_shadow``, ``top_dr06_shadow``, ``pk_random``
+       they use, and the wide sums and products of the peak detector are
+       split into halves over more stages. A set loads at its row start,
+       long before the first bin of that row reaches a lane, so every pixel
+       still uses the set of its own row. The router holds each port FIFO
+       head in a register and writes the bank queue from a registered stage.
+       The divider, the range sums and millimetre product, the bin mapping
+       picks, the ToT sum update, the DMA issue, the shot table search and
+       the APB write merge are split or started a stage earlier. Synthesis
+       builds every stage for 80% of the period.
+     - ``make synth``, ``top_shadow``, ``top_dr06_shadow``, ``pk_random``,
+       the router, accumulator, range, DMA, sequencer and register unit
+       tests, ``make formal`` (router, accumulator)
 
 Accumulator specification
 =========================

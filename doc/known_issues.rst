@@ -33,8 +33,11 @@ target that measured it.
      - Best figure
      - Measured by, and reason
    * - ``make ci`` within 30 minutes
-     - CI_FIGURE
-     - ``.ci/run`` on 8 cores: CI_SPLIT
+     - 34.7 minutes
+     - ``.ci/run`` on 8 cores otherwise idle: lint and elaboration about 1
+       minute, tests 6, coverage 22, formal 2 and mutants 4. Every top-level
+       test shares one Verilator build a size, but the unit testbenches still
+       select their scenario at compile time, so coverage builds 104 models.
    * - Test plan cover points
      - 148 of 152 bins hit
      - ``make coverage``, every bin of an array, automatic set or cross
@@ -52,7 +55,12 @@ target that measured it.
        large build, no registers) is in no unit. The zoom controller, the
        crossbar, the readout sequencer and the router are laid out at
        reduced sizes. The peak detector (about 80,000 cells) is laid out
-       whole, above the 40,000-cell unit size. LAYOUT_STALE
+       whole, above the 40,000-cell unit size. The RTL of the peak detector, the
+       router (bank queue, crossbar), the range estimator, the registers, the
+       histogram bank, the bin mapping, the DMA and the shot sequencer
+       changed for timing after their last layout, and those layouts were
+       not rerun. Their unit synthesis meets the clock by 413 ps or more
+       (``make synth UNIT=name``).
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
@@ -160,6 +168,12 @@ The weaknesses below were found by tests, probes or reasoning.
 - One Verilator build holds every top-level test, and its testbench becomes
   one function of about 10 MB, which is compiled at ``-O0`` (``dv/cxx_large.sh``)
   because ``-O1`` had not finished after 13 minutes.
+- The peak detector's unit testbench keeps the row settings fixed, so a
+  settings change just before the first item of a row is exercised only by
+  the top-level tests (``top_shadow``, ``top_dr06_shadow``). The pile-up
+  lane and the peak detector take the row settings one to three cycles late
+  and rely on the row-set rule that a set never changes inside a pixel
+  (assertion ``a_block_span``).
 - The bank queue head is read through its 96-entry select and the write
   stage bypass, the router's latest path (``make synth UNIT=mlh_router``,
   +447 ps). A registered head is not built.
