@@ -158,6 +158,10 @@ The weaknesses below were found by tests, probes or reasoning.
   (counted as a link error), which the whole pixel-shot rule of the router
   does not cover. No test in the lists sends that load, and the model
   predicts no overrun, so the overrun cover bin stays unhit.
+- A 1,024-shot measurement point holds about 3 GB in the simulator, so
+  ``make measure`` with five points side by side beside other jobs ran out
+  of the machine's 23 GB once (the process was stopped by the system, the
+  point passed when run alone).
 - The random top-level rows read a row seed that is never set, so every
   random row that injects link faults also takes a port down, where the
   verification plan gives a port down on every third seed only.
