@@ -33,9 +33,10 @@ target that measured it.
      - Best figure
      - Measured by, and reason
    * - ``make ci`` within 30 minutes
-     - 34.7 minutes
-     - ``.ci/run`` on 8 cores otherwise idle: lint and elaboration about 1
-       minute, tests 6, coverage 22, formal 2 and mutants 4. Every top-level
+     - 33.0 minutes
+     - ``.ci/run`` on 8 cores (34.7 minutes in an earlier run on an idle
+       machine): lint and elaboration about 1 minute, tests 6, coverage 22,
+       formal 2 and mutants 4. Every top-level
        test shares one Verilator build a size, but the unit testbenches still
        select their scenario at compile time, so coverage builds 104 models.
    * - Test plan cover points
