@@ -97,15 +97,14 @@ module mlh_bank_queue
   always_comb begin
     for (int col = 0; col < NUM_PORTS; col++) begin
       logic [COL_W-1:0] offset;
+      logic             hit;
       offset         = COL_W'(col) - wr_col;
       col_write[col] = 1'b0;
       col_event[col] = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (request[port] && (ahead[port] == COUNT_W'(offset))) begin
-          col_write[col] = 1'b1;
-        end
-        col_event[col] = col_event[col]
-                         | (request[port] && (ahead[port] == COUNT_W'(offset)) ? i_head[port] : '0);
+        hit            = request[port] && (ahead[port] == COUNT_W'(offset));
+        col_write[col] = col_write[col] || hit;
+        col_event[col] = col_event[col] | (hit ? i_head[port] : '0);
       end
       col_row[col] = (COL_W'(col) < wr_col) ? wr_row_next : wr_row;
     end
