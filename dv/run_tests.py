@@ -253,10 +253,12 @@ def run_template(test, template, build, timeout):
     return dict(test=test, ok=ok, secs=time.time() - start, log=log)
 
 
-def verilator_model(build, timeout, optimize):
+def verilator_model(models, timeout, optimize, coverage=False):
+    """Builder of one model a build key, each in its own folder under models."""
     def make(key, name, group):
-        folder = os.path.join(build, 'verilator', name)
-        binary, out = verilator_build(group[0], folder, timeout, optimize=optimize)
+        folder = os.path.join(models, name)
+        binary, out = verilator_build(group[0], folder, timeout, coverage=coverage,
+                                      optimize=optimize)
         if binary is None:
             out = f'build {name} failed\n{out}'
         return binary, out
@@ -380,7 +382,7 @@ def main():
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
         build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
-        run_shared(tests, jobs, verilator_model(build, build_timeout, optimize),
+        run_shared(tests, jobs, verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize),
                    verilator_run(build, timeout), report, rank=long_first)
     else:
         pool = Pool(jobs)

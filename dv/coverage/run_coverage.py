@@ -35,7 +35,7 @@ import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
 from run_tests import (call, first_error, long_first, parse, run_shared,  # noqa: E402
-                       stop_running, verilator_args, verilator_build)
+                       stop_running, verilator_args, verilator_model)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -69,17 +69,6 @@ def reused(build, job):
         with open(state) as handle:
             return dict(job, **json.load(handle))
     return None
-
-
-def model_builder(build, limits, optimize):
-    def make(key, name, group):
-        folder = os.path.join(build, 'models', name)
-        binary, out = verilator_build(group[0], folder, limits['build'], coverage=True,
-                                      optimize=optimize)
-        if binary is None:
-            out = f'build {name} failed\n{out}'
-        return binary, out
-    return make
 
 
 def job_runner(build, limits):
@@ -139,7 +128,9 @@ def build_and_run(jobs, build, limits, workers):
         results[result['name']] = result
 
     optimize = os.environ.get('COVERAGE_OPT', '-O0')
-    run_shared(fresh, workers, model_builder(build, limits, optimize), job_runner(build, limits),
+    run_shared(fresh, workers,
+               verilator_model(os.path.join(build, 'models'), limits['build'], optimize, coverage=True),
+               job_runner(build, limits),
                report, rank=long_first, finish=remove_model)
     return [results[job['name']] for job in jobs]
 
