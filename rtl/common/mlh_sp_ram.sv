@@ -76,8 +76,6 @@ module mlh_sp_ram #(
     logic [       PAD_W-1:0]            pad_wdata;
     logic [        ROWS-1:0][PAD_W-1:0] tile_rdata;
     logic [        ROWS-1:0]            tile_en;
-    logic [   ROW_SEL_W-1:0]            tile_row;
-    logic [   ROW_SEL_W-1:0]            rd_row_r;
     logic [MACRO_ADDR_W-1:0]            macro_addr;
 
     // spare bits are kept for ECC and written as zero
@@ -85,25 +83,37 @@ module mlh_sp_ram #(
     assign macro_addr = MACRO_ADDR_W'(i_addr);
 
     if (ROWS > 1) begin : g_row_sel
+      logic [ROW_SEL_W-1:0] tile_row;
+      logic [     ROWS-1:0] rd_tile_r;
+      logic [    WIDTH-1:0] rd_mux;
+
       assign tile_row = ROW_SEL_W'(i_addr >> MACRO_ADDR_W);
+
+      always_comb begin
+        for (int row = 0; row < ROWS; row++) begin
+          tile_en[row] = i_en && (tile_row == ROW_SEL_W'(row));
+        end
+      end
+
+      // tile of the last read, one-hot, selects the read data
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          rd_tile_r <= tile_en;
+        end
+      end
+
+      always_comb begin
+        rd_mux = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          rd_mux = rd_mux | ({WIDTH{rd_tile_r[row]}} & tile_rdata[row][WIDTH-1:0]);
+        end
+      end
+
+      assign o_rdata = rd_mux;
     end else begin : g_one_row
-      assign tile_row = '0;
+      assign tile_en = i_en;
+      assign o_rdata = tile_rdata[0][WIDTH-1:0];
     end
-
-    always_comb begin
-      for (int row = 0; row < ROWS; row++) begin
-        tile_en[row] = i_en && (tile_row == ROW_SEL_W'(row));
-      end
-    end
-
-    // tile of the last read, selects the read data
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        rd_row_r <= tile_row;
-      end
-    end
-
-    assign o_rdata = tile_rdata[rd_row_r][WIDTH-1:0];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
@@ -131,12 +141,16 @@ module mlh_sp_ram #(
   end else begin : g_flops
     logic [DEPTH-1:0][WIDTH-1:0] mem_r;
     logic [WIDTH-1:0]            rdata_r;
+    logic                        addr_ok;
+
+    // an address past the last entry is ignored when the depth is no power of two
+    assign addr_ok = (DEPTH == (1 << ADDR_W)) || (int'(i_addr) < DEPTH);
 
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
+      if (i_en && i_we && addr_ok) begin
         mem_r[i_addr] <= i_wdata;
       end
-      if (i_en && !i_we) begin
+      if (i_en && !i_we && addr_ok) begin
         rdata_r <= mem_r[i_addr];
       end
     end
