@@ -135,18 +135,31 @@ module mlh_bank_queue
   // ---------------------------------------------------------------------------
   // Queue storage and pointers
   // ---------------------------------------------------------------------------
-  bevent_t [DEPTH-1:0] mem_r;
-  logic    [COL_W-1:0] rd_col;
-  logic    [ROW_W-1:0] rd_row;
-  logic                rd_staged;
+  bevent_t [    DEPTH-1:0] mem_r;
+  logic    [    COL_W-1:0] rd_col;
+  logic    [    ROW_W-1:0] rd_row;
+  logic                    rd_staged;
+  bevent_t [NUM_PORTS-1:0] rd_entry;
 
   assign rd_col    = rd_ptr_r[COL_W-1:0];
   assign rd_row    = rd_ptr_r[PTR_W-1:COL_W];
   assign rd_staged = write_r[rd_col] && (write_row_r[rd_col] == rd_row);
 
+  // Each column's entry in the read row is picked by a compare with every
+  // row that exists, so a row pointer past the last row reads zero rather
+  // than an entry past the end of the array.
+  always_comb begin
+    for (int col = 0; col < NUM_PORTS; col++) begin
+      rd_entry[col] = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        rd_entry[col] = rd_entry[col] | ((rd_row == ROW_W'(row)) ? mem_r[row*NUM_PORTS+col] : '0);
+      end
+    end
+  end
+
   assign pop       = o_valid && i_ready;
   assign o_valid   = (level_r != '0);
-  assign o_event   = rd_staged ? write_event_r[rd_col] : mem_r[rd_ptr_r];
+  assign o_event   = rd_staged ? write_event_r[rd_col] : rd_entry[rd_col];
   assign o_level   = level_r;
 
   // The next write pointer and level are formed for every number of taken
@@ -177,7 +190,7 @@ module mlh_bank_queue
     end else begin
       wr_ptr_r <= wr_ptr_step[take_count];
       if (pop) begin
-        rd_ptr_r <= wrap((PTR_W + 1)'(rd_ptr_r) + 1'b1);
+        rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
       end
       level_r <= level_step[take_count];
       room_r  <= room_step[take_count];
