@@ -142,12 +142,6 @@ PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
 
-# The bank queue's 96-entry array is read at a pointer that passes 95 only in
-# states that no reset reaches, where the RTL leaves the read undefined. Its
-# proof takes an undefined RTL value as any value, so that the routed netlist
-# is proved from every power-up like the other units.
-EQUIV_UNDEFINED_mlh_bank_queue := any
-
 ifneq ($(UNIT),)
   PNR_RUN := $(UNIT)
 else
