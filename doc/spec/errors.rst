@@ -147,6 +147,8 @@ Interrupts
 
 ``o_irq`` is a level output, the OR of ``IRQ_STATUS`` AND ``IRQ_ENABLE``.
 The sources are summarized below, and section Registers gives their timing.
+The register block raises bits 2 to 4 itself, and the other bits follow
+event pulses of the units.
 
 .. table:: Interrupt sources
 

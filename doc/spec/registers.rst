@@ -337,20 +337,20 @@ masks it without clearing the status.
    ===  ======================  =====================================================
    Bit  Name                    Set by
    ===  ======================  =====================================================
-   0    ``ROW_DONE``            ``i_irq_pulse[0]``, from the shot sequencer
-   1    ``RUN_DONE``            ``i_irq_pulse[1]``, from the shot sequencer
+   0    ``ROW_DONE``            ``i_irq_event.row_done``, from the shot sequencer
+   1    ``RUN_DONE``            ``i_irq_event.run_done``, from the shot sequencer
    2    ``COMMIT_REFUSED``      a refused commit
    3    ``COMMIT_DONE``         a row start that loaded a pending commit
    4    ``PORT_DOWN``           a rising edge of any bit of ``i_port_down``
-   5    ``ERR_OVERFLOW``        ``i_irq_pulse[5]``, from the output formatter
-   6    ``DMA_ERROR``           ``i_irq_pulse[6]``, from the histogram DMA
-   7    ``OVERRUN``             ``i_irq_pulse[7]``, from the event router
+   5    ``ERR_OVERFLOW``        ``i_irq_event.err_overflow``, from the output formatter
+   6    ``DMA_ERROR``           ``i_irq_event.dma_error``, from the histogram DMA
+   7    ``OVERRUN``             ``i_irq_event.overrun``, from the event router
    ===  ======================  =====================================================
 
-Bits 2 to 4 are also set by ``i_irq_pulse`` of the same index, which the top
-level ties low. The port-down edge is taken against the value of the
-previous cycle, which is zero after reset, so a port that is down in the
-first cycle after reset sets ``PORT_DOWN``.
+Bits 2 to 4 have no event input. The register block sets them from its own
+commit state and from ``i_port_down``. The port-down edge is taken against
+the value of the previous cycle, which is zero after reset, so a port that is
+down in the first cycle after reset sets ``PORT_DOWN``.
 
 Statistics
 ----------
@@ -359,8 +359,11 @@ Statistic slot ``s`` is read at ``0x600 + 4 x s``. Each slot is a 32-bit
 saturating counter in the unit that sees the event, and a read returns its
 value in the first access cycle of the transfer. Writing ``STATS_CLEAR``
 clears every counter. The slots are listed below. Slot ``8 x p + k`` belongs
-to port ``p``, and the slots of ports the build lacks read zero, as do slots
-78 to 95.
+to port ``p``. The slots of ports that the build lacks and slots 78 to 95
+have no counter. The register block reads them as zero, and like every slot
+they refuse writes. The counters reach the register block as
+``i_port_stats`` (``port_stats_t``, one a port) and ``i_stats``
+(``block_stats_t``) of the shared package.
 
 .. table:: Statistics slots
 

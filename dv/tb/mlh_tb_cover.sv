@@ -13,7 +13,7 @@ module mlh_tb_cover
     input logic       [NUM_PORTS-1:0]       i_ev_seg,
     input logic       [NUM_PORTS-1:0][15:0] i_ev_data,
     input logic       [NUM_PORTS-1:0]       i_ev_parity,
-    input logic       [NUM_STATS-1:0][31:0] i_stats,
+    input port_stats_t [NUM_PORTS-1:0]      i_port_stats,
     input logic                             i_tvalid,
     input logic                             i_tready,
     input logic                             i_psel,
@@ -97,13 +97,18 @@ module mlh_tb_cover
   endgroup
 
   link_class_cg link_class_cover = new();
+  logic [NUM_PORTS*STAT_PORT_SLOTS-1:0][31:0] port_stats;
   logic [NUM_PORTS*STAT_PORT_SLOTS-1:0][31:0] port_stats_r;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_slots
+    assign port_stats[port*STAT_PORT_SLOTS+:STAT_PORT_SLOTS] = port_stats_slots(i_port_stats[port]);
+  end
 
   always @(posedge i_clk) begin
     for (int slot = 0; slot < NUM_PORTS * STAT_PORT_SLOTS; slot++) begin
-      if (i_rst_n && i_stats[STAT_PORT_BASE+slot] > port_stats_r[slot])
+      if (i_rst_n && port_stats[slot] > port_stats_r[slot])
         link_class_cover.sample(slot / STAT_PORT_SLOTS, slot % STAT_PORT_SLOTS);
-      port_stats_r[slot] <= i_stats[STAT_PORT_BASE+slot];
+      port_stats_r[slot] <= port_stats[slot];
     end
   end
 

@@ -222,7 +222,7 @@ module tb_top;
       .i_ev_seg    (ev_seg),
       .i_ev_data   (ev_data),
       .i_ev_parity (ev_parity),
-      .i_stats     (dut.stats),
+      .i_port_stats(dut.port_stats),
       .i_tvalid    (tvalid),
       .i_tready    (tready),
       .i_psel      (psel),

@@ -410,6 +410,52 @@ package mlh_pkg;
   localparam int STAT_DMA_ERRORS    = 75;
   localparam int STAT_INVALID_EVENTS = 76;
   localparam int STAT_ECHOES        = 77;
+  localparam int STATS_W            = 32;
+
+  // counters of one event port
+  typedef struct packed {
+    logic [STATS_W-1:0] single;
+    logic [STATS_W-1:0] multi;
+    logic [STATS_W-1:0] slip;
+    logic [STATS_W-1:0] down;
+    logic [STATS_W-1:0] prbs_single;
+    logic [STATS_W-1:0] prbs_multi;
+    logic [STATS_W-1:0] overrun;
+    logic [STATS_W-1:0] down_shots;
+  } port_stats_t;
+
+  // counters of the whole block
+  typedef struct packed {
+    logic [STATS_W-1:0] shots;
+    logic [STATS_W-1:0] invalid_shots;
+    logic [STATS_W-1:0] stray_strobes;
+    logic [STATS_W-1:0] late_events;
+    logic [STATS_W-1:0] orphans;
+    logic [STATS_W-1:0] discards;
+    logic [STATS_W-1:0] out_of_window;
+    logic [STATS_W-1:0] saturations;
+    logic [STATS_W-1:0] binned;
+    logic [STATS_W-1:0] rows;
+    logic [STATS_W-1:0] err_dropped;
+    logic [STATS_W-1:0] dma_errors;
+    logic [STATS_W-1:0] invalid_events;
+    logic [STATS_W-1:0] echoes;
+  } block_stats_t;
+
+  // port counters in slot order
+  function automatic logic [STAT_PORT_SLOTS-1:0][STATS_W-1:0] port_stats_slots(port_stats_t stats);
+    logic [STAT_PORT_SLOTS-1:0][STATS_W-1:0] slots;
+    slots                     = '0;
+    slots[STAT_P_SINGLE]      = stats.single;
+    slots[STAT_P_MULTI]       = stats.multi;
+    slots[STAT_P_SLIP]        = stats.slip;
+    slots[STAT_P_DOWN]        = stats.down;
+    slots[STAT_P_PRBS_SINGLE] = stats.prbs_single;
+    slots[STAT_P_PRBS_MULTI]  = stats.prbs_multi;
+    slots[STAT_P_OVERRUN]     = stats.overrun;
+    slots[STAT_P_DOWN_SHOTS]  = stats.down_shots;
+    return slots;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Interrupt sources, level status bits in the register block
@@ -423,5 +469,15 @@ package mlh_pkg;
   localparam int IRQ_ERR_OVERFLOW   = 5;
   localparam int IRQ_DMA_ERROR      = 6;
   localparam int IRQ_OVERRUN        = 7;
+
+  // Interrupt events of the units. The register block raises the commit and
+  // port-down sources itself.
+  typedef struct packed {
+    logic row_done;
+    logic run_done;
+    logic err_overflow;
+    logic dma_error;
+    logic overrun;
+  } irq_events_t;
 
 endpackage

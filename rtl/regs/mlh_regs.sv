@@ -44,9 +44,10 @@ module mlh_regs
     input logic [NUM_PORTS-1:0] i_port_down,
 
     // statistics and interrupts
-    input  logic [NUM_STATS-1:0][31:0] i_stats,
-    input  logic [  NUM_IRQ-1:0]       i_irq_pulse,
-    output logic                       o_irq
+    input  port_stats_t  [NUM_PORTS-1:0] i_port_stats,
+    input  block_stats_t                 i_stats,
+    input  irq_events_t                  i_irq_event,
+    output logic                         o_irq
 );
 
   localparam int WALK_IDX_W = $clog2(WALK_ENTRIES);
@@ -132,7 +133,7 @@ module mlh_regs
   logic          [     NUM_IRQ-1:0]                               irq_clear;
 
   logic          [  APB_DATA_W-1:0]                               build_word;
-  logic          [ STATS_SLOTS-1:0][  APB_DATA_W-1:0]             stats_padded;
+  logic          [ STATS_SLOTS-1:0][  APB_DATA_W-1:0]             stats_word;
   logic                                                           unused_pprot;
   logic          [  APB_DATA_W-1:0]                               status_word;
 
@@ -249,8 +250,29 @@ module mlh_regs
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  // Slots past NUM_STATS read as zero and are refused by the decode.
-  assign stats_padded = (STATS_SLOTS * APB_DATA_W)'(i_stats);
+  // Spare slots and the slots of ports that the build lacks read as zero.
+  // Slots past NUM_STATS are also refused by the decode.
+  always_comb begin
+    stats_word = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      stats_word[STAT_PORT_BASE+port*STAT_PORT_SLOTS+:STAT_PORT_SLOTS] =
+          port_stats_slots(i_port_stats[port]);
+    end
+    stats_word[STAT_SHOTS]          = i_stats.shots;
+    stats_word[STAT_INVALID_SHOTS]  = i_stats.invalid_shots;
+    stats_word[STAT_STRAY_STROBES]  = i_stats.stray_strobes;
+    stats_word[STAT_LATE_EVENTS]    = i_stats.late_events;
+    stats_word[STAT_ORPHANS]        = i_stats.orphans;
+    stats_word[STAT_DISCARDS]       = i_stats.discards;
+    stats_word[STAT_OUT_OF_WINDOW]  = i_stats.out_of_window;
+    stats_word[STAT_SATURATIONS]    = i_stats.saturations;
+    stats_word[STAT_BINNED]         = i_stats.binned;
+    stats_word[STAT_ROWS]           = i_stats.rows;
+    stats_word[STAT_ERR_DROPPED]    = i_stats.err_dropped;
+    stats_word[STAT_DMA_ERRORS]     = i_stats.dma_errors;
+    stats_word[STAT_INVALID_EVENTS] = i_stats.invalid_events;
+    stats_word[STAT_ECHOES]         = i_stats.echoes;
+  end
 
   always_comb begin
     rdata_nxt = '0;
@@ -261,7 +283,7 @@ module mlh_regs
     end else if (in_walk) begin
       rdata_nxt = APB_DATA_W'($signed(shadow_walk_r[walk_idx]));
     end else if (in_stats) begin
-      rdata_nxt = stats_padded[tbl_idx];
+      rdata_nxt = stats_word[tbl_idx];
     end else if (in_cal) begin
       rdata_nxt = APB_DATA_W'($signed(shadow_cal_r[cal_idx]));
     end
@@ -475,10 +497,15 @@ module mlh_regs
   // Interrupts
   // ---------------------------------------------------------------------------
   always_comb begin
-    irq_set                     = i_irq_pulse;
-    irq_set[IRQ_COMMIT_REFUSED] = i_irq_pulse[IRQ_COMMIT_REFUSED] || commit_refused;
-    irq_set[IRQ_COMMIT_DONE]    = i_irq_pulse[IRQ_COMMIT_DONE] || commit_loaded;
-    irq_set[IRQ_PORT_DOWN]      = i_irq_pulse[IRQ_PORT_DOWN] || |(i_port_down & ~port_down_r);
+    irq_set                     = '0;
+    irq_set[IRQ_ROW_DONE]       = i_irq_event.row_done;
+    irq_set[IRQ_RUN_DONE]       = i_irq_event.run_done;
+    irq_set[IRQ_COMMIT_REFUSED] = commit_refused;
+    irq_set[IRQ_COMMIT_DONE]    = commit_loaded;
+    irq_set[IRQ_PORT_DOWN]      = |(i_port_down & ~port_down_r);
+    irq_set[IRQ_ERR_OVERFLOW]   = i_irq_event.err_overflow;
+    irq_set[IRQ_DMA_ERROR]      = i_irq_event.dma_error;
+    irq_set[IRQ_OVERRUN]        = i_irq_event.overrun;
   end
 
   assign irq_clear = (wr_ctl && (addr_q == REG_IRQ_STATUS) && strb_q[0]) ?

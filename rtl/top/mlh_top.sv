@@ -84,8 +84,9 @@ module mlh_top
   logic                                         run_start;
   logic                                         run_stop;
   logic                                         stats_clear;
-  logic [NUM_STATS-1:0][31:0]                   stats;
-  logic [NUM_IRQ-1:0]                           irq_pulse;
+  port_stats_t [NUM_PORTS-1:0]                  port_stats;
+  block_stats_t                                 stats;
+  irq_events_t                                  irq_event;
 
   // ---------------------------------------------------------------------------
   // Sequencer and pass control
@@ -215,8 +216,9 @@ module mlh_top
     .i_row_number   (row_number),
     .i_run_busy     (run_busy),
     .i_port_down    (port_down),
+    .i_port_stats   (port_stats),
     .i_stats        (stats),
-    .i_irq_pulse    (irq_pulse),
+    .i_irq_event    (irq_event),
     .o_irq          (o_irq)
   );
 
@@ -265,11 +267,11 @@ module mlh_top
     .o_row_number        (row_number),
     .o_row_parity        (row_parity),
     .o_run_busy          (run_busy),
-    .o_stat_shots        (stats[STAT_SHOTS]),
-    .o_stat_invalid      (stats[STAT_INVALID_SHOTS]),
-    .o_stat_stray        (stats[STAT_STRAY_STROBES]),
-    .o_irq_row_done      (irq_pulse[IRQ_ROW_DONE]),
-    .o_irq_run_done      (irq_pulse[IRQ_RUN_DONE]),
+    .o_stat_shots        (stats.shots),
+    .o_stat_invalid      (stats.invalid_shots),
+    .o_stat_stray        (stats.stray_strobes),
+    .o_irq_row_done      (irq_event.row_done),
+    .o_irq_run_done      (irq_event.run_done),
     .o_err_valid         (err_valid[NUM_PORTS]),
     .o_err               (err[NUM_PORTS]),
     .o_err_lost          (err_lost)
@@ -279,13 +281,6 @@ module mlh_top
   // Event receivers and port-side time correction
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic [31:0] cnt_single;
-    logic [31:0] cnt_multi;
-    logic [31:0] cnt_slip;
-    logic [31:0] cnt_down;
-    logic [31:0] cnt_prbs_single;
-    logic [31:0] cnt_prbs_multi;
-
     mlh_event_rx #(
       .PORT         (port),
       .PIX_PER_PORT (PIX_PER_PORT)
@@ -304,12 +299,12 @@ module mlh_top
       .o_port_down       (port_down[port]),
       .o_link_err        (link_err[port]),
       .o_link_err_pixel  (link_err_pixel[port]),
-      .o_cnt_single      (cnt_single),
-      .o_cnt_multi       (cnt_multi),
-      .o_cnt_slip        (cnt_slip),
-      .o_cnt_down        (cnt_down),
-      .o_cnt_prbs_single (cnt_prbs_single),
-      .o_cnt_prbs_multi  (cnt_prbs_multi),
+      .o_cnt_single      (port_stats[port].single),
+      .o_cnt_multi       (port_stats[port].multi),
+      .o_cnt_slip        (port_stats[port].slip),
+      .o_cnt_down        (port_stats[port].down),
+      .o_cnt_prbs_single (port_stats[port].prbs_single),
+      .o_cnt_prbs_multi  (port_stats[port].prbs_multi),
       .o_err_valid       (err_valid[port]),
       .o_err             (err[port])
     );
@@ -329,26 +324,13 @@ module mlh_top
       .o_late          (late_event[port]),
       .o_invalid       (invalid_event[port])
     );
-
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_SINGLE]      = cnt_single;
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_MULTI]       = cnt_multi;
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_SLIP]        = cnt_slip;
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_DOWN]        = cnt_down;
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_PRBS_SINGLE] = cnt_prbs_single;
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_PRBS_MULTI]  = cnt_prbs_multi;
-  end
-
-  for (genvar port = NUM_PORTS; port < 8; port++) begin : g_no_port
-    for (genvar slot = 0; slot < STAT_PORT_SLOTS; slot++) begin : g_slot
-      assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + slot] = '0;
-    end
   end
 
   // ---------------------------------------------------------------------------
   // Router, admission and bank queues
   // ---------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0][31:0] cnt_overrun;
-  logic [NUM_PORTS-1:0][31:0] cnt_down_shots;
+  logic [NUM_PORTS-1:0][STATS_W-1:0] cnt_overrun;
+  logic [NUM_PORTS-1:0][STATS_W-1:0] cnt_down_shots;
 
   mlh_router #(
     .NUM_PIXELS (NUM_PIXELS),
@@ -381,16 +363,16 @@ module mlh_top
     .o_inflight_dec_half (inflight_dec_half[2*NUM_PORTS-1:0]),
     .o_cnt_overrun       (cnt_overrun),
     .o_cnt_down_shots    (cnt_down_shots),
-    .o_stat_orphans      (stats[STAT_ORPHANS]),
-    .o_stat_discards     (stats[STAT_DISCARDS]),
-    .o_irq_overrun       (irq_pulse[IRQ_OVERRUN]),
+    .o_stat_orphans      (stats.orphans),
+    .o_stat_discards     (stats.discards),
+    .o_irq_overrun       (irq_event.overrun),
     .o_err_valid         (err_valid[NUM_PORTS+1]),
     .o_err               (err[NUM_PORTS+1])
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_stats
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_OVERRUN]    = cnt_overrun[port];
-    assign stats[STAT_PORT_BASE + port * STAT_PORT_SLOTS + STAT_P_DOWN_SHOTS] = cnt_down_shots[port];
+    assign port_stats[port].overrun    = cnt_overrun[port];
+    assign port_stats[port].down_shots = cnt_down_shots[port];
   end
 
   // late and invalid-shot events
@@ -402,8 +384,8 @@ module mlh_top
     .i_stats_clear  (stats_clear),
     .i_late         (late_event),
     .i_invalid      (invalid_event),
-    .o_stat_late    (stats[STAT_LATE_EVENTS]),
-    .o_stat_invalid (stats[STAT_INVALID_EVENTS])
+    .o_stat_late    (stats.late_events),
+    .o_stat_invalid (stats.invalid_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -474,9 +456,9 @@ module mlh_top
     .i_oow          (oow_pulse),
     .i_binned       (binned_pulse),
     .i_sat          (sat_pulse),
-    .o_stat_oow     (stats[STAT_OUT_OF_WINDOW]),
-    .o_stat_binned  (stats[STAT_BINNED]),
-    .o_stat_sat     (stats[STAT_SATURATIONS])
+    .o_stat_oow     (stats.out_of_window),
+    .o_stat_binned  (stats.binned),
+    .o_stat_sat     (stats.saturations)
   );
 
   // ---------------------------------------------------------------------------
@@ -604,7 +586,7 @@ module mlh_top
     .o_echo       (echo),
     .i_ready      (echo_ready),
     .i_stats_clear (stats_clear),
-    .o_stat_echoes (stats[STAT_ECHOES])
+    .o_stat_echoes (stats.echoes)
   );
 
   // ---------------------------------------------------------------------------
@@ -633,9 +615,9 @@ module mlh_top
     .o_tlast             (o_tlast),
     .o_row_closed        (row_closed),
     .o_row_closed_parity (row_closed_parity),
-    .o_stat_err_dropped  (stats[STAT_ERR_DROPPED]),
-    .o_stat_rows         (stats[STAT_ROWS]),
-    .o_irq_err_overflow  (irq_pulse[IRQ_ERR_OVERFLOW])
+    .o_stat_err_dropped  (stats.err_dropped),
+    .o_stat_rows         (stats.rows),
+    .o_irq_err_overflow  (irq_event.err_overflow)
   );
 
   // ---------------------------------------------------------------------------
@@ -672,8 +654,8 @@ module mlh_top
     .i_bresp        (i_bresp),
     .i_bvalid       (i_bvalid),
     .o_bready       (o_bready),
-    .o_stat_errors  (stats[STAT_DMA_ERRORS]),
-    .o_irq_error    (irq_pulse[IRQ_DMA_ERROR]),
+    .o_stat_errors  (stats.dma_errors),
+    .o_irq_error    (irq_event.dma_error),
     .o_err_valid    (err_valid[NUM_PORTS+2]),
     .o_err          (err[NUM_PORTS+2])
   );
@@ -683,13 +665,5 @@ module mlh_top
   // ---------------------------------------------------------------------------
   assign err_valid[NUM_PORTS+4] = 1'b0;
   assign err[NUM_PORTS+4]       = '0;
-
-  assign irq_pulse[IRQ_COMMIT_REFUSED] = 1'b0;
-  assign irq_pulse[IRQ_COMMIT_DONE]    = 1'b0;
-  assign irq_pulse[IRQ_PORT_DOWN]      = 1'b0;
-
-  for (genvar slot = STAT_ECHOES + 1; slot < NUM_STATS; slot++) begin : g_stat_spare
-    assign stats[slot] = '0;
-  end
 
 endmodule

@@ -97,6 +97,48 @@ module tb_regs;
   logic     [  NUM_IRQ-1:0]                               irq_pulse;
   logic                                                   irq;
 
+  // slots and interrupt bits of the testbench onto the block's named inputs
+  port_stats_t  [NPORT-1:0] port_stats;
+  block_stats_t             block_stats;
+  irq_events_t              irq_event;
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      port_stats[p].single      = stats[8*p+STAT_P_SINGLE];
+      port_stats[p].multi       = stats[8*p+STAT_P_MULTI];
+      port_stats[p].slip        = stats[8*p+STAT_P_SLIP];
+      port_stats[p].down        = stats[8*p+STAT_P_DOWN];
+      port_stats[p].prbs_single = stats[8*p+STAT_P_PRBS_SINGLE];
+      port_stats[p].prbs_multi  = stats[8*p+STAT_P_PRBS_MULTI];
+      port_stats[p].overrun     = stats[8*p+STAT_P_OVERRUN];
+      port_stats[p].down_shots  = stats[8*p+STAT_P_DOWN_SHOTS];
+    end
+    block_stats.shots          = stats[STAT_SHOTS];
+    block_stats.invalid_shots  = stats[STAT_INVALID_SHOTS];
+    block_stats.stray_strobes  = stats[STAT_STRAY_STROBES];
+    block_stats.late_events    = stats[STAT_LATE_EVENTS];
+    block_stats.orphans        = stats[STAT_ORPHANS];
+    block_stats.discards       = stats[STAT_DISCARDS];
+    block_stats.out_of_window  = stats[STAT_OUT_OF_WINDOW];
+    block_stats.saturations    = stats[STAT_SATURATIONS];
+    block_stats.binned         = stats[STAT_BINNED];
+    block_stats.rows           = stats[STAT_ROWS];
+    block_stats.err_dropped    = stats[STAT_ERR_DROPPED];
+    block_stats.dma_errors     = stats[STAT_DMA_ERRORS];
+    block_stats.invalid_events = stats[STAT_INVALID_EVENTS];
+    block_stats.echoes         = stats[STAT_ECHOES];
+    irq_event.row_done         = irq_pulse[IRQ_ROW_DONE];
+    irq_event.run_done         = irq_pulse[IRQ_RUN_DONE];
+    irq_event.err_overflow     = irq_pulse[IRQ_ERR_OVERFLOW];
+    irq_event.dma_error        = irq_pulse[IRQ_DMA_ERROR];
+    irq_event.overrun          = irq_pulse[IRQ_OVERRUN];
+  end
+
+  // a slot with a counter behind it in this build
+  function automatic bit stat_driven(int slot);
+    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_ECHOES);
+  endfunction
+
   always #1 clk = ~clk;
 
   mlh_regs #(
@@ -128,8 +170,9 @@ module tb_regs;
       .i_row_number (row_number),
       .i_run_busy   (run_busy),
       .i_port_down  (port_down),
-      .i_stats      (stats),
-      .i_irq_pulse  (irq_pulse),
+      .i_port_stats (port_stats),
+      .i_stats      (block_stats),
+      .i_irq_event  (irq_event),
       .o_irq        (irq)
   );
 

@@ -714,7 +714,9 @@ task automatic test_irq();
   logic [31:0] data;
   logic [31:0] expect_status;
 
+  // the commit and port-down sources are raised by their own events below
   for (int b = 0; b < NUM_IRQ; b++) begin
+    if (b inside {IRQ_COMMIT_REFUSED, IRQ_COMMIT_DONE, IRQ_PORT_DOWN}) continue;
     pulse_irq(b);
     check(irq == 0, "interrupt while disabled");
     rd_expect(A_ISTAT, 32'(1 << b), "status of one source");
@@ -825,7 +827,9 @@ task automatic test_stats();
     values[s] = $urandom;
     stats[s]  = values[s];
   end
-  for (int s = 0; s < NUM_STATS; s++) rd_expect(A_STATS + 12'(4 * s), values[s], "statistic");
+  for (int s = 0; s < NUM_STATS; s++) begin
+    rd_expect(A_STATS + 12'(4 * s), stat_driven(s) ? values[s] : 32'h0, "statistic");
+  end
   for (int s = NUM_STATS; s < 128; s++) begin
     rd(A_STATS + 12'(4 * s), data, err);
     check(err && data == 0, "read past the statistics not refused");
