@@ -125,7 +125,7 @@ PNR_PARAMS_mlh_shot_seq    := NUM_PORTS=8 NUM_DEC=32
 PNR_PARAMS_mlh_readout_seq := NUM_PIXELS=32
 PNR_PARAMS_mlh_hist_dma    := PIX_PER_BANK=16
 PNR_PARAMS_mlh_range       := NUM_ECHOES=4
-PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=13
+PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=12
 PNR_PARAMS_mlh_zoom        := NUM_PIXELS=32 PIX_PER_BANK=4 NUM_ECHOES=2
 PNR_PARAMS_mlh_pileup      := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16

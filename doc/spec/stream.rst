@@ -207,10 +207,11 @@ Error events are kept in two queues, one for each row parity. Each queue holds
 ``i_err_valid`` and ``i_err``, and all sources may do so in the same cycle. An
 event is never refused: in the cycle it is presented it is either written to
 the queue of its ``parity`` field or counted as lost. The events of one cycle
-are taken in ascending source index. At the top level the sources are, in
-this order, the event receivers of ports 0 to ``NUM_PORTS`` - 1, the shot
-sequencer, the router, the DMA and the lanes' merge of zero denominator
-events (section Pile-up Correction). The order in which that merge passes
+are taken in ascending source index. At the top level there are
+``NUM_PORTS`` + 4 sources (``NUM_ERR_SRC``), in this order the event
+receivers of ports 0 to ``NUM_PORTS`` - 1, the shot sequencer, the router,
+the DMA and the lanes' merge of zero denominator events (section Pile-up
+Correction). The order in which that merge passes
 the events of several lanes raised in the same cycle is free. An entry stays in its queue until the
 edge after which its beat is first presented on the stream. An event is lost
 when the entries present at the start of its cycle, together with the events

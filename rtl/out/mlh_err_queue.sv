@@ -5,7 +5,7 @@
 module mlh_err_queue
   import mlh_pkg::*;
 #(
-    parameter  int   NUM_SRC = 13,
+    parameter  int   NUM_SRC = 12,
     parameter  int   DEPTH   = 16,
     parameter  logic PARITY  = 1'b0,
     localparam int   LEVEL_W = $clog2(DEPTH + 1),

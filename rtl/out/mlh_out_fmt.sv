@@ -7,7 +7,7 @@ module mlh_out_fmt
 #(
   parameter int NUM_PIXELS  = 128,
   parameter int NUM_ECHOES  = 4,
-  parameter int NUM_ERR_SRC = 13,
+  parameter int NUM_ERR_SRC = 12,
   parameter int ERR_DEPTH   = 16   // events a queue holds, a power of two
 ) (
   input logic           i_clk,

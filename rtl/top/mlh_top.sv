@@ -72,7 +72,7 @@ module mlh_top
   localparam int PIX_PER_BANK = NUM_PIXELS / NUM_BANKS;
   localparam int PIX_PER_PORT = NUM_PIXELS / NUM_PORTS;
   localparam int NUM_DEC      = 2 * NUM_PORTS + 2 * NUM_BANKS;
-  localparam int NUM_ERR_SRC  = NUM_PORTS + 5;
+  localparam int NUM_ERR_SRC  = NUM_PORTS + 4;
 
   // ---------------------------------------------------------------------------
   // Configuration and statistics
@@ -659,11 +659,5 @@ module mlh_top
     .o_err_valid    (err_valid[NUM_PORTS+2]),
     .o_err          (err[NUM_PORTS+2])
   );
-
-  // ---------------------------------------------------------------------------
-  // Unused slots
-  // ---------------------------------------------------------------------------
-  assign err_valid[NUM_PORTS+4] = 1'b0;
-  assign err[NUM_PORTS+4]       = '0;
 
 endmodule

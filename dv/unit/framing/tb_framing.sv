@@ -12,7 +12,7 @@ module tb_framing;
 `ifdef FR_LARGE
   localparam int NPIX = 128;
   localparam int NECHO = 4;
-  localparam int NSRC = 13;
+  localparam int NSRC = 12;
 `elsif FR_TWO
   localparam int NPIX = 2;
   localparam int NECHO = 2;

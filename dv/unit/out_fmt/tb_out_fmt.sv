@@ -15,7 +15,7 @@ module tb_out_fmt;
   localparam int NUM_PIXELS = 128;
   localparam int NUM_ECHOES = 4;
 `endif
-  localparam int NUM_ERR_SRC = 13;
+  localparam int NUM_ERR_SRC = 12;
   localparam int ERR_DEPTH = 16;
   localparam int WATCHDOG = 400000;
 
