@@ -230,6 +230,10 @@ module mlh_bank_queue
   a_level_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
   else $error("bank queue level past its depth");
+  a_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(rd_ptr_r) < DEPTH) && (int'(wr_ptr_r) < DEPTH))
+  else $error("bank queue pointer past its last entry");
   a_column_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       col_write
