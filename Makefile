@@ -125,7 +125,7 @@ PNR_PARAMS_mlh_shot_seq    := NUM_PORTS=8 NUM_DEC=32
 PNR_PARAMS_mlh_readout_seq := NUM_PIXELS=32
 PNR_PARAMS_mlh_hist_dma    := PIX_PER_BANK=16
 PNR_PARAMS_mlh_range       := NUM_ECHOES=4
-PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=13
+PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=12
 PNR_PARAMS_mlh_zoom        := NUM_PIXELS=32 PIX_PER_BANK=4 NUM_ECHOES=2
 PNR_PARAMS_mlh_pileup      := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16
@@ -141,12 +141,6 @@ PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
 PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
-
-# The bank queue's 96-entry array is read at a pointer that passes 95 only in
-# states that no reset reaches, where the RTL leaves the read undefined. Its
-# proof takes an undefined RTL value as any value, so that the routed netlist
-# is proved from every power-up like the other units.
-EQUIV_UNDEFINED_mlh_bank_queue := any
 
 ifneq ($(UNIT),)
   PNR_RUN := $(UNIT)
