@@ -45,6 +45,9 @@ rtl/lane/mlh_recip_step.sv
 rtl/lane/mlh_recip.sv
 rtl/lane/mlh_isqrt.sv
 rtl/lane/mlh_mul_pipe.sv
+rtl/lane/mlh_pileup_dead.sv
+rtl/lane/mlh_pileup_seed.sv
+rtl/lane/mlh_pileup_live.sv
 rtl/lane/mlh_pileup.sv
 rtl/lane/mlh_lane_err.sv
 rtl/lane/mlh_peak_filter.sv
