@@ -230,6 +230,28 @@ The output item carries, per bin, ``cbins[b] = c_i`` and ``raw[b] = h_i``.
 ``live_clamp`` of the item is set when either bin of the item was clamped.
 All other fields are copied from the input item.
 
+Modules
+-------
+
+``mlh_pileup`` holds the input buffer, the stall control, the registered row
+settings, the pixel records, the carried item fields, the output and the zero
+denominator event. Its three submodules are listed below, and their ports are
+connected by name.
+
+.. table:: Modules of the lane
+
+   =====================  ========================================================
+   Module                 Contents
+   =====================  ========================================================
+   ``mlh_pileup_dead``    dead-span sums and the bin history (section Dead-span
+                          sum)
+   ``mlh_pileup_seed``    coarse record, its reads for a fine window and the seed
+                          pipeline (sections Coarse record and Fine-pass seed)
+   ``mlh_pileup_live``    seed ratio, live count and correction, with the
+                          reciprocals of the lane (section Live count and
+                          correction)
+   =====================  ========================================================
+
 Reciprocal
 ----------
 
