@@ -49,6 +49,9 @@ rtl/lane/mlh_pileup.sv
 rtl/lane/mlh_lane_err.sv
 rtl/lane/mlh_peak_filter.sv
 rtl/lane/mlh_peak_thr.sv
+rtl/lane/mlh_peak_collect.sv
+rtl/lane/mlh_peak_ambient.sv
+rtl/lane/mlh_peak_measure.sv
 rtl/lane/mlh_peak.sv
 
 // zoom and range

@@ -74,6 +74,15 @@ package mlh_lane_pkg;
     logic [CNT_W-1:0]  count;
   } bin_t;
 
+  // collector candidate
+  typedef struct packed {
+    logic                 valid;
+    logic [BIN_IDX_W-1:0] bin;
+    logic [FILT_W-1:0]    y;
+    logic [BOX_W-1:0]     box;
+    logic [CNT_W-1:0]     count;
+  } peak_slot_t;
+
   // row settings of the peak detector, registered from the active set
   typedef struct packed {
     logic [NUM_SLOTS-1:0][TAP_W-1:0] slot_taps;
