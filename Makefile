@@ -129,6 +129,9 @@ PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=13
 PNR_PARAMS_mlh_zoom        := NUM_PIXELS=32 PIX_PER_BANK=4 NUM_ECHOES=2
 PNR_PARAMS_mlh_pileup      := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16
+PNR_PARAMS_mlh_peak_collect :=
+PNR_PARAMS_mlh_peak_ambient := PIX_PER_BANK=16
+PNR_PARAMS_mlh_peak_measure := PIX_PER_BANK=16
 PNR_PARAMS_mlh_lane_err    :=
 PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
 PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96

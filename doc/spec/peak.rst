@@ -8,6 +8,25 @@ it sends one ``echo_meas_t`` per window to the range estimator, for every
 configured window of every pixel, whether the window is used or not. It reads
 ``row_cfg[ctx.parity]`` and ``zoom[ctx.parity][lpix]`` of each item.
 
+Modules
+-------
+
+The peak detector is split into the modules below. ``mlh_peak`` registers the
+row settings, decides the stall and connects the others by name.
+
+.. table:: Peak detector modules
+
+   ====================  ======================================================
+   Module                Contents
+   ====================  ======================================================
+   ``mlh_peak``          row settings, stall, store word of the filter output
+   ``mlh_peak_filter``   input buffer, block records and matched filter
+   ``mlh_peak_collect``  local maxima, window maximum and candidate collector
+   ``mlh_peak_ambient``  ambient sums, threshold requests and coarse results
+   ``mlh_peak_thr``      ambient divide and square-root threshold
+   ``mlh_peak_measure``  fine window store, echo measurement and its queue
+   ====================  ======================================================
+
 Handshake and order
 -------------------
 
