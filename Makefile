@@ -132,6 +132,9 @@ PNR_PARAMS_mlh_pileup_dead :=
 PNR_PARAMS_mlh_pileup_seed := PIX_PER_BANK=16
 PNR_PARAMS_mlh_pileup_live :=
 PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16
+PNR_PARAMS_mlh_peak_collect :=
+PNR_PARAMS_mlh_peak_ambient := PIX_PER_BANK=16
+PNR_PARAMS_mlh_peak_measure := PIX_PER_BANK=16
 PNR_PARAMS_mlh_lane_err    :=
 PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
 PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
