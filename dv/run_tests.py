@@ -148,7 +148,8 @@ def first_error(text):
 # Shared builds
 # -----------------------------------------------------------------------------
 def build_key(test):
-    return (test['tb'], test['top'], test['filelist'], test['defines'])
+    # defines in any order name one build
+    return (test['tb'], test['top'], test['filelist'], ' '.join(sorted(test['defines'].split())))
 
 
 def build_names(keys):

@@ -9,15 +9,11 @@ module tb_bin_map;
   import mlh_pkg::*;
   import mlh_accum_pkg::*;
 
-`ifndef SCENARIO
-  `define SCENARIO 1
-`endif
 `ifndef PIXB
   `define PIXB 16
 `endif
   localparam int SC_EDGES = 1;  // window ends, both calibration signs and parities
   localparam int SC_RANDOM = 2;  // random times and configurations, backpressure
-  localparam int SCENARIO = `SCENARIO;
 
   localparam int BANK = 5;
   localparam int PPB = `PIXB;
@@ -76,6 +72,7 @@ module tb_bin_map;
   // Reference model
   // ---------------------------------------------------------------------------
   int       errors = 0;
+  int       scenario;
   longint   cycle = 0;
   int       sent = 0;
   int       binned = 0;
@@ -306,6 +303,8 @@ module tb_bin_map;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {SC_EDGES, SC_RANDOM}))
+      $fatal(1, "no scenario, +scenario=1 or 2 expected");
     rst_n           = 1'b0;
     pass_start      = 1'b0;
     pass_start_info = '0;
@@ -343,7 +342,7 @@ module tb_bin_map;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    if (SCENARIO == SC_EDGES) begin
+    if (scenario == SC_EDGES) begin
       gap_pct   = 0;
       ready_pct = 100;
       edge_events(0);

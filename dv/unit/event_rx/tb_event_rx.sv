@@ -69,6 +69,7 @@ module tb_event_rx;
   // ---------------------------------------------------------------------------
   int                       errors = 0;
   int                       checks = 0;
+  string                    test_name;
   event_t                   expected        [$];
   int                       forwarded = 0;
   int                       link_pulses = 0;
@@ -610,21 +611,22 @@ module tb_event_rx;
     acc_parity  = 1'b0;
     reset_dut();
 
-`ifdef CASE_SEGMENT
-    run_segment_cases();
-`elsif CASE_DOWN
-    run_down_cases(1'b0, 3, 4);
-    run_down_cases(1'b1, 3, 4);
-    run_down_cases(1'b0, 1, 1);
-    run_down_cases(1'b1, 5, 2);
-`elsif CASE_RESET
-    run_reset_cases();
-`elsif CASE_PRBS
-    run_prbs_cases();
-`else
-    $error("no case selected");
-    errors++;
-`endif
+    void'($value$plusargs("test=%s", test_name));
+    case (test_name)
+      "segment": run_segment_cases();
+      "down": begin
+        run_down_cases(1'b0, 3, 4);
+        run_down_cases(1'b1, 3, 4);
+        run_down_cases(1'b0, 1, 1);
+        run_down_cases(1'b1, 5, 2);
+      end
+      "reset": run_reset_cases();
+      "prbs": run_prbs_cases();
+      default: begin
+        $error("no case selected, +test=segment, down, reset or prbs expected");
+        errors++;
+      end
+    endcase
 
     idle(10);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

@@ -13,13 +13,6 @@ module tb_hist_dma;
   localparam int WATCHDOG = 300000;
   localparam real CLOCK_MHZ = 450.0;
 
-`ifndef SCEN
-  `define SCEN 0
-`endif
-`ifndef ERR_RESP
-  `define ERR_RESP 2
-`endif
-
   localparam int SC_DUMP = 0;
   localparam int SC_RATE = 1;
   localparam int SC_ERR_FIRST = 2;
@@ -27,8 +20,9 @@ module tb_hist_dma;
   localparam int SC_ERR_LATE = 4;
   localparam int SC_RESET = 5;
   localparam int SC_ERR_NEXT = 6;
-  localparam int SCENARIO = `SCEN;
-  localparam logic [1:0] ERR_RESP = 2'(`ERR_RESP);
+
+  int         scenario;
+  logic [1:0] err_resp;
 
   // ===========================================================================
   // DUT
@@ -120,7 +114,10 @@ module tb_hist_dma;
   bit err_hold;  // hold the erring response until eight are outstanding
   int slow_pct;  // responses held for hundreds of cycles
 
+  // the error response defaults to SLVERR
   initial begin
+    if (!$value$plusargs("scenario=%d", scenario)) $fatal(1, "no scenario, +scenario=N expected");
+    if (!$value$plusargs("err_resp=%d", err_resp)) err_resp = 2'b10;
     ready_pct      = 70;
     resp_delay_max = 40;
     src_pct        = 90;
@@ -128,7 +125,7 @@ module tb_hist_dma;
     err_burst      = -1;
     err_hold       = 1'b0;
     slow_pct       = 3;
-    case (SCENARIO)
+    case (scenario)
       SC_RATE: begin
         ready_pct      = 100;
         resp_delay_max = 0;
@@ -324,13 +321,13 @@ module tb_hist_dma;
         if (w_beat == burst.len) begin
           resp_t resp;
           resp.id   = burst.id;
-          resp.resp = (burst.index == err_burst) ? ERR_RESP : 2'b00;
+          resp.resp = (burst.index == err_burst) ? err_resp : 2'b00;
           resp.due  = cycle + $urandom_range(0, resp_delay_max);
           if ($urandom_range(0, 99) < slow_pct) resp.due = cycle + $urandom_range(100, 400);
           // the mid-burst case answers at once, while the next burst streams
-          if (SCENARIO == SC_ERR_MID && burst.index == err_burst) resp.due = cycle + 3;
+          if (scenario == SC_ERR_MID && burst.index == err_burst) resp.due = cycle + 3;
           // the late case answers once the other row's bursts are queued
-          if (SCENARIO == SC_ERR_LATE && burst.index == err_burst) resp.due = cycle + 60;
+          if (scenario == SC_ERR_LATE && burst.index == err_burst) resp.due = cycle + 60;
           resp.index = burst.index;
           resp_queue[int'(burst.id)].push_back(resp);
           void'(aw_queue.pop_front());
@@ -367,9 +364,9 @@ module tb_hist_dma;
             // and in the mid-burst case until a burst is half sent
             if (!(err_hold && resp_queue[id][0].index == err_burst &&
                   (outstanding < MAX_OUTSTANDING || cycle < full_since + 30)) &&
-                !(SCENARIO == SC_ERR_NEXT && resp_queue[id][0].index == err_burst &&
+                !(scenario == SC_ERR_NEXT && resp_queue[id][0].index == err_burst &&
                   next_row_bursts < 3) &&
-                !(SCENARIO == SC_ERR_MID && resp_queue[id][0].index == err_burst &&
+                !(scenario == SC_ERR_MID && resp_queue[id][0].index == err_burst &&
                   w_beat == 0)) begin
               ids.push_back(id);
             end
@@ -448,7 +445,7 @@ module tb_hist_dma;
       row_number = 16'(pass_cfg.row);
       @(negedge clk);
       row_start = 1'b0;
-      if (SCENARIO == SC_ERR_NEXT && pass_cfg.row == 2) next_row_pass = index;
+      if (scenario == SC_ERR_NEXT && pass_cfg.row == 2) next_row_pass = index;
     end
     glb_cfg.dma_base = pass_cfg.base;
     if (pass_cfg.pass == PASS_COARSE) row_cfg[pass_cfg.parity].dump_coarse = pass_cfg.dump;
@@ -537,7 +534,7 @@ module tb_hist_dma;
       irq_pulses += irq_error;
       if (err_valid) begin
         err_events++;
-        if (err.source != ERR_SRC_DMA || err.code != 8'(ERR_RESP) || err.pixel_ok) begin
+        if (err.source != ERR_SRC_DMA || err.code != 8'(err_resp) || err.pixel_ok) begin
           $error("error event source %0d code %0d", err.source, err.code);
           errors++;
         end
@@ -629,7 +626,7 @@ module tb_hist_dma;
 
     fork
       begin
-        case (SCENARIO)
+        case (scenario)
           SC_RATE: begin
             passes.push_back(make_pass(0, PASS_FINE, 64, 4, 1'b1, 0));
             passes.push_back(make_pass(1, PASS_COARSE, 512, 1, 1'b1, 1));
@@ -672,12 +669,12 @@ module tb_hist_dma;
             passes.push_back(make_pass(3, PASS_COARSE, 511, 1, 1'b1, 6));
           end
         endcase
-        if (SCENARIO == SC_RESET) passes[0].expect_stop = 1'b1;
+        if (scenario == SC_RESET) passes[0].expect_stop = 1'b1;
 
         foreach (passes[index]) begin
           bit quiet;
           // reset in the middle of the first dump, then carry on at once
-          if (SCENARIO == SC_RESET && index == 0) begin
+          if (scenario == SC_RESET && index == 0) begin
             fork
               run_pass(index, 1'b0);
               begin
@@ -694,7 +691,7 @@ module tb_hist_dma;
           end
           // a pass that does not dump starts on an idle port and never stalls readout
           quiet = !passes[index].dump;
-          if (quiet || SCENARIO == SC_RATE) drain();
+          if (quiet || scenario == SC_RATE) drain();
           not_ready_cycles = 0;
           run_pass(index, quiet);
           if (quiet && not_ready_cycles > 0) begin
@@ -702,7 +699,7 @@ module tb_hist_dma;
                    not_ready_cycles);
             errors++;
           end
-          if (SCENARIO == SC_RATE) begin
+          if (scenario == SC_RATE) begin
             int start;
             start = cycle - pass_cycles[index];
             drain();
@@ -735,7 +732,7 @@ module tb_hist_dma;
                error_responses, err_events, irq_pulses, stat_errors);
         errors++;
       end
-      if (SCENARIO != SC_ERR_LATE && SCENARIO != SC_ERR_NEXT && low_strobe_beats == 0) begin
+      if (scenario != SC_ERR_LATE && scenario != SC_ERR_NEXT && low_strobe_beats == 0) begin
         $error("no beat went out with strobes low after the error");
         errors++;
       end
@@ -743,16 +740,16 @@ module tb_hist_dma;
       $error("error event without an error response");
       errors++;
     end
-    if (SCENARIO == SC_ERR_NEXT && (next_row_bursts < 3 || error_row != 0)) begin
+    if (scenario == SC_ERR_NEXT && (next_row_bursts < 3 || error_row != 0)) begin
       $error("error response of row %0d came after %0d bursts of row 2", error_row,
              next_row_bursts);
       errors++;
     end
-    if (SCENARIO == SC_ERR_MID && !mid_burst_at_error) begin
+    if (scenario == SC_ERR_MID && !mid_burst_at_error) begin
       $error("the error response did not arrive in the middle of a write burst");
       errors++;
     end
-    if (SCENARIO != SC_RATE && max_outstanding != MAX_OUTSTANDING) begin
+    if (scenario != SC_RATE && max_outstanding != MAX_OUTSTANDING) begin
       $error("only %0d bursts were outstanding at the error", max_outstanding);
       errors++;
     end
@@ -766,7 +763,7 @@ module tb_hist_dma;
                  real'(pass_cycles[index]) / CLOCK_MHZ, CLOCK_MHZ);
       end
     end
-    if (SCENARIO == SC_RATE) begin
+    if (scenario == SC_RATE) begin
       // a fine dump must leave room for the 2.4 us drain inside the 15 us row target
       if (real'(pass_cycles[0]) > (15.0 - 2.4) * CLOCK_MHZ) begin
         $error("fine dump takes %0d cycles, more than the row target allows", pass_cycles[0]);

@@ -10,6 +10,7 @@ module tb_lane_model;
 
   int            errors;
   int            checks;
+  string         test_name;
   mlh_lane_model model;
 
   // ===========================================================================
@@ -524,22 +525,27 @@ module tb_lane_model;
   initial begin
     errors = 0;
     checks = 0;
-`ifdef LM_CASES
-    run_file();
-`else
-    model = new(4);
-    case_spike();
-    case_no_denom();
-    case_live_clamp();
-    case_plateau();
-    case_edges();
-    case_no_candidates();
-    case_eight();
-    case_suppression();
-    case_saturation();
-    case_seed_example();
-    $display("lane model: %0d directed checks", checks);
-`endif
+    void'($value$plusargs("test=%s", test_name));
+    case (test_name)
+      "cases": begin
+        run_file();
+      end
+      "directed": begin
+        model = new(4);
+        case_spike();
+        case_no_denom();
+        case_live_clamp();
+        case_plateau();
+        case_edges();
+        case_no_candidates();
+        case_eight();
+        case_suppression();
+        case_saturation();
+        case_seed_example();
+        $display("lane model: %0d directed checks", checks);
+      end
+      default: $fatal(1, "no case selected, +test=NAME expected");
+    endcase
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;

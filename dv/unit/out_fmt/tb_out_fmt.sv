@@ -19,10 +19,6 @@ module tb_out_fmt;
   localparam int ERR_DEPTH = 16;
   localparam int WATCHDOG = 400000;
 
-`ifndef SCEN
-  `define SCEN 0
-`endif
-
   // scenarios
   localparam int SC_FRAMING = 0;
   localparam int SC_NO_ECHO = 1;
@@ -33,7 +29,8 @@ module tb_out_fmt;
   localparam int SC_BACK2BACK = 6;
   localparam int SC_TRUNCATE = 7;
   localparam int SC_RESET = 8;
-  localparam int SCENARIO = `SCEN;
+
+  int scenario;
 
   // ===========================================================================
   // DUT
@@ -105,6 +102,7 @@ module tb_out_fmt;
   bit check_gaps;
 
   initial begin
+    if (!$value$plusargs("scenario=%d", scenario)) $fatal(1, "no scenario, +scenario=N expected");
     num_rows         = 4;
     stall_pct        = 0;
     long_stall_pct   = 0;
@@ -115,7 +113,7 @@ module tb_out_fmt;
     pass_gap         = 50;
     err_other_parity = 1'b0;
     check_gaps       = 1'b0;
-    case (SCENARIO)
+    case (scenario)
       SC_NO_ECHO: begin
         found_pct = 0;
         err_permille = 0;
@@ -220,7 +218,7 @@ module tb_out_fmt;
         entry.echo     = echo_rec_t'(ECHO_REC_W'({$urandom, $urandom}));
         entry.ambient  = AMBIENT_W'($urandom);
         entry.flags    = pix_flags_t'(8'(($urandom_range(0, 9) == 0) ? $urandom : 0));
-        if (SCENARIO == SC_NO_ECHO) begin
+        if (scenario == SC_NO_ECHO) begin
           entry.flags.discarded = 1'b1;
           entry.flags.overrun   = 1'b1;
         end
@@ -613,7 +611,7 @@ module tb_out_fmt;
     fork
       begin
         // reset in the middle of the second packet, then run every row again
-        if (SCENARIO == SC_RESET) begin
+        if (scenario == SC_RESET) begin
           wait (out_row == 1 && out_beat >= 100);
           @(negedge clk);
           rst_n = 1'b0;
@@ -641,15 +639,15 @@ module tb_out_fmt;
       $error("%0d row close pulses, expected %0d", closed_seen, num_rows);
       errors++;
     end
-    if (SCENARIO == SC_OVERFLOW && total_lost == 0) begin
+    if (scenario == SC_OVERFLOW && total_lost == 0) begin
       $error("no error event was lost, the overflow case was not reached");
       errors++;
     end
-    if (SCENARIO == SC_TRUNCATE && truncated_pixels == 0) begin
+    if (scenario == SC_TRUNCATE && truncated_pixels == 0) begin
       $error("no pixel had more echoes than its record holds");
       errors++;
     end
-    if (SCENARIO == SC_NEXT_ROW && packet_errors_seen == 0) begin
+    if (scenario == SC_NEXT_ROW && packet_errors_seen == 0) begin
       $error("no error record was sent");
       errors++;
     end

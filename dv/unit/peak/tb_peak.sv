@@ -1,11 +1,11 @@
 // =============================================================================
 // tb_peak.sv : peak detector against a model of its specification
 // =============================================================================
-// Modes (one define or none): EDGE echoes in the first and last bins, FLAT a
-// flat-topped return over two maxima, DR3 eight strong returns under the
-// widest template at 128 coarse bins, RESET resets in mid-traffic followed by
-// new pixels from the first cycle after each. Without a define, random pixels
-// of both passes. Both outputs see random backpressure in every mode.
+// Modes (+test=NAME): edge echoes in the first and last bins, flat a
+// flat-topped return over two maxima, dr3 eight strong returns under the
+// widest template at 128 coarse bins, reset resets in mid-traffic followed by
+// new pixels from the first cycle after each, random pixels of both passes
+// in random and reset. Both outputs see random backpressure in every mode.
 
 module tb_peak;
 
@@ -136,6 +136,7 @@ module tb_peak;
   echo_meas_t     exp_meas_q      [$];
   int             errors = 0;
   int             mode_checks = 0;
+  string          test_name;
 
   // one block into items; returns the pixel's live_clamp so far
   function automatic bit push_block(input bit fine, input bit parity, input int lpix,
@@ -280,10 +281,10 @@ module tb_peak;
     ex.flags.overrun    = ctx.overrun;
     ex.flags.link_err   = ctx.link_err;
     exp_cand_q.push_back(ex);
-`ifdef DR3
-    if (!fallback || ucount != 64) $error("model: fallback %0d, union %0d bins", fallback, ucount);
-    mode_checks++;
-`endif
+    if (test_name == "dr3") begin
+      if (!fallback || ucount != 64) $error("model: fallback %0d, union %0d bins", fallback, ucount);
+      mode_checks++;
+    end
   endtask
 
   // fine pixel model, every window of the pixel
@@ -362,11 +363,11 @@ module tb_peak;
       ex.flags.overrun |= ctx.overrun;
       ex.flags.link_err |= ctx.link_err;
       exp_meas_q.push_back(ex);
-`ifdef EDGE
-      if (w == 0 && (p != 0 || !ex.at_edge)) $error("model: first-bin echo at %0d", p);
-      if (w == 1 && (p != nb - 1 || !ex.at_edge)) $error("model: last-bin echo at %0d", p);
-      mode_checks++;
-`endif
+      if (test_name == "edge") begin
+        if (w == 0 && (p != 0 || !ex.at_edge)) $error("model: first-bin echo at %0d", p);
+        if (w == 1 && (p != nb - 1 || !ex.at_edge)) $error("model: last-bin echo at %0d", p);
+        mode_checks++;
+      end
     end
   endtask
 
@@ -572,6 +573,7 @@ module tb_peak;
   int stall_meas = 0;
 
   initial begin
+    void'($value$plusargs("test=%s", test_name));
     rst_n    = 1'b0;
     in_valid = 1'b0;
     in_item  = '0;
@@ -599,17 +601,14 @@ module tb_peak;
         for (int w = 0; w < 4; w++) tot_sum[lpix][w] = TOTSUM_W'($urandom);
       end
     end
-`ifdef EDGE
-    edge_pixels();
-`elsif FLAT
-    for (int p = 0; p < 4; p++) flat_pixel(p);
-`elsif DR3
-    for (int p = 0; p < 4; p++) dr3_pixel(p);
-`elsif EMPTY
-    for (int p = 0; p < 4; p++) empty_pixel(p);
-`else
-    random_pixels(60);
-`endif
+    case (test_name)
+      "edge":  edge_pixels();
+      "flat":  for (int p = 0; p < 4; p++) flat_pixel(p);
+      "dr3":   for (int p = 0; p < 4; p++) dr3_pixel(p);
+      "empty": for (int p = 0; p < 4; p++) empty_pixel(p);
+      "random", "reset": random_pixels(60);
+      default: $fatal(1, "no mode selected, +test=NAME expected");
+    endcase
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -617,8 +616,7 @@ module tb_peak;
     while (stim_q.size() > 0) begin
       automatic stim_t st = stim_q[0];
       #0.1;
-`ifdef RESET
-      if (cycles == 900 || cycles == 2000) begin
+      if (test_name == "reset" && (cycles == 900 || cycles == 2000)) begin
         in_valid = 1'b0;
         rst_n    = 1'b0;
         stim_q.delete();
@@ -634,7 +632,6 @@ module tb_peak;
         resets++;
         st = stim_q[0];
       end
-`endif
       if (!in_valid) in_valid = ($urandom_range(0, 5) != 0);
       in_item = st.item;
       in_ctx  = st.ctx;

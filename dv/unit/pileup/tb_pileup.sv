@@ -1,10 +1,11 @@
 // =============================================================================
 // tb_pileup.sv : pile-up correction against an arithmetic model
 // =============================================================================
-// Modes (one define or none): DR12 sparse bins at 16 SPADs must come out as
-// h exactly, DR4 fine pass with heavy discards, SEED_LEAVE coarse events that
-// leave the dead span inside the window, RESET a reset in mid-traffic
-// followed by new pixels from the first cycle after it.
+// Modes (+test=NAME): dr12 sparse bins at 16 SPADs must come out as h
+// exactly, dr4 fine pass with heavy discards, seed_leave coarse events that
+// leave the dead span inside the window, random random pixels, reset random
+// pixels with a reset in mid-traffic followed by new pixels from the first
+// cycle after it.
 
 module tb_pileup;
 
@@ -84,6 +85,7 @@ module tb_pileup;
   int         exp_err_q       [  $];  // pixel first items with D = 0, {fine, parity, lpix}
 
   int         errors = 0;
+  string      test_name;
   int         checked = 0;
   int         clamps = 0;
   int         mode_checks = 0;
@@ -383,41 +385,42 @@ module tb_pileup;
     in_ctx    = '0;
     out_ready = 1'b0;
     zoom      = '0;
+    void'($value$plusargs("test=%s", test_name));
     random_cfg(0);
     random_cfg(1);
-`ifdef DR12
-    for (int p = 0; p < 8; p++) dr12_pixel(p);
-`elsif DR4
-    for (int p = 0; p < 8; p++) dr4_pixel(p, $urandom_range(0, 900));
-`elsif SEED_LEAVE
-    seed_leave_pixel(0);
-`else
-    // the table is static while the readout runs
-    for (int parity = 0; parity < 2; parity++) begin
-      for (int lpix = 0; lpix < PPB; lpix++) begin
-        zoom[parity][lpix] = zoom_pixel_t'({
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom
-        });
-        if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
-        // starts inside the first 127 coarse bins, which every coarse block holds
-        for (int w = 0; w < 4; w++) begin
-          zoom[parity][lpix].windows[w].start =
-              STAMP_W'($urandom_range(0, 127 << (4 + int'(row_cfg[parity].coarse_width))));
-          if ($urandom_range(0, 3) == 0) zoom[parity][lpix].windows[w].valid = 1'b0;
+    case (test_name)
+      "dr12": for (int p = 0; p < 8; p++) dr12_pixel(p);
+      "dr4": for (int p = 0; p < 8; p++) dr4_pixel(p, $urandom_range(0, 900));
+      "seed_leave": seed_leave_pixel(0);
+      "random", "reset": begin
+        // the table is static while the readout runs
+        for (int parity = 0; parity < 2; parity++) begin
+          for (int lpix = 0; lpix < PPB; lpix++) begin
+            zoom[parity][lpix] = zoom_pixel_t'({
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom
+            });
+            if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
+            // starts inside the first 127 coarse bins, which every coarse block holds
+            for (int w = 0; w < 4; w++) begin
+              zoom[parity][lpix].windows[w].start =
+                  STAMP_W'($urandom_range(0, 127 << (4 + int'(row_cfg[parity].coarse_width))));
+              if ($urandom_range(0, 3) == 0) zoom[parity][lpix].windows[w].valid = 1'b0;
+            end
+          end
         end
+        for (int p = 0; p < 40; p++) random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
       end
-    end
-    for (int p = 0; p < 40; p++) random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
-`endif
+      default: $fatal(1, "no mode selected, +test=NAME expected");
+    endcase
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -425,8 +428,7 @@ module tb_pileup;
       automatic stim_t st = stim_q[0];
       automatic bit want = ($urandom_range(0, 4) != 0);
       #0.1;
-`ifdef RESET
-      if (cycles == 700 || cycles == 1400) begin
+      if (test_name == "reset" && (cycles == 700 || cycles == 1400)) begin
         in_valid = 1'b0;
         rst_n    = 1'b0;
         stim_q.delete();
@@ -445,7 +447,6 @@ module tb_pileup;
         resets++;
         st = stim_q[0];
       end
-`endif
       in_item  = st.item;
       in_ctx   = st.ctx;
       in_valid = want && in_ready;
@@ -470,36 +471,36 @@ module tb_pileup;
           errors++;
           if (errors < 10) $error("item %0d: context %p, expected %p", checked, out_ctx, ec);
         end
-`ifdef SEED_LEAVE
-        // Worked by hand from the definition: bin 4 has u = 3,080, half of
-        // coarse bin 192 left and live 1,000 - 300. Bins 8 and 20 have the
-        // seed gone and live 1,000 - 8 and 1,000 - 12. The reciprocal is
-        // never below the true value, so c lies within one count below.
-        if (checked - 1 == seed_leave_start + 2) begin
-          automatic real ideal = 8.0 * 1000.0 * 256.0 / 700.0;
-          if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
-            errors++;
-            $error("bin 4 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+        if (test_name == "seed_leave") begin
+          // Worked by hand from the definition: bin 4 has u = 3,080, half of
+          // coarse bin 192 left and live 1,000 - 300. Bins 8 and 20 have the
+          // seed gone and live 1,000 - 8 and 1,000 - 12. The reciprocal is
+          // never below the true value, so c lies within one count below.
+          if (checked - 1 == seed_leave_start + 2) begin
+            automatic real ideal = 8.0 * 1000.0 * 256.0 / 700.0;
+            if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
+              errors++;
+              $error("bin 4 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+            end
+            mode_checks++;
           end
-          mode_checks++;
-        end
-        if (checked - 1 == seed_leave_start + 4) begin
-          automatic real ideal = 4.0 * 1000.0 * 256.0 / 992.0;
-          if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
-            errors++;
-            $error("bin 8 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+          if (checked - 1 == seed_leave_start + 4) begin
+            automatic real ideal = 4.0 * 1000.0 * 256.0 / 992.0;
+            if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
+              errors++;
+              $error("bin 8 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+            end
+            mode_checks++;
           end
-          mode_checks++;
-        end
-        if (checked - 1 == seed_leave_start + 10) begin
-          automatic real ideal = 10.0 * 1000.0 * 256.0 / 988.0;
-          if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
-            errors++;
-            $error("bin 20 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+          if (checked - 1 == seed_leave_start + 10) begin
+            automatic real ideal = 10.0 * 1000.0 * 256.0 / 988.0;
+            if (real'(out_item.cbins[0]) > ideal + 0.01 || real'(out_item.cbins[0]) < ideal - 1.0) begin
+              errors++;
+              $error("bin 20 corrected to %0d, %0.2f expected", out_item.cbins[0], ideal);
+            end
+            mode_checks++;
           end
-          mode_checks++;
         end
-`endif
       end
       if (err_valid) begin
         if (exp_err_q.size() == 0) begin

@@ -492,8 +492,10 @@ module tb_range;
   int     takes;
   longint start_cycle;
   int     echoes_before;
+  string  test_name;
 
   initial begin
+    void'($value$plusargs("test=%s", test_name));
     rst_n       = 1'b0;
     stats_clear = 1'b0;
     in_meas     = '0;
@@ -513,109 +515,115 @@ module tb_range;
     rst_n <= 1'b1;
     @(posedge clk);
 
-`ifdef RG_DIRECTED
-    valid_percent = 100;
-    ready_percent = 100;
-    directed();
-    drain();
-    if (fallbacks < 2 || parabolas < 1 || clamps < 1 || int_sats < 1) begin
-      $error("directed cases not reached: fallbacks %0d parabolas %0d clamps %0d int_sats %0d",
-             fallbacks, parabolas, clamps, int_sats);
-      errors++;
-    end
-    if (min_latency != LATENCY) begin
-      $error("latency %0d, specified %0d", min_latency, LATENCY);
-      errors++;
-    end
-`elsif RG_RESET
-    // resets in mid-traffic lose what was taken and not yet delivered, and
-    // the measurement waiting at each release is taken normally
-    random_load(80);
-    for (int pulse = 0; pulse < 4; pulse++) begin
-      repeat ($urandom_range(40, 200)) @(posedge clk);
-      rst_n <= 1'b0;
-      repeat ($urandom_range(1, 4)) @(posedge clk);
-      #0.1;
-      for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        expect_q[lane].delete();
-        take_cycle_q[lane].delete();
+    case (test_name)
+      "directed": begin
+        valid_percent = 100;
+        ready_percent = 100;
+        directed();
+        drain();
+        if (fallbacks < 2 || parabolas < 1 || clamps < 1 || int_sats < 1) begin
+          $error("directed cases not reached: fallbacks %0d parabolas %0d clamps %0d int_sats %0d",
+                 fallbacks, parabolas, clamps, int_sats);
+          errors++;
+        end
+        if (min_latency != LATENCY) begin
+          $error("latency %0d, specified %0d", min_latency, LATENCY);
+          errors++;
+        end
       end
-      order_q.delete();
-      lost += sent - received;
-      sent = received;
-      found_out = 0;
-      @(posedge clk);
-      rst_n <= 1'b1;
-      @(posedge clk);
-      @(posedge clk);
-      if (stat_echoes != 0) begin
-        $error("echo count %0d after reset", stat_echoes);
-        errors++;
+      "reset": begin
+        // resets in mid-traffic lose what was taken and not yet delivered, and
+        // the measurement waiting at each release is taken normally
+        random_load(80);
+        for (int pulse = 0; pulse < 4; pulse++) begin
+          repeat ($urandom_range(40, 200)) @(posedge clk);
+          rst_n <= 1'b0;
+          repeat ($urandom_range(1, 4)) @(posedge clk);
+          #0.1;
+          for (int lane = 0; lane < NUM_BANKS; lane++) begin
+            expect_q[lane].delete();
+            take_cycle_q[lane].delete();
+          end
+          order_q.delete();
+          lost += sent - received;
+          sent = received;
+          found_out = 0;
+          @(posedge clk);
+          rst_n <= 1'b1;
+          @(posedge clk);
+          @(posedge clk);
+          if (stat_echoes != 0) begin
+            $error("echo count %0d after reset", stat_echoes);
+            errors++;
+          end
+        end
+        drain();
+        if (stat_echoes != 32'(found_out)) begin
+          $error("echo count %0d, found %0d since the last reset", stat_echoes, found_out);
+          errors++;
+        end
       end
-    end
-    drain();
-    if (stat_echoes != 32'(found_out)) begin
-      $error("echo count %0d, found %0d since the last reset", stat_echoes, found_out);
-      errors++;
-    end
-`elsif RG_FAIR
-    // every lane always valid, output always ready: one a cycle
-    valid_percent = 100;
-    ready_percent = 100;
-    random_load(150);
-    repeat (60) @(posedge clk);
-    takes = 0;
-    start_cycle = cycle;
-    repeat (800) begin
-      @(posedge clk);
-      if (|(in_valid & in_ready)) takes++;
-    end
-    if (takes < 795) begin
-      $error("%0d measurements taken in 800 cycles", takes);
-      errors++;
-    end
-    // long stalls on the output fill the FIFO, nothing may be lost
-    random_load(60);
-    repeat (10) begin
-      hold_ready_low = 1;
-      repeat ($urandom_range(20, 120)) @(posedge clk);
-      hold_ready_low = 0;
-      repeat ($urandom_range(5, 40)) @(posedge clk);
-    end
-    ready_percent = 25;
-    random_load(40);
-    drain();
-    if (max_wait == 0) begin
-      $error("no lane ever waited, fairness not exercised");
-      errors++;
-    end
-`else
-    // random centroid and parabola measurements under backpressure
-    echoes_before = 0;
-    random_load(120);
-    drain();
-    valid_percent = 30;
-    ready_percent = 90;
-    random_load(60);
-    drain();
-    if (parabolas < 50 || fallbacks < 10) begin
-      $error("parabola %0d and fallback %0d cases too few", parabolas, fallbacks);
-      errors++;
-    end
-    if (stat_echoes != 32'(found_out)) begin
-      $error("echo count %0d, found %0d", stat_echoes, found_out);
-      errors++;
-    end
-    stats_clear <= 1'b1;
-    @(posedge clk);
-    stats_clear <= 1'b0;
-    @(posedge clk);
-    @(posedge clk);
-    if (stat_echoes != 0) begin
-      $error("echo count not cleared");
-      errors++;
-    end
-`endif
+      "fair": begin
+        // every lane always valid, output always ready: one a cycle
+        valid_percent = 100;
+        ready_percent = 100;
+        random_load(150);
+        repeat (60) @(posedge clk);
+        takes = 0;
+        start_cycle = cycle;
+        repeat (800) begin
+          @(posedge clk);
+          if (|(in_valid & in_ready)) takes++;
+        end
+        if (takes < 795) begin
+          $error("%0d measurements taken in 800 cycles", takes);
+          errors++;
+        end
+        // long stalls on the output fill the FIFO, nothing may be lost
+        random_load(60);
+        repeat (10) begin
+          hold_ready_low = 1;
+          repeat ($urandom_range(20, 120)) @(posedge clk);
+          hold_ready_low = 0;
+          repeat ($urandom_range(5, 40)) @(posedge clk);
+        end
+        ready_percent = 25;
+        random_load(40);
+        drain();
+        if (max_wait == 0) begin
+          $error("no lane ever waited, fairness not exercised");
+          errors++;
+        end
+      end
+      "random": begin
+        // random centroid and parabola measurements under backpressure
+        echoes_before = 0;
+        random_load(120);
+        drain();
+        valid_percent = 30;
+        ready_percent = 90;
+        random_load(60);
+        drain();
+        if (parabolas < 50 || fallbacks < 10) begin
+          $error("parabola %0d and fallback %0d cases too few", parabolas, fallbacks);
+          errors++;
+        end
+        if (stat_echoes != 32'(found_out)) begin
+          $error("echo count %0d, found %0d", stat_echoes, found_out);
+          errors++;
+        end
+        stats_clear <= 1'b1;
+        @(posedge clk);
+        stats_clear <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        if (stat_echoes != 0) begin
+          $error("echo count not cleared");
+          errors++;
+        end
+      end
+      default: $fatal(1, "no case selected, +test=NAME expected");
+    endcase
 
     if (sent != received || sent == 0) begin
       $error("sent %0d, received %0d", sent, received);

@@ -138,6 +138,7 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   int errors = 0;
   int checks = 0;
+  string test_name;
   int cyc = 0;
 
   always @(posedge clk) cyc <= cyc + 1;
@@ -514,27 +515,17 @@ module tb_regs;
   initial begin
     do_reset(5);
     mon_on = 1;
-`ifdef T_APB
-    test_apb();
-`endif
-`ifdef T_RESET
-    test_reset_values();
-`endif
-`ifdef T_RULES
-    test_rules();
-`endif
-`ifdef T_ROWS
-    test_rows();
-`endif
-`ifdef T_MIDROW
-    test_midrow();
-`endif
-`ifdef T_IRQ
-    test_irq();
-`endif
-`ifdef T_STATS
-    test_stats();
-`endif
+    void'($value$plusargs("test=%s", test_name));
+    case (test_name)
+      "apb":    test_apb();
+      "reset":  test_reset_values();
+      "rules":  test_rules();
+      "rows":   test_rows();
+      "midrow": test_midrow();
+      "irq":    test_irq();
+      "stats":  test_stats();
+      default:  $fatal(1, "no test selected, +test=NAME expected");
+    endcase
     cycles(4);
     if (errors == 0 && checks > 20) $display("TEST PASSED, %0d checks", checks);
     else $error("TEST FAILED, %0d errors in %0d checks", errors, checks);

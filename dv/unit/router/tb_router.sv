@@ -106,6 +106,7 @@ module tb_router;
   // Test state
   // ---------------------------------------------------------------------------
   int errors = 0;
+  string test_name;
   int cycle = 0;
   bit strict = 1'b1;  // bank level known exactly at every first event
   bit contract = 1'b0;  // inside the sensor contract, no overrun allowed
@@ -966,6 +967,7 @@ module tb_router;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
+    void'($value$plusargs("test=%s", test_name));
     rst_n             = 1'b0;
     row_cfg           = '0;
     stats_clear       = 1'b0;
@@ -1012,26 +1014,17 @@ module tb_router;
     rst_n = 1'b1;
     idle(3);
 
-`ifdef RT_THRESHOLD
-    test_threshold();
-`elsif RT_ORPHAN
-    test_orphan();
-`elsif RT_PORT_DOWN
-    test_port_down();
-`elsif RT_ONCE
-    test_once();
-`elsif RT_BURST
-    test_burst();
-`elsif RT_OVERRUN
-    test_overrun();
-`elsif RT_TWO_PASS
-    test_two_pass();
-`elsif RT_RANDOM
-    test_random();
-`else
-    $error("no test selected");
-    errors++;
-`endif
+    case (test_name)
+      "threshold": test_threshold();
+      "orphan":    test_orphan();
+      "port_down": test_port_down();
+      "once":      test_once();
+      "burst":     test_burst();
+      "overrun":   test_overrun();
+      "two_pass":  test_two_pass();
+      "random":    test_random();
+      default:     $fatal(1, "no test selected, +test=NAME expected");
+    endcase
 
     drain_outputs();
     idle(6);

@@ -15,50 +15,79 @@ module tb_shot_seq;
   // ---------------------------------------------------------------------------
   // Case settings
   // ---------------------------------------------------------------------------
-`ifdef CASE_FIRE
-  localparam int PERIOD = 40, RETIRE = 100, TIMEOUT = 20, MASK = 8'h3F, LIMIT = 1000;
-  localparam int SHOTS = 64, ROWS = 1, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 0, EDGE = 0, BUSY = 0, DEC_MAX = 4, CLOSE = 100;
-`elsif CASE_RETIRE
-  localparam int PERIOD = 20, RETIRE = 400, TIMEOUT = 15, MASK = 8'hFF, LIMIT = 1000;
-  localparam int SHOTS = 48, ROWS = 1, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 2, EDGE = 0, BUSY = 0, DEC_MAX = 20, CLOSE = 100;
-`elsif CASE_INVALID
-  localparam int PERIOD = 60, RETIRE = 200, TIMEOUT = 25, MASK = 8'h0F, LIMIT = 900;
-  localparam int SHOTS = 96, ROWS = 2, P_MISS = 15, P_EARLY = 15, P_OVER = 10, P_STRAY = 30;
-  localparam int EVENTS = 3, EDGE = 0, BUSY = 0, DEC_MAX = 30, CLOSE = 100;
-`elsif CASE_PASS_END
-  localparam int PERIOD = 30, RETIRE = 120, TIMEOUT = 20, MASK = 8'hFF, LIMIT = 1000;
-  localparam int SHOTS = 32, ROWS = 3, P_MISS = 5, P_EARLY = 5, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 4, EDGE = 1, BUSY = 1, DEC_MAX = 600, CLOSE = 300;
-`elsif CASE_SCHEDULE
-  localparam int PERIOD = 16, RETIRE = 60, TIMEOUT = 10, MASK = 8'hFF, LIMIT = 1000;
-  localparam int SHOTS = 16, ROWS = 6, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 1, EDGE = 0, BUSY = 0, DEC_MAX = 10, CLOSE = 900;
-`elsif CASE_STOP
-  localparam int PERIOD = 16, RETIRE = 60, TIMEOUT = 10, MASK = 8'hFF, LIMIT = 1000;
-  localparam int SHOTS = 16, ROWS = 0, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 1, EDGE = 0, BUSY = 0, DEC_MAX = 10, CLOSE = 400;
-`elsif CASE_RESET
-  localparam int PERIOD = 16, RETIRE = 60, TIMEOUT = 10, MASK = 8'hFF, LIMIT = 1000;
-  localparam int SHOTS = 16, ROWS = 4, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 2, EDGE = 0, BUSY = 0, DEC_MAX = 10, CLOSE = 400;
-`elsif CASE_EDGE
-  localparam int PERIOD = 25, RETIRE = 150, TIMEOUT = 12, MASK = 8'hFF, LIMIT = 1000;
-  localparam int SHOTS = 40, ROWS = 2, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 2, EDGE = 1, BUSY = 0, DEC_MAX = 40, CLOSE = 100;
-`else
-  localparam int PERIOD = 0, RETIRE = 0, TIMEOUT = 0, MASK = 0, LIMIT = 0;
-  localparam int SHOTS = 0, ROWS = 0, P_MISS = 0, P_EARLY = 0, P_OVER = 0, P_STRAY = 0;
-  localparam int EVENTS = 0, EDGE = 0, BUSY = 0, DEC_MAX = 1, CLOSE = 1;
-`endif
+  typedef struct {
+    int period;
+    int retire;
+    int timeout;
+    int mask;
+    int limit;
+    int shots;
+    int rows;
+    int p_miss;
+    int p_early;
+    int p_over;
+    int p_stray;
+    int events;
+    int edges;
+    int busy;
+    int dec_max;
+    int close;
+    int stop_row;
+    int run_rows;
+  } case_t;
 
-`ifdef CASE_STOP
-  localparam int STOP_ROW = 2;
-`else
-  localparam int STOP_ROW = -1;
-`endif
-  localparam int RUN_ROWS = (STOP_ROW >= 0) ? STOP_ROW + 1 : ROWS;
+  case_t settings;
+  string test_name;
+
+  function automatic case_t case_settings(string name);
+    case_t c = '{stop_row: -1, dec_max: 1, close: 1, default: 0};
+    case (name)
+      "fire":
+        c = '{period: 40, retire: 100, timeout: 20, mask: 8'h3F, limit: 1000,
+              shots: 64, rows: 1, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
+              events: 0, edges: 0, busy: 0, dec_max: 4, close: 100,
+              stop_row: -1, run_rows: 0};
+      "retire":
+        c = '{period: 20, retire: 400, timeout: 15, mask: 8'hFF, limit: 1000,
+              shots: 48, rows: 1, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
+              events: 2, edges: 0, busy: 0, dec_max: 20, close: 100,
+              stop_row: -1, run_rows: 0};
+      "invalid":
+        c = '{period: 60, retire: 200, timeout: 25, mask: 8'h0F, limit: 900,
+              shots: 96, rows: 2, p_miss: 15, p_early: 15, p_over: 10, p_stray: 30,
+              events: 3, edges: 0, busy: 0, dec_max: 30, close: 100,
+              stop_row: -1, run_rows: 0};
+      "pass_end":
+        c = '{period: 30, retire: 120, timeout: 20, mask: 8'hFF, limit: 1000,
+              shots: 32, rows: 3, p_miss: 5, p_early: 5, p_over: 0, p_stray: 0,
+              events: 4, edges: 1, busy: 1, dec_max: 600, close: 300,
+              stop_row: -1, run_rows: 0};
+      "schedule":
+        c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000,
+              shots: 16, rows: 6, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
+              events: 1, edges: 0, busy: 0, dec_max: 10, close: 900,
+              stop_row: -1, run_rows: 0};
+      "stop":
+        c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000,
+              shots: 16, rows: 0, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
+              events: 1, edges: 0, busy: 0, dec_max: 10, close: 400,
+              stop_row: 2, run_rows: 0};
+      "reset":
+        c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000,
+              shots: 16, rows: 4, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
+              events: 2, edges: 0, busy: 0, dec_max: 10, close: 400,
+              stop_row: -1, run_rows: 0};
+      "edge":
+        c = '{period: 25, retire: 150, timeout: 12, mask: 8'hFF, limit: 1000,
+              shots: 40, rows: 2, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
+              events: 2, edges: 1, busy: 0, dec_max: 40, close: 100,
+              stop_row: -1, run_rows: 0};
+      default: ;
+    endcase
+    c.run_rows = (c.stop_row >= 0) ? c.stop_row + 1 : c.rows;
+    return c;
+  endfunction
+
   localparam int REF_DELAY = 4;
   localparam int READOUT = 150;
   localparam int ZOOM = 40;
@@ -255,22 +284,22 @@ module tb_shot_seq;
     s.fire_cycle = cyc;
     s.tag        = tag;
     s.ctx        = ctx;
-    s.missing    = $urandom_range(0, 99) < P_MISS;
-    s.early      = !s.missing && $urandom_range(0, 99) < P_EARLY;
-    s.over       = !s.missing && !s.early && $urandom_range(0, 99) < P_OVER;
+    s.missing    = $urandom_range(0, 99) < settings.p_miss;
+    s.early      = !s.missing && $urandom_range(0, 99) < settings.p_early;
+    s.over       = !s.missing && !s.early && $urandom_range(0, 99) < settings.p_over;
     // a strobe in the last cycle of the timeout is still taken
-    s.ref_at     = (P_STRAY != 0 && $urandom_range(0, 3) == 0) ? TIMEOUT - 1 : REF_DELAY;
+    s.ref_at     = (settings.p_stray != 0 && $urandom_range(0, 3) == 0) ? settings.timeout - 1 : REF_DELAY;
     shots.push_back(s);
     if (s.missing || s.early || s.over) exp_invalid++;
 
     if (!s.missing) begin
       ref_cal[cyc+s.ref_at] = 1'b1;
-      ref_cal_time[cyc+s.ref_at] = s.over ? LIMIT + 1 + $urandom_range(0, 50) :
-          $urandom_range(0, LIMIT);
-    end else if (P_STRAY != 0 && $urandom_range(0, 1) == 0) begin
+      ref_cal_time[cyc+s.ref_at] = s.over ? settings.limit + 1 + $urandom_range(0, 50) :
+          $urandom_range(0, settings.limit);
+    end else if (settings.p_stray != 0 && $urandom_range(0, 1) == 0) begin
       // one cycle after the timeout the strobe is stray
-      ref_cal[cyc+TIMEOUT]      = 1'b1;
-      ref_cal_time[cyc+TIMEOUT] = 0;
+      ref_cal[cyc+settings.timeout]      = 1'b1;
+      ref_cal_time[cyc+settings.timeout] = 0;
       exp_stray++;
     end
 
@@ -283,33 +312,33 @@ module tb_shot_seq;
       exp_refused++;
     end
 
-    for (int i = 0; i < EVENTS; i++) begin
+    for (int i = 0; i < settings.events; i++) begin
       port = $urandom_range(0, NUM_PORTS - 1);
-      c    = free_slot(port, cyc + $urandom_range(s.ref_at + 1, RETIRE - 1), cyc + RETIRE - 1);
+      c    = free_slot(port, cyc + $urandom_range(s.ref_at + 1, settings.retire - 1), cyc + settings.retire - 1);
       if (c >= 0) begin
         plan_event(port, c, tag);
-        if (s.missing && c >= cyc + TIMEOUT) exp_refused++;
+        if (s.missing && c >= cyc + settings.timeout) exp_refused++;
         else if (s.missing || s.early || s.over) exp_refused++;
         else exp_forward++;
       end
     end
 
     // last live cycle and retire cycle, on both ports
-    if (EDGE != 0 && !s.missing && !s.early && !s.over) begin
-      if (!ev_cal[0].exists(cyc + RETIRE - 1)) begin
-        plan_event(0, cyc + RETIRE - 1, tag);
+    if (settings.edges != 0 && !s.missing && !s.early && !s.over) begin
+      if (!ev_cal[0].exists(cyc + settings.retire - 1)) begin
+        plan_event(0, cyc + settings.retire - 1, tag);
         exp_forward++;
       end
-      if (!ev_cal[1].exists(cyc + RETIRE)) begin
-        plan_event(1, cyc + RETIRE, tag);
+      if (!ev_cal[1].exists(cyc + settings.retire)) begin
+        plan_event(1, cyc + settings.retire, tag);
         exp_late++;
       end
     end
 
     // a stray strobe once this shot has stopped waiting and before the next one
-    if (P_STRAY != 0 && $urandom_range(0, 99) < P_STRAY && !ref_cal.exists(cyc + TIMEOUT + 2)) begin
-      ref_cal[cyc+TIMEOUT+2]      = 1'b1;
-      ref_cal_time[cyc+TIMEOUT+2] = 0;
+    if (settings.p_stray != 0 && $urandom_range(0, 99) < settings.p_stray && !ref_cal.exists(cyc + settings.timeout + 2)) begin
+      ref_cal[cyc+settings.timeout+2]      = 1'b1;
+      ref_cal_time[cyc+settings.timeout+2] = 0;
       exp_stray++;
     end
   endtask
@@ -378,11 +407,11 @@ module tb_shot_seq;
       if (fire) begin
         int tag;
         tag = (stat_shots_model() % NUM_TAGS);
-        if (fire_dither !== (lfsr_model[7:0] & 8'(MASK))) begin
-          $error("dither %h, expected %h", fire_dither, lfsr_model[7:0] & 8'(MASK));
+        if (fire_dither !== (lfsr_model[7:0] & 8'(settings.mask))) begin
+          $error("dither %h, expected %h", fire_dither, lfsr_model[7:0] & 8'(settings.mask));
           errors++;
         end
-        if ((fire_dither & ~8'(MASK)) != 0) begin
+        if ((fire_dither & ~8'(settings.mask)) != 0) begin
           $error("dither %h outside mask", fire_dither);
           errors++;
         end
@@ -395,19 +424,19 @@ module tb_shot_seq;
           errors++;
         end
         if (fires_in_pass > 0) begin
-          if (cyc - last_fire < PERIOD) begin
-            $error("fire %0d cycles after the last, period %0d", cyc - last_fire, PERIOD);
+          if (cyc - last_fire < settings.period) begin
+            $error("fire %0d cycles after the last, period %0d", cyc - last_fire, settings.period);
             errors++;
-          end else if (cyc - last_fire > PERIOD) begin
+          end else if (cyc - last_fire > settings.period) begin
             // only a live tag may delay a shot, and then by no more than needed
             if (tag_live_until[tag] != cyc - 2) begin
-              $error("fire late by %0d cycles with tag %0d free", cyc - last_fire - PERIOD, tag);
+              $error("fire late by %0d cycles with tag %0d free", cyc - last_fire - settings.period, tag);
               errors++;
             end
             waited_fires++;
           end
         end
-        tag_live_until[tag] = cyc + RETIRE - 1;
+        tag_live_until[tag] = cyc + settings.retire - 1;
         last_fire           = cyc;
         fires_in_pass++;
         plan_shot(tag, acc_ctx);
@@ -421,9 +450,9 @@ module tb_shot_seq;
         shot_t s;
         s = shots[retires];
         retires++;
-        if (retire_tag != 3'(s.tag) || cyc != s.fire_cycle + RETIRE) begin
+        if (retire_tag != 3'(s.tag) || cyc != s.fire_cycle + settings.retire) begin
           $error("retire tag %0d at %0d, expected tag %0d at %0d", retire_tag, cyc, s.tag,
-                 s.fire_cycle + RETIRE);
+                 s.fire_cycle + settings.retire);
           errors++;
         end
         if (retire_valid !== !(s.missing || s.early || s.over) || retire_ctx !== s.ctx) begin
@@ -439,7 +468,7 @@ module tb_shot_seq;
           int c;
           seen_forward++;
           outstanding[inc_half[p]]++;
-          c = cyc + $urandom_range(2, DEC_MAX + 1);
+          c = cyc + $urandom_range(2, settings.dec_max + 1);
           while (dec_cal[p].exists(c)) c++;
           dec_cal[p][c] = {1'b1, inc_half[p]};
         end
@@ -450,7 +479,7 @@ module tb_shot_seq;
         if (dec[d]) begin
           outstanding[dec_half[d]]--;
           // the bank stays busy for a while after it takes the event
-          if (BUSY != 0) begin
+          if (settings.busy != 0) begin
             busy_until[dec_half[d]] = max(busy_until[dec_half[d]], cyc + $urandom_range(0, 40));
           end
         end
@@ -491,14 +520,14 @@ module tb_shot_seq;
                  pass_end_info.valid_shots);
           errors++;
         end
-        if (fires_in_pass != SHOTS) begin
+        if (fires_in_pass != settings.shots) begin
           $error("pass ended after %0d shots", fires_in_pass);
           errors++;
         end
       end else begin
         int h;
         h = acc_ctx.half;
-        if (acc_active && !pass_start && fires_in_pass == SHOTS && ready_since[h] >= 0 && cyc - ready_since[h] > 12) begin
+        if (acc_active && !pass_start && fires_in_pass == settings.shots && ready_since[h] >= 0 && cyc - ready_since[h] > 12) begin
           $error("pass of half %0d not ended %0d cycles after it drained", h, cyc - ready_since[h]);
           errors++;
           ready_since[h] = cyc;
@@ -642,7 +671,7 @@ module tb_shot_seq;
         if (h == 0) begin
           zoom_at = cyc + READOUT + ZOOM;
         end else begin
-          close_at.push_back(((close_at.size() > 0) ? close_at[$] : cyc) + CLOSE);
+          close_at.push_back(((close_at.size() > 0) ? close_at[$] : cyc) + settings.close);
           close_parity.push_back(pass_end_info.ctx.parity);
         end
       end
@@ -727,6 +756,9 @@ module tb_shot_seq;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    void'($value$plusargs("test=%s", test_name));
+    settings = case_settings(test_name);
+
     rst_n          = 1'b0;
     run_start      = 1'b0;
     run_stop       = 1'b0;
@@ -742,21 +774,21 @@ module tb_shot_seq;
     row_open_model = '{1'b0, 1'b0};
     for (int t = 0; t < NUM_TAGS; t++) tag_live_until[t] = -10;
     for (int p = 0; p < 2; p++) begin
-      row_cfg[p].coarse_shots = SHOTS_W'(SHOTS);
-      row_cfg[p].fine_shots   = SHOTS_W'(SHOTS);
-      row_cfg[p].shot_period  = CYCLES_W'(PERIOD);
-      row_cfg[p].retire_time  = CYCLES_W'(RETIRE);
-      row_cfg[p].ref_timeout  = CYCLES_W'(TIMEOUT);
-      row_cfg[p].dither_mask  = 8'(MASK);
-      row_cfg[p].ref_limit    = STAMP_W'(LIMIT);
+      row_cfg[p].coarse_shots = SHOTS_W'(settings.shots);
+      row_cfg[p].fine_shots   = SHOTS_W'(settings.shots);
+      row_cfg[p].shot_period  = CYCLES_W'(settings.period);
+      row_cfg[p].retire_time  = CYCLES_W'(settings.retire);
+      row_cfg[p].ref_timeout  = CYCLES_W'(settings.timeout);
+      row_cfg[p].dither_mask  = 8'(settings.mask);
+      row_cfg[p].ref_limit    = STAMP_W'(settings.limit);
     end
-    glb_cfg.row_count = 16'(ROWS);
+    glb_cfg.row_count = 16'(settings.rows);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    if (SHOTS == 0) begin
-      $error("no case selected");
+    if (settings.shots == 0) begin
+      $error("no case selected, +test=NAME expected");
       errors++;
     end
     clear_at = '{cyc + 10, cyc + 12};
@@ -765,28 +797,26 @@ module tb_shot_seq;
     run_start <= 1'b0;
 
     // a stop in the coarse pass of a row lets that row finish
-    if (STOP_ROW >= 0) begin
-      wait (rows_started == STOP_ROW + 1);
+    if (settings.stop_row >= 0) begin
+      wait (rows_started == settings.stop_row + 1);
       repeat (20) @(posedge clk);
       run_stop <= 1'b1;
       @(posedge clk);
       run_stop <= 1'b0;
     end
 
-`ifdef CASE_RESET
-    run_reset_case();
-`endif
+    if (test_name == "reset") run_reset_case();
 
     wait (run_done_seen > 0);
     repeat (20) @(posedge clk);
 
-    if (rows_started != RUN_ROWS || rows_closed != RUN_ROWS || pass_ends != 2 * RUN_ROWS
+    if (rows_started != settings.run_rows || rows_closed != settings.run_rows || pass_ends != 2 * settings.run_rows
         || run_busy || run_done_seen != 1) begin
       $error("rows %0d closed %0d pass ends %0d busy %b", rows_started, rows_closed, pass_ends,
              run_busy);
       errors++;
     end
-    if (stat_shots != 32'(2 * RUN_ROWS * SHOTS) || stat_invalid != 32'(exp_invalid)
+    if (stat_shots != 32'(2 * settings.run_rows * settings.shots) || stat_invalid != 32'(exp_invalid)
         || stat_stray != 32'(exp_stray)) begin
       $error("statistics shots %0d invalid %0d/%0d stray %0d/%0d", stat_shots, stat_invalid,
              exp_invalid, stat_stray, exp_stray);
@@ -805,19 +835,15 @@ module tb_shot_seq;
       $error("events still in flight");
       errors++;
     end
-`ifdef CASE_RETIRE
-    if (waited_fires == 0) begin
+    if (test_name == "retire" && waited_fires == 0) begin
       $error("no shot waited for its tag");
       errors++;
     end
-`endif
-`ifdef CASE_SCHEDULE
-    if (overlaps == 0 || close_waits == 0) begin
+    if (test_name == "schedule" && (overlaps == 0 || close_waits == 0)) begin
       $error("coarse passes during readout %0d, starts right after a close %0d", overlaps,
              close_waits);
       errors++;
     end
-`endif
     $display("shots %0d invalid %0d stray %0d forwarded %0d late %0d refused %0d waits %0d",
              stat_shots, stat_invalid, stat_stray, seen_forward, seen_late, seen_refused,
              waited_fires);

@@ -208,6 +208,7 @@ module tb_zoom;
 
   longint cycle = 0;
   int     errors = 0;
+  string  test_name;
   int     taken = 0;
   int     done_count = 0;
   int     max_wait = 0;
@@ -393,6 +394,7 @@ module tb_zoom;
   row_cfg_t cfg_a;
 
   initial begin
+    void'($value$plusargs("test=%s", test_name));
     rst_n      = 1'b0;
     cand_valid = '0;
     cand       = '0;
@@ -401,55 +403,60 @@ module tb_zoom;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-`ifdef ZM_RESET
-    // a reset in the middle of a row drops its partial count, and the row
-    // sent again from its first pixel gives one done
-    row_cfg[0] = random_cfg();
-    run_row(0, 64, 0);
-    for (int pulse = 0; pulse < 3; pulse++) begin
-      row_cfg[1] = random_cfg();
-      fork
-        run_row(1, 64, 0);
-        repeat ($urandom_range(10, 64 * PIX_PER_BANK - 10)) @(posedge clk);
-      join_any
-      disable fork;
-      rst_n      <= 1'b0;
-      cand_valid <= '0;
-      repeat ($urandom_range(1, 4)) @(posedge clk);
-      rst_n <= 1'b1;
-      taken = 8 * PIX_PER_BANK * done_count;
-      run_row(1, 64, 0);
-      row_cfg[0] = random_cfg();
-      run_row(0, 64, 0);
-    end
-`elsif ZM_STRESS
-    // results back to back at the slot rate
-    for (int row = 0; row < 6; row++) begin
-      row_cfg[row%2] = random_cfg();
-      run_row(row % 2, NUM_BANKS, 0);
-    end
-`else
-    // 128 coarse bins of 2 ns, four windows of 64 bins at 125 ps: wide windows
-    // that meet often, at the full pixel rate of 64 cycles
-    cfg_a              = '0;
-    cfg_a.coarse_bins  = 10'd128;
-    cfg_a.coarse_width = 2'd1;
-    cfg_a.fine_bins    = 7'd64;
-    cfg_a.fine_width   = 2'd1;
-    cfg_a.num_windows  = 3'd4;
-    row_cfg[0] = cfg_a;
-    run_row(0, 64, 1);
+    case (test_name)
+      "reset": begin
+        // a reset in the middle of a row drops its partial count, and the row
+        // sent again from its first pixel gives one done
+        row_cfg[0] = random_cfg();
+        run_row(0, 64, 0);
+        for (int pulse = 0; pulse < 3; pulse++) begin
+          row_cfg[1] = random_cfg();
+          fork
+            run_row(1, 64, 0);
+            repeat ($urandom_range(10, 64 * PIX_PER_BANK - 10)) @(posedge clk);
+          join_any
+          disable fork;
+          rst_n      <= 1'b0;
+          cand_valid <= '0;
+          repeat ($urandom_range(1, 4)) @(posedge clk);
+          rst_n <= 1'b1;
+          taken = 8 * PIX_PER_BANK * done_count;
+          run_row(1, 64, 0);
+          row_cfg[0] = random_cfg();
+          run_row(0, 64, 0);
+        end
+      end
+      "stress": begin
+        // results back to back at the slot rate
+        for (int row = 0; row < 6; row++) begin
+          row_cfg[row%2] = random_cfg();
+          run_row(row % 2, NUM_BANKS, 0);
+        end
+      end
+      "place": begin
+        // 128 coarse bins of 2 ns, four windows of 64 bins at 125 ps: wide windows
+        // that meet often, at the full pixel rate of 64 cycles
+        cfg_a              = '0;
+        cfg_a.coarse_bins  = 10'd128;
+        cfg_a.coarse_width = 2'd1;
+        cfg_a.fine_bins    = 7'd64;
+        cfg_a.fine_width   = 2'd1;
+        cfg_a.num_windows  = 3'd4;
+        row_cfg[0] = cfg_a;
+        run_row(0, 64, 1);
 
-    // the other parity with another setting, parity 0 must hold
-    row_cfg[1] = random_cfg();
-    run_row(1, 64, 1);
+        // the other parity with another setting, parity 0 must hold
+        row_cfg[1] = random_cfg();
+        run_row(1, 64, 1);
 
-    // rewrite parity 0 under a new setting while parity 1 is checked
-    for (int row = 2; row < 8; row++) begin
-      row_cfg[row%2] = random_cfg();
-      run_row(row % 2, 64, row < 4);
-    end
-`endif
+        // rewrite parity 0 under a new setting while parity 1 is checked
+        for (int row = 2; row < 8; row++) begin
+          row_cfg[row%2] = random_cfg();
+          run_row(row % 2, 64, row < 4);
+        end
+      end
+      default: $fatal(1, "no case selected, +test=NAME expected");
+    endcase
 
     if (taken != 8 * PIX_PER_BANK * done_count || done_count == 0) begin
       $error("%0d results taken for %0d rows", taken, done_count);
