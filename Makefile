@@ -255,7 +255,9 @@ mutants: | $(BUILD)
 	BUILD_DIR=$(abspath $(BUILD))/mutants python3 dv/mutants/run.py $(MUTANTS)
 
 # -----------------------------------------------------------------------------
-# Line and branch coverage of the RTL in Verilator
+# Line, branch and cover-bin coverage in Verilator, one model a testbench and
+# size; fails under 90% lines or branches or on a missed bin that the test
+# plan does not list as unreachable
 # -----------------------------------------------------------------------------
 coverage:
 	BUILD_DIR=$(BUILD)/coverage VERILATOR=$(VERILATOR) python3 dv/coverage/run_coverage.py $(TESTS)

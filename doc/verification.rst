@@ -228,6 +228,20 @@ run without the block.
                      scoreboard on a model packet and on one with three faults
    ================  ================================================================
 
+Unit tests
+----------
+
+Each unit testbench under ``dv/unit`` is compiled once for each size and
+picks its scenario at run time, as the top-level testbench does. Numbered
+scenarios are chosen with ``+scenario=N`` and named ones with ``+test=NAME``
+(the DMA testbench also takes ``+err_resp=N``, the response of its erring
+burst). A missing or unknown scenario ends the run with an error. Defines are
+kept only for sizes that set a parameter or an array width (``PIXB``,
+``SMALL``, ``OF_SMALL``, ``ZM_SMALL``, ``SQRT_WIDE`` and the ``FR_`` sizes
+of the framing testbench). The test runner builds one model for each
+testbench, file list and set of defines in Verilator, and every test of that
+build runs on it. The simulator compiles and runs each test in one call.
+
 Directed rows
 -------------
 
@@ -377,7 +391,9 @@ Cover points
 
 Every pixel record of every top-level test is sampled into ``record_cg``, and
 every scored row into ``row_cg``, with the row set it ran and the conditions
-the model saw. Both are listed below. No coverage goal is checked yet.
+the model saw. Both are listed below. The groups of ``mlh_tb_cover`` sample
+link faults, error classes, stalls, row sets, commit phases and echo
+positions on the pins.
 
 .. table:: Cover points
 
@@ -404,6 +420,38 @@ the model saw. Both are listed below. No coverage goal is checked yet.
    ``cp_dma_error``,
    ``cp_invalid_shot``
    =====================  ==============================================================
+
+Coverage goal
+-------------
+
+``make coverage`` runs every test of the lists once in Verilator, on the first
+seed of its line, and merges line, branch and cover-bin counts over the
+passing tests. The run passes only when all of the following hold:
+
+* every test passed, except those marked as known issues,
+* lines and branches of the RTL each reach 90%, with the exclusions of
+  ``dv/coverage/exclusions.txt``,
+* every bin of every covergroup was hit, or is listed below as unreachable.
+
+Each bin of an array, an automatic set or a cross counts on its own, under
+the name ``group.point.bin`` that the coverage report prints. The bins below
+cannot be reached with legal settings. The coverage run reads this table.
+A bin name that the data does not hold, a listed bin that was hit, or a row
+that does not follow the table's columns fails the run.
+
+.. table:: Unreachable cover bins
+
+   ========================================  ======================================================
+   Bin                                       Reason
+   ========================================  ======================================================
+   ``record_cg.cp_truncated.auto_1``         a commit refuses more windows than a record holds
+                                             echoes, so at most ``NUM_ECHOES`` echoes are found
+                                             and no record is truncated
+   ``row_cg.x_widths.code[3]_x_code[0]``     8 ns coarse bins with 62.5 ps fine bins are refused
+                                             by the fine span rule of a commit, and Verilator
+                                             ignores ``binsof``, so the bin cannot be excluded
+                                             in the covergroup
+   ========================================  ======================================================
 
 Measurements
 ------------

@@ -22,6 +22,11 @@ both builds are merged in, so logic that no test reaches still counts.
 Each build key (testbench, top, file list and defines) is built once, and
 every test of the key runs on that model with its own plusargs, log and
 coverage data file. Each test runs once, on the first seed of its list line.
+
+The run passes when every test passed, lines and branches each reach 90%,
+and every cover bin was hit or is listed in the test plan's table of
+unreachable cover bins with its reason. A missing or malformed table, or a
+listed bin that the data does not hold or that was hit, fails the run.
 """
 import glob
 import json
@@ -41,6 +46,8 @@ TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
 COVERAGE = os.environ.get('VERILATOR_COVERAGE', 'verilator_coverage')
 EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'exclusions.txt')
+TEST_PLAN = 'doc/verification.rst'
+UNREACHABLE_TITLE = '.. table:: Unreachable cover bins'
 
 BUILDS = {
     'large': ['-GNUM_PIXELS=128', '-GNUM_PORTS=8', '-GNUM_ECHOES=4'],
@@ -240,6 +247,82 @@ def read_exclusions(path, points):
 
 
 # -----------------------------------------------------------------------------
+# Unreachable cover bins of the test plan
+# -----------------------------------------------------------------------------
+BIN_NAME = re.compile(r'^``([A-Za-z_]\w*(?:\.[^\s`]+)+)``$')
+
+
+def read_unreachable(path):
+    """The bin and reason of each row of the test plan's simple table titled
+    Unreachable cover bins. A row starts with a bin name in the first column
+    and may go on over lines whose first column is blank."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    starts = [number for number, line in enumerate(lines) if line.strip() == UNREACHABLE_TITLE]
+    if len(starts) != 1:
+        raise ReportError(f'{path}: {len(starts)} tables titled "{UNREACHABLE_TITLE[11:]}", one expected')
+    number = starts[0] + 1
+    while number < len(lines) and not lines[number].strip():
+        number += 1
+    borders = []
+    rows = []
+    for number in range(number, len(lines)):
+        line = lines[number]
+        where = f'{path}:{number + 1}'
+        if not borders:
+            match = re.fullmatch(r'(\s*)(=+)(\s+)(=+)\s*', line)
+            if not match:
+                raise ReportError(f'{where}: table border expected')
+            indent = len(match.group(1))
+            first_end = indent + len(match.group(2))
+            split = first_end + len(match.group(3))
+            border = line.rstrip()
+            borders.append(number)
+            continue
+        if line.rstrip() == border:
+            borders.append(number)
+            if len(borders) == 3:
+                break
+            continue
+        if len(borders) == 1:
+            if line[:indent].strip() or line[indent:split].strip() != 'Bin' \
+                    or line[split:].strip() != 'Reason':
+                raise ReportError(f'{where}: header Bin, Reason expected')
+            continue
+        if not line.strip() or line[:indent].strip() or line[first_end:split].strip():
+            raise ReportError(f'{where}: row outside the table columns')
+        first, second = line[indent:split].strip(), line[split:].strip()
+        if first:
+            match = BIN_NAME.match(first)
+            if not match:
+                raise ReportError(f'{where}: bin name in double back quotes expected')
+            if not second:
+                raise ReportError(f'{where}: no reason given for {first}')
+            rows.append([match.group(1), second])
+        elif second and rows:
+            rows[-1][1] += ' ' + second
+        else:
+            raise ReportError(f'{where}: row outside the table columns')
+    if len(borders) != 3:
+        raise ReportError(f'{path}: table of unreachable cover bins not closed')
+    unreachable = {}
+    for name, reason in rows:
+        if name in unreachable:
+            raise ReportError(f'{path}: {name} listed twice')
+        unreachable[name] = reason
+    return unreachable
+
+
+def check_unreachable(unreachable, cover):
+    counts = dict(cover)
+    for name in unreachable:
+        if name not in counts:
+            raise ReportError(f'{TEST_PLAN}: unreachable bin {name} is not in the coverage data')
+        if counts[name]:
+            raise ReportError(f'{TEST_PLAN}: unreachable bin {name} was hit {counts[name]} times')
+
+
+# -----------------------------------------------------------------------------
 # Figures
 # -----------------------------------------------------------------------------
 def figures(points, excluded):
@@ -262,7 +345,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def write_report(path, files, results, excluded, cover):
+def write_report(path, files, results, excluded, cover, unreachable):
     rows = []
     total = [0, 0, 0, 0]
     for source in sorted(files):
@@ -285,9 +368,15 @@ def write_report(path, files, results, excluded, cover):
                          f'{percent(line_hit, line_total):6.1f}  {branch_hit:5d}/{branch_total:<5d}  '
                          f'{percent(branch_hit, branch_total):8.1f}\n')
 
-        handle.write(f'\ncover points hit {len(cover) - len(missed_bins(cover))} of {len(cover)}\n')
+        handle.write(f'\ncover points hit {len(cover) - len(missed_bins(cover))} of {len(cover)}, '
+                     f'{len(unreachable)} unreachable\n')
         for name, count in cover:
-            handle.write(f"  {'hit ' if count else 'MISS'} {count:10d}  {name}\n")
+            mark = 'hit ' if count else 'unreachable' if name in unreachable else 'MISS'
+            handle.write(f"  {mark:11s} {count:10d}  {name}\n")
+
+        handle.write('\nunreachable cover bins\n')
+        for name, reason in sorted(unreachable.items()):
+            handle.write(f'  {name}  {reason}\n')
 
         handle.write('\nexcluded points\n')
         for key, reason in sorted(excluded.items()):
@@ -406,8 +495,10 @@ def main():
         cover = cover_bins([r['data'] for r in results if r['state'] == 'pass'], root)
         if not cover:
             raise ReportError('no cover point in the merged data')
+        unreachable = read_unreachable(TEST_PLAN)
+        check_unreachable(unreachable, cover)
         total = write_report(os.path.join(build, 'coverage.txt'), files, results + inventory,
-                             excluded, cover)
+                             excluded, cover, unreachable)
         write_missed(os.path.join(build, 'missed.txt'), files)
     except (ReportError, OSError) as exc:
         print(f'coverage report not produced: {exc}')
@@ -419,11 +510,12 @@ def main():
     line = percent(total[0], total[1])
     branch = percent(total[2], total[3])
     verdict = 'met' if line >= TARGET and branch >= TARGET else 'missed'
-    missed = missed_bins(cover)
-    print(f'COVER POINTS hit {len(cover) - len(missed)} of {len(cover)}'
+    missed = [name for name in missed_bins(cover) if name not in unreachable]
+    print(f'COVER POINTS hit {len(cover) - len(missed) - len(unreachable)} of {len(cover)}, '
+          f'{len(unreachable)} unreachable'
           + (f", missed: {' '.join(missed)}" if missed else ''))
     print(f'COVERAGE line {line:.1f} branch {branch:.1f} target {TARGET:.0f} {verdict}')
-    return 1 if failed else 0
+    return 1 if failed or missed or verdict != 'met' else 0
 
 
 if __name__ == '__main__':
