@@ -36,20 +36,26 @@ target that measured it.
      - 33.0 minutes
      - ``.ci/run`` on 8 cores (34.7 minutes in an earlier run on an idle
        machine): lint and elaboration about 1 minute, tests 6, coverage 22,
-       formal 2 and mutants 4. Every top-level
-       test shares one Verilator build a size, but the unit testbenches still
-       select their scenario at compile time, so coverage builds 104 models.
+       formal 2 and mutants 4, when the unit testbenches still selected
+       their scenario at compile time and coverage built 104 models. They
+       now select it at run time, so ``make coverage`` builds 44 models (one
+       a testbench and size, and the two whole-design inventories). On a
+       machine shared with other jobs, ``make coverage`` with ``JOBS=4`` then
+       took 35.2 minutes and ``make test`` with its default of 8 jobs took
+       4.0 minutes. ``.ci/run`` has not been run since.
    * - Test plan cover points
-     - 148 of 152 bins hit
+     - 148 of 152 bins hit, 2 unreachable
      - ``make coverage``, every bin of an array, automatic set or cross
-       counted on its own. Not hit: the link overrun class and the overrun
-       flag of a pixel record (overrun cannot happen inside the load that the
-       router section states, see the weaknesses), the truncated flag of a
-       pixel record (a commit refuses more windows than a record holds
-       echoes, so at most ``NUM_ECHOES`` echoes are found), and the cross of
-       8 ns coarse bins with 62.5 ps fine bins (refused by the fine span
-       rule). Verilator ignores ``binsof``, so the unreachable cross bin
-       cannot be excluded. Lines (99.3%) and branches (98.8%) meet 90%.
+       counted on its own. The run fails on the two bins that no test in
+       the lists hits: the link overrun class
+       (``link_class_cg.cp_class.overrun``) and the overrun flag of a pixel
+       record (``record_cg.cp_overrun.auto_1``). Overrun cannot happen inside
+       the load that the router section states (see the weaknesses), and no
+       test in the lists sends a heavier load yet. The two bins
+       that no legal setting reaches, the truncated flag and the cross of
+       8 ns coarse bins with 62.5 ps fine bins, are listed with their reasons
+       in the test plan and do not fail the run. Lines (99.3%) and branches
+       (98.8%) meet 90%.
    * - Layout of the whole block
      - by unit only
      - ``make pnr``. The top-level glue of ``mlh_top`` (677 cells in the
