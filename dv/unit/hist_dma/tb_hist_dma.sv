@@ -116,7 +116,8 @@ module tb_hist_dma;
 
   // the error response defaults to SLVERR
   initial begin
-    if (!$value$plusargs("scenario=%d", scenario)) $fatal(1, "no scenario, +scenario=N expected");
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_DUMP : SC_ERR_NEXT]}))
+      $fatal(1, "no scenario, +scenario=N expected");
     if (!$value$plusargs("err_resp=%d", err_resp)) err_resp = 2'b10;
     ready_pct      = 70;
     resp_delay_max = 40;

@@ -102,7 +102,8 @@ module tb_out_fmt;
   bit check_gaps;
 
   initial begin
-    if (!$value$plusargs("scenario=%d", scenario)) $fatal(1, "no scenario, +scenario=N expected");
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_RESET]}))
+      $fatal(1, "no scenario, +scenario=N expected");
     num_rows         = 4;
     stall_pct        = 0;
     long_stall_pct   = 0;
