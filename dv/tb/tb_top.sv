@@ -1128,7 +1128,6 @@ module tb_top;
   // Random rows
   // ===========================================================================
   mlh_tb_rng rand_rng;
-  int        rand_seed = 0;
   int        draw_seed = 0;
 
   function automatic int pick(int lo, int hi);
@@ -1303,7 +1302,7 @@ module tb_top;
     u_watchdog.limit = u_watchdog.cycle + watch;
     start_run(count);
     fork
-      if (faults) random_faults(pick(2, 6), rand_seed % 3 == 0);
+      if (faults) random_faults(pick(2, 6), draw_seed % 3 == 0);
       begin
         // the commit waits for a few shots of the first row, so it lands
         // in mid-row, away from the row start
