@@ -447,6 +447,26 @@ package mlh_model_pkg;
     endfunction
   endclass
 
+  // Port overruns as the router pulses them, from mlh_tb_overrun_monitor:
+  // the cycle in which the lost event was presented, its port and half, and
+  // whether an event was presented on the port in that cycle.
+  typedef struct {
+    longint cycle;
+    int     port;
+    int     half;
+    bit     presented;
+  } pin_overrun_t;
+
+  pin_overrun_t overrun_pins[$];
+
+  typedef struct {
+    longint cycle;
+    int     port;
+    int     half;
+    int     parity;
+    int     pixel;
+  } overrun_first_t;
+
   // ---------------------------------------------------------------------------
   // Error record
   // ---------------------------------------------------------------------------
@@ -1190,6 +1210,110 @@ package mlh_model_pkg;
     endfunction
 
     // --------------------------------------------------------------------------
+    // Port overruns
+    // --------------------------------------------------------------------------
+    // The events lost to a port overrun are taken from the router monitor and
+    // matched to the model's events by port and router cycle. Every other
+    // outcome of a lost event (statistic, flag, error record, interrupt and
+    // the missing histogram count) is predicted here.
+    int     overrun_index     [longint];
+    bit     overrun_matched   [longint];
+    bit     overrun_first     [int];
+    overrun_first_t overrun_candidates[$];
+    string  overrun_misses    [$];
+
+    function void overrun_begin();
+      overrun_index.delete();
+      overrun_matched.delete();
+      overrun_first.delete();
+      overrun_candidates.delete();
+      overrun_misses.delete();
+      foreach (overrun_pins[i]) begin
+        longint key;
+        key = overrun_pins[i].cycle * 16 + overrun_pins[i].port;
+        overrun_index[key] = i;
+        if (!overrun_pins[i].presented)
+          overrun_misses.push_back($sformatf(
+                                   "overrun on port %0d in cycle %0d without an event presented",
+                                   overrun_pins[i].port,
+                                   overrun_pins[i].cycle
+                                   ));
+      end
+    endfunction
+
+    // an event admitted to its port FIFO, lost when the monitor saw it lost
+    function bit overrun_lost(int port, longint at_router, mlh_shot s, int pixel);
+      longint key;
+      int     mark;
+      key = at_router * 16 + port;
+      if (!overrun_index.exists(key)) return 1'b0;
+      overrun_matched[key] = 1'b1;
+      if (overrun_pins[overrun_index[key]].half != s.pass)
+        overrun_misses.push_back($sformatf(
+                                 "overrun of pixel %0d shot %0d in half %0d, the shot's half is %0d",
+                                 pixel,
+                                 s.index,
+                                 overrun_pins[overrun_index[key]].half,
+                                 s.pass
+                                 ));
+      stats[8*port+STAT_P_OVERRUN]++;
+      rows[s.row].overrun[s.pass][pixel] = 1'b1;
+      regs.irq_set[IRQ_OVERRUN].push_back(at_router + 2);
+      mark = (s.row * 2 + s.pass) * 16 + port;
+      if (!overrun_first.exists(mark)) begin
+        overrun_first[mark] = 1'b1;
+        overrun_candidates.push_back('{at_router + 1, port, s.pass, s.parity, pixel});
+      end
+      return 1'b1;
+    endfunction
+
+    // one error event a port and half, sent one a cycle, lowest port and half first
+    function void overrun_end();
+      longint now;
+      int     pending[$];
+      int     next;
+      foreach (overrun_pins[i]) begin
+        longint key;
+        key = overrun_pins[i].cycle * 16 + overrun_pins[i].port;
+        if (!overrun_matched.exists(key))
+          overrun_misses.push_back($sformatf(
+                                   "overrun on port %0d in cycle %0d of no event the model admits",
+                                   overrun_pins[i].port,
+                                   overrun_pins[i].cycle
+                                   ));
+      end
+      overrun_candidates.sort() with (item.cycle);
+      next = 0;
+      now  = 0;
+      while (next < overrun_candidates.size() || pending.size() > 0) begin
+        int best;
+        if (pending.size() == 0 && overrun_candidates[next].cycle > now)
+          now = overrun_candidates[next].cycle;
+        while (next < overrun_candidates.size() && overrun_candidates[next].cycle <= now) begin
+          pending.push_back(next);
+          next++;
+        end
+        best = 0;
+        foreach (pending[i]) begin
+          int a;
+          int b;
+          a = overrun_candidates[pending[i]].port * 2 + overrun_candidates[pending[i]].half;
+          b = overrun_candidates[pending[best]].port * 2 + overrun_candidates[pending[best]].half;
+          if (a < b) best = i;
+        end
+        begin
+          mlh_err_rec     e;
+          overrun_first_t f;
+          f = overrun_candidates[pending[best]];
+          e = new(now + 1, SRC_ROUTER, 1, f.parity, f.port, 32'(f.half * 3), 1'b1, f.pixel);
+          errs.push_back(e);
+        end
+        pending.delete(best);
+        now++;
+      end
+    endfunction
+
+    // --------------------------------------------------------------------------
     // Whole run
     // --------------------------------------------------------------------------
     function void run(mlh_pin_log log);
@@ -1351,6 +1475,8 @@ package mlh_model_pkg;
       longint    d1      []                                               [$];
       longint    early_at[int];
 
+      overrun_begin();
+
       // router view of the down intervals
       d0 = new[num_ports];
       d1 = new[num_ports];
@@ -1477,6 +1603,8 @@ package mlh_model_pkg;
           end
         endcase
 
+        if (overrun_lost(ev[i].port, at_router, s, pixel)) continue;
+
         // bin mapping
         ctime = int'(w[24:10]) - s.dither - s.ref_time;
         bin(row, s.pass, pixel, ctime - row.cfg.cal[pixel], int'(w[9:4]));
@@ -1508,6 +1636,8 @@ package mlh_model_pkg;
         pass_at(pulses[i].cycle + DOWN_DELAY, row, pass);
         if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
       end
+
+      overrun_end();
     endfunction
 
     // coarse events go straight to the histogram, fine ones wait for the zoom

@@ -658,6 +658,7 @@ module tb_top;
     board.field(-1, -1, "COMMIT_RULES", model.regs.commit_rules, commit_rules_seen);
 
     // APB answers
+    foreach (model.overrun_misses[i]) board.miss(-1, -1, model.overrun_misses[i], 0, 1);
     foreach (model.regs.slverr_notes[i]) begin
       board.mismatches++;
       $error("%s", model.regs.slverr_notes[i]);
@@ -1317,6 +1318,7 @@ module tb_top;
   endtask
 
   `include "dv/tb/tb_top_cover_tests.svh"
+  `include "dv/tb/tb_top_overrun_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -2323,6 +2325,7 @@ module tb_top;
       "cover_bursts":  cover_port_bursts();
       "cover_dma":     cover_dma_same_slot();
       "cover_rows":    cover_row_ends();
+      "overrun":       test_overrun();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
