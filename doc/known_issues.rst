@@ -76,9 +76,10 @@ The parts below are not built, or not predicted by the transaction model.
 - The model predicts admission only at queue thresholds of 0 (refuse every
   pixel-shot) and 48 or more (admit every one). Thresholds between depend on
   bank queue levels, and no top-level test uses them.
-- Port FIFO overrun is predicted as none and compared against zero, since
-  the router section states that it cannot happen inside the sensor
-  contract.
+- Which events a port overrun loses is not predicted, because it depends on
+  the bank queue levels. The model takes the lost events from a monitor
+  bound into the router (``mlh_tb_overrun_monitor``) and predicts from them
+  the histograms, dumps, statistics, flags, error records and interrupt.
 - Error events that a source loses before the queues (an invalid shot whose
   tag's previous event still waits, a stray strobe beyond 15 of its parity)
   are not predicted. No test reaches these losses: settings outside the
@@ -152,20 +153,17 @@ The weaknesses below were found by tests, probes or reasoning.
   saturated and live-clamp flags (``top_meas_b128_w0_p450_s1024``, pixel
   17).
 - The port FIFOs are protected from overrun only inside the load that the
-  router section states. A probe outside the test lists sent about 51 events
-  a shot at one return time on eight pixels of bank 0, one on each port, all
-  within the pin rules: about 450 events a port were lost to overrun over 32
-  shots, beside 48 discarded pixel-shots. Overrun loses part of a pixel-shot
-  (counted as a link error), which the whole pixel-shot rule of the router
-  does not cover. No test in the lists sends that load, and the model
-  predicts no overrun, so the overrun cover bin stays unhit.
+  router section states. ``top_port_overrun`` sends about 51 events a shot
+  at one return time on eight pixels of bank 0, one on each port, all within
+  the pin rules, and 5,675 events were lost to overrun over 64 shots (about
+  11 a port and shot). An overrun loses part of a pixel-shot while its
+  denominator is kept, so that pixel's histogram lacks the lost events and
+  only its overrun flag and error record show it. The whole pixel-shot rule
+  of the router does not cover this loss.
 - A 1,024-shot measurement point holds about 3 GB in the simulator, so
   ``make measure`` with five points side by side beside other jobs ran out
   of the machine's 23 GB once (the process was stopped by the system, the
   point passed when run alone).
-- The random top-level rows read a row seed that is never set, so every
-  random row that injects link faults also takes a port down, where the
-  verification plan gives a port down on every third seed only.
 - Rows of the fault table whose old text occurs more than once within 100
   lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33, M36)
   stop the mutant run as ambiguous when their line moves, and their line

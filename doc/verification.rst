@@ -43,6 +43,9 @@ below.
    Watchdog                 ``mlh_tb_watchdog``         ends a run with an error past its cycle limit
    Pin log                  ``mlh_tb_pin_log``          records every event half, strobe, fire and
                                                         completed APB transfer after the last reset
+   Overrun monitor          ``mlh_tb_overrun_monitor``  bound into the router, records every port
+                                                        overrun pulse with its port, half and the cycle
+                                                        of the lost event
    =======================  ==========================  ==================================================
 
 Photon draws use a xorshift generator of their own with a fixed seed, so a
@@ -114,7 +117,9 @@ are listed below in the order in which they run.
                            timeout, early event or reference limit, with their reason
    Time correction         late, invalid and forwarded events, corrected time
    Admission               pixel-shot states, orphans, refusals at threshold 0, port-down
-                           marking, discards at retire, down shots, link flags, denominators
+                           marking, discards at retire, down shots, link flags, denominators,
+                           port overruns from the overrun monitor with their statistics,
+                           flags, error records and interrupt
    Bin mapping             calibration, coarse bins, fine windows from the lane model's zoom
                            placement, out-of-window totals, 12-bit saturation, ToT sums
    Lanes                   the lane model: pile-up, filter, candidates, ambient, threshold,
@@ -138,14 +143,25 @@ four cycles of such an edge. No test in the list has printed one.
 Two parts of the event path are predicted only at the ends of their range.
 The admission threshold is predicted for 0, which refuses every pixel-shot,
 and for 48 and above, which the router section states refuses none inside the
-sensor contract. The random rows draw from these. Port overrun cannot happen
-inside the sensor contract under the load that the router's queue sizing
-covers, the throughput load with one 64-event burst at a time, so the model
-predicts none and the overrun statistics, flags and interrupt are compared
-against zero. ``top_cover_port_bursts`` runs the 1 MHz worst load with a
-burst in every shot on every port in turn. Traffic that keeps the pin rules
-but exceeds that load, such as strong returns at one time on several pixels
-of one bank from different ports, is neither predicted nor used by any test.
+sensor contract. The random rows draw from these.
+
+Port overrun depends on the bank queue levels too, so the model does not
+predict which events are lost. It takes them from the overrun monitor, which
+gives the port and the cycle in which the lost event was presented to the
+router, and matches each one to the event of that port that the model has
+at the router in that cycle (the lower half plus four cycles). The model
+then predicts every consequence from the specification: the event is missing
+from its histogram and from the dump, the pixel-shot stays open and its
+denominator is kept, and the port's overrun statistic, the pixel's overrun
+flag in the half of the event, the first-overrun error record of each port
+and half, and the interrupt follow. A monitor record that matches no event
+admitted by the model, or whose half is not that of the event's shot, is a
+mismatch. With no overrun seen, as in every test inside the sensor contract,
+the overrun statistics, flags and interrupt are compared against zero.
+``top_cover_port_bursts`` runs the 1 MHz worst load with a burst in every
+shot on every port in turn and checks that nothing is lost, and
+``top_port_overrun`` sends a load beyond the contract that overruns every
+port in both halves.
 
 Scoreboard
 ==========
@@ -314,6 +330,13 @@ review row they cover.
                                  SPADS and interpolation at both ends, thresholds 0 and 63,
                                  64 coarse shots, with a parity fault, a port down, SLVERR and
                                  a missing strobe in the run
+   ``top_port_overrun``          two rows, about 51 events a shot at one return time on pixel     port overrun
+                                 16 x port of every port (all in bank 0), 16 SPADs with a dead
+                                 time of 16 steps, one shot every 1,500 cycles so that every
+                                 pixel-shot is admitted, full scoreboard with the lost events
+                                 from the overrun monitor, overruns on every port in both
+                                 halves, flags on exactly the bank 0 pixels, one error record
+                                 a port and half in each packet
    ``top_meas_*``                400 kHz, 8 events a pixel-shot on average, 64-event bursts,      throughput,
                                  stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
                                  of 8 ns, with 16 and 1,024 shots                                 accuracy,

@@ -127,6 +127,38 @@ module tb_env_model;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Port overrun taken from monitor records
+  // ---------------------------------------------------------------------------
+  // The first event of pixel 3 reaches the router four cycles after its lower
+  // half (cycle 121), so a record at cycle 125 on port 0 names it. The record
+  // on port 1 names no event.
+  task automatic check_overrun();
+    mlh_err_rec found[$];
+    overrun_pins.push_back('{125, 0, 0, 1'b1});
+    overrun_pins.push_back('{5000, 1, 0, 1'b1});
+    model.run(log);
+    overrun_pins.delete();
+
+    check(model.rows[0].hist[3][7] == 0 && model.stats[STAT_BINNED] == 1,
+          "event lost to overrun still binned");
+    check(model.stats[STAT_P_OVERRUN] == 1 && model.stats[8+STAT_P_OVERRUN] == 0, $sformatf(
+          "overrun statistics %0d and %0d, 1 and 0 expected",
+          model.stats[STAT_P_OVERRUN],
+          model.stats[8+STAT_P_OVERRUN]
+          ));
+    check(model.rows[0].overrun[0][3] && !model.rows[0].overrun[1][3] && model.rows[0].discards[0][3] == 0,
+          "overrun flag in the coarse half without a discard");
+    check(model.regs.irq_set[IRQ_OVERRUN].size() == 1, "overrun interrupt");
+    foreach (model.errs[i]) if (model.errs[i].source == SRC_ROUTER) found.push_back(model.errs[i]);
+    check(found.size() == 1, $sformatf("%0d router error records, 1 expected", found.size()));
+    if (found.size() == 1)
+      check(found[0].beat() == {4'hE, 4'd3, 8'd1, 7'd3, 1'b1, 8'd0, 32'd0, 64'd0}, $sformatf(
+            "router error record 0x%032h", found[0].beat()));
+    check(model.overrun_misses.size() == 1, $sformatf(
+          "%0d unmatched overrun records reported, 1 expected", model.overrun_misses.size()));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scoreboard on a packet built from the model
   // ---------------------------------------------------------------------------
   task automatic check_scoreboard();
@@ -165,6 +197,7 @@ module tb_env_model;
     check_words();
     check_dither();
     check_event_path();
+    check_overrun();
     check_scoreboard();
     void'($system("mkdir -p build/dv_dumps"));
     code = $system("python3 dv/model/accuracy.py --selftest build/dv_dumps");
