@@ -159,7 +159,11 @@ The weaknesses below were found by tests, probes or reasoning.
   11 a port and shot). An overrun loses part of a pixel-shot while its
   denominator is kept, so that pixel's histogram lacks the lost events and
   only its overrun flag and error record show it. The whole pixel-shot rule
-  of the router does not cover this loss.
+  of the router does not cover this loss. No test overruns the small build.
+  Its two ports send at most one event a cycle into one bank, and two probes
+  outside the test lists lost no event: the load above on pixels 0 and 16,
+  and about 120 events a pixel-shot on the same two pixels placed in one
+  sub-bank with 8 ns coarse bins.
 - A 1,024-shot measurement point holds about 3 GB in the simulator, so
   ``make measure`` with five points side by side beside other jobs ran out
   of the machine's 23 GB once (the process was stopped by the system, the
