@@ -42,14 +42,18 @@ target that measured it.
    * - Test plan cover points
      - 148 of 152 bins hit
      - ``make coverage``, every bin of an array, automatic set or cross
-       counted on its own. Not hit: the link overrun class and the overrun
-       flag of a pixel record (overrun cannot happen inside the load that the
-       router section states, see the weaknesses), the truncated flag of a
+       counted on its own. Not hit in that run: the link overrun class and
+       the overrun flag of a pixel record (no test then loaded the ports
+       beyond the router section's load), the truncated flag of a
        pixel record (a commit refuses more windows than a record holds
        echoes, so at most ``NUM_ECHOES`` echoes are found), and the cross of
        8 ns coarse bins with 62.5 ps fine bins (refused by the fine span
        rule). Verilator ignores ``binsof``, so the unreachable cross bin
        cannot be excluded. Lines (99.3%) and branches (98.8%) meet 90%.
+       ``top_port_overrun``, added after that run, hits both overrun bins
+       (5,675 samples of the overrun class and 16 records with the flag in
+       a Verilator coverage model of that test alone). ``make coverage`` was
+       not rerun, so the figure is that of the earlier run.
    * - Layout of the whole block
      - by unit only
      - ``make pnr``. The top-level glue of ``mlh_top`` (677 cells in the
