@@ -45,7 +45,8 @@ below.
                                                         completed APB transfer after the last reset
    Overrun monitor          ``mlh_tb_overrun_monitor``  bound into the router, records every port
                                                         overrun pulse with its port, half and the cycle
-                                                        of the lost event
+                                                        of the lost event, and every rise of a per-half
+                                                        overrun flag
    =======================  ==========================  ==================================================
 
 Photon draws use a xorshift generator of their own with a fixed seed, so a
@@ -156,7 +157,10 @@ denominator is kept, and the port's overrun statistic, the pixel's overrun
 flag in the half of the event, the first-overrun error record of each port
 and half, and the interrupt follow. A monitor record that matches no event
 admitted by the model, or whose half is not that of the event's shot, is a
-mismatch. With no overrun seen, as in every test inside the sensor contract,
+mismatch. The pixel record shows the overrun flags of both halves combined,
+so the rises of the router's per-half flags are compared too: each must
+name a pixel that lost an event in that pass, and each such pixel must have
+one. With no overrun seen, as in every test inside the sensor contract,
 the overrun statistics, flags and interrupt are compared against zero.
 ``top_cover_port_bursts`` runs the 1 MHz worst load with a burst in every
 shot on every port in turn and checks that nothing is lost, and

@@ -459,6 +459,15 @@ package mlh_model_pkg;
 
   pin_overrun_t overrun_pins[$];
 
+  // rises of the router's per-half overrun flags, with their cycle
+  typedef struct {
+    longint cycle;
+    int     half;
+    int     pixel;
+  } pin_overrun_flag_t;
+
+  pin_overrun_flag_t overrun_flag_pins[$];
+
   typedef struct {
     longint cycle;
     int     port;
@@ -1267,6 +1276,49 @@ package mlh_model_pkg;
       return 1'b1;
     endfunction
 
+    // Each rise of a flag belongs to the latest pass start of its half. The
+    // flags set by the model and those that rose must name the same pixels
+    // in the same pass.
+    function void overrun_flags_check();
+      bit seen[int];
+      foreach (overrun_flag_pins[i]) begin
+        int row;
+        int h;
+        h   = overrun_flag_pins[i].half;
+        row = -1;
+        foreach (rows[r])
+        if (rows[r].pass_start[h] >= 0 && rows[r].pass_start[h] < overrun_flag_pins[i].cycle)
+          row = r;
+        if (row < 0) begin
+          overrun_misses.push_back($sformatf(
+                                   "pixel %0d overrun flag rose in half %0d before any pass, cycle %0d",
+                                   overrun_flag_pins[i].pixel,
+                                   h,
+                                   overrun_flag_pins[i].cycle
+                                   ));
+          continue;
+        end
+        seen[(row*2+h)*128+overrun_flag_pins[i].pixel] = 1'b1;
+        if (!rows[row].overrun[h][overrun_flag_pins[i].pixel])
+          overrun_misses.push_back($sformatf(
+                                   "row %0d pixel %0d overrun flag rose in half %0d, no event of it lost",
+                                   row,
+                                   overrun_flag_pins[i].pixel,
+                                   h
+                                   ));
+      end
+      foreach (rows[r])
+      for (int h = 0; h < 2; h++)
+      for (int p = 0; p < num_pixels; p++)
+      if (rows[r].overrun[h][p] && !seen.exists((r*2+h)*128+p))
+        overrun_misses.push_back($sformatf(
+                                 "row %0d pixel %0d lost an event in half %0d, its flag did not rise",
+                                 r,
+                                 p,
+                                 h
+                                 ));
+    endfunction
+
     // one error event a port and half, sent one a cycle, lowest port and half first
     function void overrun_end();
       longint now;
@@ -1282,6 +1334,8 @@ package mlh_model_pkg;
                                    overrun_pins[i].cycle
                                    ));
       end
+      overrun_flags_check();
+
       overrun_candidates.sort() with (item.cycle);
       next = 0;
       now  = 0;

@@ -130,14 +130,16 @@ module tb_env_model;
   // Port overrun taken from monitor records
   // ---------------------------------------------------------------------------
   // The first event of pixel 3 reaches the router four cycles after its lower
-  // half (cycle 121), so a record at cycle 125 on port 0 names it. The record
-  // on port 1 names no event.
+  // half (cycle 121), so a record at cycle 125 on port 0 names it, and its
+  // coarse flag rises in the next cycle. The record on port 1 names no event.
   task automatic check_overrun();
     mlh_err_rec found[$];
     overrun_pins.push_back('{125, 0, 0, 1'b1});
     overrun_pins.push_back('{5000, 1, 0, 1'b1});
+    overrun_flag_pins.push_back('{126, 0, 3});
     model.run(log);
     overrun_pins.delete();
+    overrun_flag_pins.delete();
 
     check(model.rows[0].hist[3][7] == 0 && model.stats[STAT_BINNED] == 1,
           "event lost to overrun still binned");

@@ -37,8 +37,9 @@ task automatic test_overrun();
   // load of the probe
   sent_shots = 0;
   foreach (u_sensor.sent[i]) sent_shots += (u_sensor.sent[i].pixel == 0);
-  $display("%s: %0.1f events a pixel-shot on the bank 0 pixels, %0d overruns seen",
-           test_name, real'(sent_shots) / real'(u_laser.shots.size()), overrun_pins.size());
+  $display("%s: %0.1f events a pixel-shot on the bank 0 pixels, %0d overruns, %0d flag rises",
+           test_name, real'(sent_shots) / real'(u_laser.shots.size()), overrun_pins.size(),
+           overrun_flag_pins.size());
 
   // losses by port and half, against the statistic
   foreach (lost[p, h]) lost[p][h] = 0;
