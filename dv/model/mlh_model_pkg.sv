@@ -1225,11 +1225,11 @@ package mlh_model_pkg;
     // matched to the model's events by port and router cycle. Every other
     // outcome of a lost event (statistic, flag, error record, interrupt and
     // the missing histogram count) is predicted here.
-    int     overrun_index     [longint];
-    bit     overrun_matched   [longint];
-    bit     overrun_first     [int];
+    int             overrun_index     [longint];
+    bit             overrun_matched   [longint];
+    bit             overrun_first     [int];
     overrun_first_t overrun_candidates[$];
-    string  overrun_misses    [$];
+    string          overrun_misses    [$];
 
     function void overrun_begin();
       overrun_index.delete();

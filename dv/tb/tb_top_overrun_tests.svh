@@ -12,9 +12,9 @@
 // overrun alone.
 task automatic test_overrun();
   int rows;
-  int lost      [NUM_PORTS] [2];
-  int flagged   [int];
-  int sent_shots;
+  int lost         [NUM_PORTS] [2];
+  int flagged      [int];
+  int pixel_events;
 
   test_name = "top_port_overrun";
   rows      = 2;
@@ -34,11 +34,11 @@ task automatic test_overrun();
   apply_reset(8);
   run_rows(rows);
 
-  // load of the probe
-  sent_shots = 0;
-  foreach (u_sensor.sent[i]) sent_shots += (u_sensor.sent[i].pixel == 0);
+  // load on pixel 0
+  pixel_events = 0;
+  foreach (u_sensor.sent[i]) pixel_events += (u_sensor.sent[i].pixel == 0);
   $display("%s: %0.1f events a pixel-shot on the bank 0 pixels, %0d overruns, %0d flag rises",
-           test_name, real'(sent_shots) / real'(u_laser.shots.size()), overrun_pins.size(),
+           test_name, real'(pixel_events) / real'(u_laser.shots.size()), overrun_pins.size(),
            overrun_flag_pins.size());
 
   // losses by port and half, against the statistic
