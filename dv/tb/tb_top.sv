@@ -658,6 +658,7 @@ module tb_top;
     board.field(-1, -1, "COMMIT_RULES", model.regs.commit_rules, commit_rules_seen);
 
     // APB answers
+    foreach (model.overrun_misses[i]) board.miss(-1, -1, model.overrun_misses[i], 0, 1);
     foreach (model.regs.slverr_notes[i]) begin
       board.mismatches++;
       $error("%s", model.regs.slverr_notes[i]);
@@ -1128,7 +1129,6 @@ module tb_top;
   // Random rows
   // ===========================================================================
   mlh_tb_rng rand_rng;
-  int        rand_seed = 0;
   int        draw_seed = 0;
 
   function automatic int pick(int lo, int hi);
@@ -1303,7 +1303,7 @@ module tb_top;
     u_watchdog.limit = u_watchdog.cycle + watch;
     start_run(count);
     fork
-      if (faults) random_faults(pick(2, 6), rand_seed % 3 == 0);
+      if (faults) random_faults(pick(2, 6), draw_seed % 3 == 0);
       begin
         // the commit waits for a few shots of the first row, so it lands
         // in mid-row, away from the row start
@@ -1318,6 +1318,7 @@ module tb_top;
   endtask
 
   `include "dv/tb/tb_top_cover_tests.svh"
+  `include "dv/tb/tb_top_overrun_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -2324,6 +2325,7 @@ module tb_top;
       "cover_bursts":  cover_port_bursts();
       "cover_dma":     cover_dma_same_slot();
       "cover_rows":    cover_row_ends();
+      "overrun":       test_overrun();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
