@@ -311,7 +311,11 @@ def summarize(results, path):
             for line in handle:
                 match = MEASURE.match(line)
                 if match:
-                    rows.append((tag, *match.groups()))
+                    figure = match.groups()
+                    # one row's share is judged only in the pooled line below
+                    if '_accuracy_row' in figure[0]:
+                        figure = (*figure[:4], 'pooled')
+                    rows.append((tag, *figure))
                 match = COMPARED.match(line)
                 if match:
                     entry = totals.setdefault(match.group(1), [0, 0, set()])
