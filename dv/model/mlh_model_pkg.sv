@@ -448,6 +448,53 @@ package mlh_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Admission decisions seen at the router
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint cycle;
+    int     port;
+    int     pixel;
+    int     tag;
+    bit     first;
+    int     parity;
+    int     level;
+    int     threshold;
+    bit     dropped;
+    bit     overrun;
+  } admit_rec_t;
+
+  localparam int ADMIT_BANKS = 8;
+
+  class mlh_admit_log;
+    admit_rec_t recs        [$];
+    int         index       [longint];
+    string      level_faults[$];
+    longint     takes       [ADMIT_BANKS];
+    longint     pops        [ADMIT_BANKS];
+    int         max_level   [ADMIT_BANKS];
+
+    function void clear();
+      recs.delete();
+      index.delete();
+      level_faults.delete();
+      foreach (takes[b]) begin
+        takes[b]     = 0;
+        pops[b]      = 0;
+        max_level[b] = 0;
+      end
+    endfunction
+
+    function void add(admit_rec_t r);
+      index[r.cycle*16+r.port] = recs.size();
+      recs.push_back(r);
+    endfunction
+
+    function int at(longint cycle, int port);
+      return index.exists(cycle * 16 + port) ? index[cycle*16+port] : -1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Error record
   // ---------------------------------------------------------------------------
   class mlh_err_rec;
@@ -1418,6 +1465,7 @@ package mlh_model_pkg;
       end
 
       // events through time correction and admission to the banks
+      admit_start();
       foreach (ev[i]) begin
         longint         look;
         longint         at_router;
@@ -1429,6 +1477,7 @@ package mlh_model_pkg;
         logic    [31:0] w;
         int             ctime;
         bit             first;
+        int             seen;
         w     = ev[i].word;
         pixel = int'(w[31:25]);
         first = w[0];
@@ -1445,8 +1494,10 @@ package mlh_model_pkg;
         end
         at_router = look + ROUTER_DELAY;
         row       = rows[s.row];
+        seen      = admit_seen(ev[i].port, at_router, pixel, int'(w[3:1]), first);
         if (at_router > s.last_live()) begin
           stats[STAT_ORPHANS]++;
+          admit_outcome(seen, 1'b1);
           continue;
         end
         key = k * 128 + pixel;
@@ -1461,26 +1512,35 @@ package mlh_model_pkg;
             if (!first) begin
               state[key] = 3;
               stats[STAT_ORPHANS]++;
+              admit_outcome(seen, 1'b1);
               continue;
             end
-            if (row.cfg.queue_threshold == 0) begin
+            if (admit_refused(seen, row)) begin
               state[key] = 2;
+              admit_outcome(seen, 1'b1);
               continue;
             end
             state[key] = 1;
           end
           1: ;
-          2: continue;
+          2: begin
+            admit_outcome(seen, 1'b1);
+            continue;
+          end
           default: begin
             stats[STAT_ORPHANS]++;
+            admit_outcome(seen, 1'b1);
             continue;
           end
         endcase
+        admit_outcome(seen, 1'b0);
 
         // bin mapping
         ctime = int'(w[24:10]) - s.dither - s.ref_time;
         bin(row, s.pass, pixel, ctime - row.cfg.cal[pixel], int'(w[9:4]));
       end
+
+      admit_finish();
 
       // discards at retire of each valid shot
       foreach (shots[k]) begin
@@ -1508,6 +1568,106 @@ package mlh_model_pkg;
         pass_at(pulses[i].cycle + DOWN_DELAY, row, pass);
         if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
       end
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Admission from the decisions seen at the router
+    // --------------------------------------------------------------------------
+    // Without a log the model refuses at threshold 0 and admits otherwise.
+    // With one, each first event of an idle pixel-shot takes the decision
+    // seen, which is checked against the threshold rule at the level seen.
+    mlh_admit_log admissions;
+    bit           admit_used   [];
+    int           admit_decided[$];
+    int           admit_shifted;
+    string        admit_faults [$];
+
+    function void admit_fault(string s);
+      admit_faults.push_back(s);
+    endfunction
+
+    function void admit_start();
+      admit_decided.delete();
+      admit_faults.delete();
+      admit_shifted = 0;
+      if (admissions == null) return;
+      admit_used = new[admissions.recs.size()];
+      foreach (admissions.level_faults[i]) admit_fault(admissions.level_faults[i]);
+    endfunction
+
+    // record of an event at the router, at its nominal cycle or within MARGIN
+    function int admit_seen(int port, longint cycle, int pixel, int tag, bit first);
+      if (admissions == null) return -1;
+      for (int d = 0; d <= MARGIN; d++)
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        int         k;
+        admit_rec_t a;
+        if (d == 0 && sign < 0) continue;
+        k = admissions.at(cycle + sign * d, port);
+        if (k < 0 || admit_used[k]) continue;
+        a = admissions.recs[k];
+        if (a.pixel != pixel || a.tag != tag || a.first != first) continue;
+        admit_used[k] = 1'b1;
+        if (d != 0) admit_shifted++;
+        return k;
+      end
+      admit_fault($sformatf("port %0d pixel %0d tag %0d first %0d due at the router in cycle %0d, not seen",
+                            port, pixel, tag, first, cycle));
+      return -1;
+    endfunction
+
+    function bit admit_refused(int k, mlh_row row);
+      admit_rec_t a;
+      if (admissions == null || k < 0) return row.cfg.queue_threshold == 0;
+      a = admissions.recs[k];
+      admit_decided.push_back(k);
+      if (a.threshold != row.cfg.queue_threshold)
+        admit_fault($sformatf(
+                    "cycle %0d port %0d pixel %0d: threshold %0d at the router, row %0d has %0d",
+                    a.cycle, a.port, a.pixel, a.threshold, row.number, row.cfg.queue_threshold));
+      if (a.dropped != (a.level >= row.cfg.queue_threshold))
+        admit_fault($sformatf(
+                    "cycle %0d port %0d pixel %0d tag %0d row %0d: level %0d, threshold %0d, %s expected, %s seen",
+                    a.cycle, a.port, a.pixel, a.tag, row.number, a.level, row.cfg.queue_threshold,
+                    (a.level >= row.cfg.queue_threshold) ? "refused" : "admitted",
+                    a.dropped ? "refused" : "admitted"));
+      return a.dropped;
+    endfunction
+
+    // every event at the router, delivered or dropped as the model has it
+    function void admit_outcome(int k, bit dropped);
+      admit_rec_t a;
+      if (admissions == null || k < 0) return;
+      a = admissions.recs[k];
+      if (a.dropped != dropped)
+        admit_fault($sformatf("cycle %0d port %0d pixel %0d tag %0d first %0d: %s expected, %s seen",
+                              a.cycle, a.port, a.pixel, a.tag, a.first,
+                              dropped ? "dropped" : "delivered", a.dropped ? "dropped" : "delivered"));
+    endfunction
+
+    // decisions with no event of the model, and delivered events by bank
+    function void admit_finish();
+      longint delivered[ADMIT_BANKS];
+      int     extra;
+      if (admissions == null) return;
+      if (admit_shifted > 0)
+        note($sformatf("%0d events seen at the router off their nominal cycle", admit_shifted));
+      extra = 0;
+      foreach (delivered[b]) delivered[b] = 0;
+      foreach (admit_used[k]) begin
+        admit_rec_t a;
+        a = admissions.recs[k];
+        if (!a.dropped && !a.overrun) delivered[a.pixel%ADMIT_BANKS]++;
+        if (admit_used[k]) continue;
+        extra++;
+        if (extra <= 5)
+          admit_fault($sformatf("cycle %0d port %0d pixel %0d tag %0d seen at the router, no such event",
+                                a.cycle, a.port, a.pixel, a.tag));
+      end
+      for (int b = 0; b < ADMIT_BANKS; b++)
+      if (delivered[b] != admissions.takes[b] || delivered[b] != admissions.pops[b])
+        admit_fault($sformatf("bank %0d: %0d events delivered, %0d taken by its queue, %0d left it",
+                              b, delivered[b], admissions.takes[b], admissions.pops[b]));
     endfunction
 
     // coarse events go straight to the histogram, fine ones wait for the zoom

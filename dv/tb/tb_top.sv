@@ -1318,6 +1318,7 @@ module tb_top;
   endtask
 
   `include "dv/tb/tb_top_cover_tests.svh"
+  `include "dv/tb/tb_top_admit_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -2324,6 +2325,7 @@ module tb_top;
       "cover_bursts":  cover_port_bursts();
       "cover_dma":     cover_dma_same_slot();
       "cover_rows":    cover_row_ends();
+      "admit":         admit_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 

@@ -4,3 +4,4 @@
 -f rtl/mlh_sim.f
 -f dv/tb/env.f
 dv/tb/mlh_tb_cover.sv
+dv/tb/mlh_tb_admit_monitor.sv
