@@ -49,7 +49,9 @@ The faults of the first review are given in the table below.
      - All per-pixel pass state is kept per half.
      - ``rt_two_pass``, ``bm_edges``, ``acc_saturate``, ``acc_random``,
        ``top_dr02_halves``, ``top_dr02_discards`` (threshold discards in
-       both rows under the full scoreboard), the random rows
+       both rows under the full scoreboard), ``top_admit_dr02_large`` and
+       ``top_admit_dr02_small`` (refusals at a mid threshold in C(r+1)
+       during R(r), discard counts of both halves compared), the random rows
    * - DR-3
      - high
      - Two maxima of one broad return were both kept, so the ambient went

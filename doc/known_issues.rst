@@ -73,9 +73,14 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
-- The model predicts admission only at queue thresholds of 0 (refuse every
-  pixel-shot) and 48 or more (admit every one). Thresholds between depend on
-  bank queue levels, and no top-level test uses them.
+- Admission at queue thresholds of 1 to 47 is predicted only in the
+  ``top_admit_*`` tests, from the decisions that the admission monitor sees
+  at the router's admission stages. The other top-level tests have no
+  monitor attached, and the model then refuses every pixel-shot at 0 and
+  admits every one at other thresholds. The level that each decision is
+  checked against is taken at the admission stage's input, and only its
+  consistency with the bank queue heads, the heads taken and the events
+  delivered is checked, not the cycle in which each take enters it.
 - Port FIFO overrun is predicted as none and compared against zero, since
   the router section states that it cannot happen inside the sensor
   contract.
@@ -151,6 +156,11 @@ The weaknesses below were found by tests, probes or reasoning.
   and whose live counts clamp reports that maximum, marked only by its
   saturated and live-clamp flags (``top_meas_b128_w0_p450_s1024``, pixel
   17).
+- The bank queues of the small build rarely hold more than two or three
+  events, because two ports bring at most one event a cycle to a bank,
+  which takes about one a cycle. Its admission tests refuse pixel-shots only
+  at thresholds of 1 to 4, so the small build's decisions at higher
+  thresholds are all admissions.
 - The port FIFOs are protected from overrun only inside the load that the
   router section states. A probe outside the test lists sent about 51 events
   a shot at one return time on eight pixels of bank 0, one on each port, all

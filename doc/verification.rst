@@ -43,6 +43,10 @@ below.
    Watchdog                 ``mlh_tb_watchdog``         ends a run with an error past its cycle limit
    Pin log                  ``mlh_tb_pin_log``          records every event half, strobe, fire and
                                                         completed APB transfer after the last reset
+   Admission monitor        ``mlh_tb_admit_monitor``    records every event at the router's admission
+                                                        stages with the level of its bank queue, the
+                                                        threshold and its outcome, and checks the
+                                                        levels against the bank queue heads
    =======================  ==========================  ==================================================
 
 Photon draws use a xorshift generator of their own with a fixed seed, so a
@@ -113,8 +117,10 @@ are listed below in the order in which they run.
    Shot table              strobes matched to waiting shots, stray strobes, invalid shots by
                            timeout, early event or reference limit, with their reason
    Time correction         late, invalid and forwarded events, corrected time
-   Admission               pixel-shot states, orphans, refusals at threshold 0, port-down
-                           marking, discards at retire, down shots, link flags, denominators
+   Admission               pixel-shot states, orphans, refusals from the decisions seen by
+                           the admission monitor (at threshold 0 only, where no monitor is
+                           attached), port-down marking, discards at retire, down shots,
+                           link flags, denominators
    Bin mapping             calibration, coarse bins, fine windows from the lane model's zoom
                            placement, out-of-window totals, 12-bit saturation, ToT sums
    Lanes                   the lane model: pile-up, filter, candidates, ambient, threshold,
@@ -135,10 +141,34 @@ marking, and three cycles from a row start to its first fire. It prints a
 note for every shot span, commit or error record whose outcome lies within
 four cycles of such an edge. No test in the list has printed one.
 
-Two parts of the event path are predicted only at the ends of their range.
-The admission threshold is predicted for 0, which refuses every pixel-shot,
-and for 48 and above, which the router section states refuses none inside the
-sensor contract. The random rows draw from these. Port overrun cannot happen
+Which pixel-shots are refused depends on bank queue levels, which the
+specification leaves to timing. The admission tests (``top_admit_*``)
+therefore attach the admission monitor, which taps the ports of every
+admission stage (``mlh_admit``) inside the router. For each event presented
+it records the port, pixel, tag, first flag, the threshold of the event's
+row parity, the level of the target bank queue in that cycle, and whether
+the port's in-flight decrement bits pulsed in the next cycle (dropped, or
+lost to overrun). The model matches each event that it sends to the router
+with the record of that port at its nominal cycle, or within four cycles of
+it. For the first event of an idle pixel-shot it takes the decision seen and
+checks it against the rule of the router section: refused exactly when the
+level is at or above the ``queue_threshold`` of the row's active set, and
+that threshold equals the one the stage was given. Every other event is
+checked as delivered or dropped from the model's own pixel-shot state. The
+rest of the prediction follows from the decisions, so the dump of each pass
+is compared with the histograms of the admitted pixel-shots only, and the
+denominators, records, statistics, error records and trailers with their
+discards.
+
+The monitor also checks the levels it uses against what the router shows at
+its ports. In every cycle each bank's level is the same at every port, is
+zero exactly when ``o_bq_valid`` of that bank is low, and from one cycle to
+the next falls by at most the head taken and rises by at most
+``NUM_PORTS``. Over a test the rises of each bank, the events delivered to it
+and the heads taken from it must be equal. Without the monitor, as in every
+other top-level test, the model refuses every pixel-shot at threshold 0 and
+admits every one at other thresholds, which holds for thresholds of 48 and
+above inside the sensor contract. Port overrun cannot happen
 inside the sensor contract under the load that the router's queue sizing
 covers, the throughput load with one 64-event burst at a time, so the model
 predicts none and the overrun statistics, flags and interrupt are compared
@@ -314,6 +344,18 @@ review row they cover.
                                  SPADS and interpolation at both ends, thresholds 0 and 63,
                                  64 coarse shots, with a parity fault, a port down, SLVERR and
                                  a missing strobe in the run
+   ``top_admit_burst_large``     two rows at threshold 20, returns of about 6 events on the two   admission at
+                                 pixels of bank 3 on every port, the second of each port 400      mid
+                                 steps later and each port 20 steps after the previous one,       thresholds
+                                 stream stalled 25%, both dumps on
+   ``top_admit_burst_small``     the same in the small build at threshold 2                       small build
+   ``top_admit_shadow_large``    three rows, threshold 40 in row 0, a commit after 8 shots sets   shadow update
+                                 8, which rows 1 and 2 take                                       mid-row
+   ``top_admit_shadow_small``    the same in the small build, thresholds 1 and 4                  small build
+   ``top_admit_dr02_large``      three rows at threshold 12 with returns on bank 0 and heavy      DR-2
+                                 ambient; the discard counts of both halves at each fine pass
+                                 start, and a refusal in C(r+1) during R(r) required
+   ``top_admit_dr02_small``      the same in the small build at threshold 2                       DR-2
    ``top_meas_*``                400 kHz, 8 events a pixel-shot on average, 64-event bursts,      throughput,
                                  stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
                                  of 8 ns, with 16 and 1,024 shots                                 accuracy,
@@ -372,12 +414,26 @@ in mid-row of the first, and then the checks below.
                                 a shadow write during a commit check, a commit that breaks a rule
    ===========================  ===================================================================
 
+The admission rows (``top_admit_rand_large_1`` to ``_4`` and
+``top_admit_rand_small_5`` to ``_8``) draw two legal row sets in the same
+way, with the thresholds drawn as follows: one set in four from 0 to 63, one
+in four from 1 to 47, and otherwise from 1 to 24 (1 to 4 in the small build,
+whose bank queues rarely hold more than a few events). The first set dumps
+its coarse pass and the second its fine pass. The scene of the random rows
+gets returns on the two pixels of one random bank on every port, with a
+random gap, port offset and start, of about 6 events (3 where a threshold is
+40 or more, to keep the queue short of full), and on one seed in two a
+64-event burst on another pixel of that bank. The stream is stalled 10 to 50%
+of cycles and the AXI ready 50 to 100%, and the second set is committed in
+mid-row of the first. They inject no link or strobe faults.
+
 Cover points
 ------------
 
 Every pixel record of every top-level test is sampled into ``record_cg``, and
 every scored row into ``row_cg``, with the row set it ran and the conditions
-the model saw. Both are listed below. No coverage goal is checked yet.
+the model saw. Every admission decision of the admission tests is sampled
+into ``admit_cg``. The groups are listed below. No coverage goal is checked yet.
 
 .. table:: Cover points
 
@@ -397,6 +453,9 @@ the model saw. Both are listed below. No coverage goal is checked yet.
    ``cp_taps``            template taps, 1 to 8
    ``cp_spads``           fine SPADS, 1 to 16
    ``cp_threshold``       queue threshold 0, or 48 to 63
+   ``admit_cg``           each decision of the admission tests: threshold 0, 1 to 15,
+                          16 to 47 and 48 to 63, crossed with refused or admitted, and
+                          the level seen, 0, 1 to 15, 16 to 47 and 48 to 96
    ``cp_parabola``        centroid or parabola
    ``cp_shots``           valid coarse shots, under 32, 32 to 1,023, 1,024
    ``cp_link_fault``,     a parity or slip fault, a port down, a DMA error response, an
@@ -439,8 +498,8 @@ Not predicted
 
 The items below are not predicted, or are predicted only in part.
 
-* Admission at queue thresholds 1 to 47, which depends on bank queue levels.
-  No test uses them.
+* Admission at queue thresholds 1 to 47 without the admission monitor. Only
+  the ``top_admit_*`` tests use these thresholds.
 * Which of a group of zero-denominator records a full error queue keeps, and
   their order inside a packet (their number and content are compared).
 * Error events that a source loses before the queues (an invalid shot whose
