@@ -416,9 +416,11 @@ in mid-row of the first, and then the checks below.
 
 The admission rows (``top_admit_rand_large_1`` to ``_4`` and
 ``top_admit_rand_small_5`` to ``_8``) draw two legal row sets in the same
-way, with the thresholds drawn as follows: one set in four from 0 to 63, one
-in four from 1 to 47, and otherwise from 1 to 24 (1 to 4 in the small build,
-whose bank queues rarely hold more than a few events). The first set dumps
+way, except the threshold. Seed ``s`` takes for its two sets the bands
+``(2s) mod 5`` and ``(2s + 1) mod 5`` of the list 0, 1 to 15, 16 to 47, 48
+to 63 and any value from 0 to 63, so the four seeds of each build draw from
+every band. In the small build the second band is 1 to 4 and the third 5 to
+47, because its bank queues rarely hold more than a few events. The first set dumps
 its coarse pass and the second its fine pass. The scene of the random rows
 gets returns on the two pixels of one random bank on every port, with a
 random gap, port offset and start, of about 6 events (3 where a threshold is

@@ -272,8 +272,8 @@ task automatic admit_random();
   u_monitor.check_contract = 1'b0;
   cfg  = draw_cfg();
   next = draw_cfg();
-  cfg.queue_threshold  = admit_draw_threshold();
-  next.queue_threshold = admit_draw_threshold();
+  cfg.queue_threshold  = admit_draw_threshold(0);
+  next.queue_threshold = admit_draw_threshold(1);
   cfg.dump_coarse      = 1'b1;
   next.dump_fine       = 1'b1;
   random_scene(cfg, next);
@@ -303,13 +303,17 @@ task automatic admit_random();
   admit_score(1'b0);
 endtask
 
-// small thresholds more often, since one bank queue of the small build
-// rarely holds more than a few events
-function automatic int admit_draw_threshold();
-  case (pick(0, 3))
-    0:       return pick(0, 63);
-    1:       return pick(1, 47);
-    default: return pick(1, `ifdef MLH_SMALL 4 `else 24 `endif);
+// Each seed and row takes its threshold from one band in turn, so that the
+// seeds of a build between them cover 0, low, middle, high and any value.
+// The small build's low band is 1 to 4, because its bank queues rarely hold
+// more than a few events.
+function automatic int admit_draw_threshold(int row);
+  case ((2 * draw_seed + row) % 5)
+    0:       return 0;
+    1:       return pick(1, `ifdef MLH_SMALL 4 `else 15 `endif);
+    2:       return pick(`ifdef MLH_SMALL 5 `else 16 `endif, 47);
+    3:       return pick(48, 63);
+    default: return pick(0, 63);
   endcase
 endfunction
 
