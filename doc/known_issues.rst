@@ -78,9 +78,11 @@ The parts below are not built, or not predicted by the transaction model.
   at the router's admission stages. The other top-level tests have no
   monitor attached, and the model then refuses every pixel-shot at 0 and
   admits every one at other thresholds. The level that each decision is
-  checked against is taken at the admission stage's input, and only its
-  consistency with the bank queue heads, the heads taken and the events
-  delivered is checked, not the cycle in which each take enters it.
+  checked against is taken at the admission stage's input. It is not
+  compared with an independent count of the events in the queue. It is
+  checked to be zero exactly when the queue shows no head, to move from one
+  cycle to the next by no more than the head taken and one event a port,
+  and to add up over a test to the events delivered to the bank.
 - Port FIFO overrun is predicted as none and compared against zero, since
   the router section states that it cannot happen inside the sensor
   contract.
