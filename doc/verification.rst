@@ -456,8 +456,8 @@ into ``admit_cg``. The groups are listed below. No coverage goal is checked yet.
    ``cp_spads``           fine SPADS, 1 to 16
    ``cp_threshold``       queue threshold 0, or 48 to 63
    ``admit_cg``           each decision of the admission tests: threshold 0, 1 to 15,
-                          16 to 47 and 48 to 63, crossed with refused or admitted, and
-                          the level seen, 0, 1 to 15, 16 to 47 and 48 to 96
+                          16 to 47 and 48 to 63, the level seen, 0, 1 to 15, 16 to 47
+                          and 48 to 96, and refused or admitted at a threshold of 1 to 47
    ``cp_parabola``        centroid or parabola
    ``cp_shots``           valid coarse shots, under 32, 32 to 1,023, 1,024
    ``cp_link_fault``,     a parity or slip fault, a port down, a DMA error response, an

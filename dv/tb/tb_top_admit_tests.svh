@@ -47,8 +47,7 @@ covergroup admit_cg with function sample (int threshold, int level, bit refused)
   cp_level: coverpoint level iff (threshold >= 0) {
     bins empty = {0}; bins low = {[1 : 15]}; bins mid = {[16 : 47]}; bins high = {[48 : 96]};
   }
-  cp_refused: coverpoint refused iff (threshold >= 0);
-  x_threshold_refused: cross cp_threshold, cp_refused;
+  cp_refused_mid: coverpoint refused iff (threshold >= 1 && threshold <= 47);
 endgroup
 
 admit_cg admit_cover = new();
