@@ -25,6 +25,7 @@ module mlh_tb_admit_monitor
   timeunit 1ns; timeprecision 1ps;
 
   mlh_admit_log log = new();
+  bit           enable = 1'b0;
 
   // events presented in the previous cycle, resolved by the decrements
   bit         pending    [NUM_PORTS];
@@ -43,7 +44,7 @@ module mlh_tb_admit_monitor
       log.clear();
       pending   = '{default: 1'b0};
       have_last = 1'b0;
-    end else begin
+    end else if (enable) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (pending[port]) begin
           pending_rec[port].dropped = i_inflight_dec[port];

@@ -198,7 +198,8 @@ endfunction
 // Tests
 // ===========================================================================
 task automatic admit_start();
-  model.admissions = u_admit_monitor.log;
+  model.admissions        = u_admit_monitor.log;
+  u_admit_monitor.enable = 1'b1;
   u_sink.stall_percent = 25;
 endtask
 
