@@ -8,9 +8,9 @@
 // ===========================================================================
 localparam int ADMIT_LEVEL_W = 7;
 
-logic             [NUM_PORTS-1:0]                     admit_valid;
-mlh_pkg::cevent_t [NUM_PORTS-1:0]                     admit_events;
-logic             [NUM_PORTS-1:0][1:0][          5:0] admit_threshold;
+logic             [NUM_PORTS-1:0]                         admit_valid;
+mlh_pkg::cevent_t [NUM_PORTS-1:0]                         admit_events;
+logic             [NUM_PORTS-1:0][1:0][              5:0] admit_threshold;
 logic             [NUM_PORTS-1:0][7:0][ADMIT_LEVEL_W-1:0] admit_level;
 
 for (genvar port = 0; port < NUM_PORTS; port++) begin : g_admit_tap
@@ -100,9 +100,9 @@ endfunction
 
 function automatic void admit_quick(int threshold);
   quick_cfg(128, 0, 16);
-  cfg.queue_threshold = threshold;
-  cfg.shot_period     = cfg.retire_time;
-  expect_clean        = 1'b0;
+  cfg.queue_threshold      = threshold;
+  cfg.shot_period          = cfg.retire_time;
+  expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
 endfunction
 
@@ -198,9 +198,9 @@ endfunction
 // Tests
 // ===========================================================================
 task automatic admit_start();
-  model.admissions        = u_admit_monitor.log;
+  model.admissions       = u_admit_monitor.log;
   u_admit_monitor.enable = 1'b1;
-  u_sink.stall_percent = 25;
+  u_sink.stall_percent   = 25;
 endtask
 
 // two rows, returns on the pixels of bank 3, stream stalled
