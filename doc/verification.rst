@@ -352,6 +352,10 @@ review row they cover.
    ``top_admit_shadow_large``    three rows, threshold 40 in row 0, a commit after 8 shots sets   shadow update
                                  8, which rows 1 and 2 take                                       mid-row
    ``top_admit_shadow_small``    the same in the small build, thresholds 1 and 4                  small build
+   ``top_admit_high_large``      one row at threshold 48, returns of about 11 events on the       refusal at 48
+                                 first bank 6 pixel of every port at once and of 2 on the second
+                                 500 steps later, so that the level passes 48 while the second
+                                 ones open
    ``top_admit_dr02_large``      three rows at threshold 12 with returns on bank 0 and heavy      DR-2
                                  ambient; the discard counts of both halves at each fine pass
                                  start, and a refusal in C(r+1) during R(r) required

@@ -85,13 +85,15 @@ end
 // Strong returns on the pixels of one bank, two on every port, the second
 // of each port later than the first so that it opens while the queue holds
 // the first ones. Ports are offset by a few cycles from each other.
-function automatic void admit_bank_returns(int bank, int start, int gap, int skew, real signal);
+function automatic void admit_bank_returns(int bank, int start, int gap, int skew, real signal,
+                                           real second_signal = -1.0);
   for (int p = bank; p < NUM_PIXELS; p += 8) begin
     int port;
     int second;
     port   = p / TB_PIX_PER_PORT;
     second = (p % TB_PIX_PER_PORT) >= 8;
-    u_sensor.scene.add_target(p, real'(start + port * skew + second * gap), signal);
+    u_sensor.scene.add_target(p, real'(start + port * skew + second * gap),
+                              (second && second_signal >= 0.0) ? second_signal : signal);
   end
   u_sensor.scene.spads       = 16;
   u_sensor.scene.dead_steps  = 24;
@@ -111,6 +113,7 @@ endfunction
 // ===========================================================================
 int admit_refused_mid;
 int admit_admitted_mid;
+int admit_refused_high;
 
 // decisions against the rule and their cover, after check_rows
 function automatic void admit_score(bit need_mix);
@@ -124,6 +127,7 @@ function automatic void admit_score(bit need_mix);
   max_level          = 0;
   admit_refused_mid  = 0;
   admit_admitted_mid = 0;
+  admit_refused_high = 0;
   foreach (model.admit_faults[i]) begin
     board.mismatches++;
     if (shown++ < 20) $error("admission: %s", model.admit_faults[i]);
@@ -139,6 +143,7 @@ function automatic void admit_score(bit need_mix);
       admit_refused_mid += a.dropped;
       admit_admitted_mid += !a.dropped;
     end
+    if (threshold >= 48) admit_refused_high += a.dropped;
     admit_cover.sample(threshold, a.level, a.dropped);
   end
   foreach (u_admit_monitor.log.max_level[b])
@@ -259,6 +264,21 @@ task automatic admit_dr02();
           "no refusal in the coarse pass of row %0d during the readout of row %0d", r + 1, r));
 endtask
 
+// A threshold of 48 reached by the first returns of every port at once.
+// The later returns are weak, so that those admitted below the threshold
+// still leave the queue short of full.
+task automatic admit_high();
+  test_name = "top_admit_high_large";
+  admit_quick(48);
+  default_scene(0.0004, 1.0);
+  admit_bank_returns(6, cfg.coarse_range() / 4, 500, 2, 11.0, 2.0);
+  admit_start();
+  apply_reset(8);
+  run_rows(1);
+  admit_score(1'b0);
+  check(admit_refused_high > 0, "no pixel-shot refused at threshold 48");
+endtask
+
 // random legal row sets with thresholds over the whole range, bank bursts
 task automatic admit_random();
   mlh_row_cfg next;
@@ -325,6 +345,7 @@ task automatic admit_test();
     "shadow": admit_shadow();
     "dr02":   admit_dr02();
     "random": admit_random();
+    "high":   admit_high();
     default:  $fatal(1, "unknown admission test '%s'", name);
   endcase
 endtask
