@@ -173,9 +173,11 @@ inside the sensor contract under the load that the router's queue sizing
 covers, the throughput load with one 64-event burst at a time, so the model
 predicts none and the overrun statistics, flags and interrupt are compared
 against zero. ``top_cover_port_bursts`` runs the 1 MHz worst load with a
-burst in every shot on every port in turn. Traffic that keeps the pin rules
-but exceeds that load, such as strong returns at one time on several pixels
-of one bank from different ports, is neither predicted nor used by any test.
+burst in every shot on every port in turn. The admission tests exceed that
+load on purpose, with strong returns on the pixels of one bank from every
+port, and keep each bank queue short of full through their thresholds and
+return strengths, so they see no overrun either. Traffic that overruns a
+port FIFO is not predicted and is used by no test.
 
 Scoreboard
 ==========
