@@ -359,8 +359,9 @@ review row they cover.
                                  500 steps later, so that the level passes 48 while the second
                                  ones open
    ``top_admit_dr02_large``      three rows at threshold 12 with returns on bank 0 and heavy      DR-2
-                                 ambient; the discard counts of both halves at each fine pass
-                                 start, and a refusal in C(r+1) during R(r) required
+                                 ambient. Discard counts and denominators of both halves are
+                                 compared at each fine pass start, and a refusal in C(r+1)
+                                 during R(r) is required
    ``top_admit_dr02_small``      the same in the small build at threshold 2                       DR-2
    ``top_meas_*``                400 kHz, 8 events a pixel-shot on average, 64-event bursts,      throughput,
                                  stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
