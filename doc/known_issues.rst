@@ -81,9 +81,16 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
-- The model predicts admission only at queue thresholds of 0 (refuse every
-  pixel-shot) and 48 or more (admit every one). Thresholds between depend on
-  bank queue levels, and no top-level test uses them.
+- Admission at queue thresholds of 1 to 47 is predicted only in the
+  ``top_admit_*`` tests, from the decisions that the admission monitor sees
+  at the router's admission stages. The other top-level tests have no
+  monitor attached, and the model then refuses every pixel-shot at 0 and
+  admits every one at other thresholds. The level that each decision is
+  checked against is taken at the admission stage's input. It is not
+  compared with an independent count of the events in the queue. It is
+  checked to be zero exactly when the queue shows no head, to move from one
+  cycle to the next by no more than the head taken and one event a port,
+  and to add up over a test to the events delivered to the bank.
 - Which events a port overrun loses is not predicted, because it depends on
   the bank queue levels. The model takes the lost events from a monitor
   bound into the router (``mlh_tb_overrun_monitor``) and predicts from them
@@ -160,6 +167,11 @@ The weaknesses below were found by tests, probes or reasoning.
   and whose live counts clamp reports that maximum, marked only by its
   saturated and live-clamp flags (``top_meas_b128_w0_p450_s1024``, pixel
   17).
+- The bank queues of the small build rarely hold more than two or three
+  events, because two ports bring at most one event a cycle to a bank,
+  which takes about one a cycle. Its admission tests refuse pixel-shots only
+  at thresholds of 1 to 4, so the small build's decisions at higher
+  thresholds are all admissions.
 - The port FIFOs are protected from overrun only inside the load that the
   router section states. ``top_port_overrun`` sends about 51 events a shot
   at one return time on eight pixels of bank 0, one on each port, all within

@@ -1319,6 +1319,7 @@ module tb_top;
 
   `include "dv/tb/tb_top_cover_tests.svh"
   `include "dv/tb/tb_top_overrun_tests.svh"
+  `include "dv/tb/tb_top_admit_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -2326,6 +2327,7 @@ module tb_top;
       "cover_dma":     cover_dma_same_slot();
       "cover_rows":    cover_row_ends();
       "overrun":       test_overrun();
+      "admit":         admit_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
