@@ -11,11 +11,13 @@ Design Review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan against the
-requirements gave six more cases, and integration of the units found two
+requirements gave six more cases, and integration of the units found ten
 more. The accumulator specification for four sub-banks per half had a review
-of its own, by a reviewer who had only the requirements and that section. Each fault is listed below with its fix and the tests or runs that cover
-it. Test names are those of the lists in ``dv/tests/``, and every listed test
-passes unless the row says otherwise.
+of its own, by a reviewer who had only the requirements and that section,
+and so had the plan of row interleaving, which is not built yet. Each fault
+is listed below with its fix and the tests or runs that cover it. Test names
+are those of the lists in ``dv/tests/``, and every listed test passes unless
+the row says otherwise.
 
 Architecture review
 ===================
@@ -334,6 +336,31 @@ scoreboard and the measurements, are given in the table below.
      - ``make synth``, ``top_shadow``, ``top_dr06_shadow``, ``pk_random``,
        the router, accumulator, range, DMA, sequencer and register unit
        tests, ``make formal`` (router, accumulator)
+   * - IN-9
+     - low
+     - The bank queue head was read at a 7-bit pointer into the 96-entry
+       array, so a pointer past entry 95, which no reset reaches, read past
+       the end of the array. Simulation gave x there and the netlist any
+       value, and the proof of the routed netlist had to take that read as
+       any value.
+     - Each column's entry is picked by a compare with every existing row,
+       so a row past the last reads zero. The read pointer wraps at entry 95
+       by a compare, and an assertion keeps both pointers inside the array.
+       The routed netlist is proved with undefined values free.
+     - ``make elab`` (no read past an array end), the router unit tests,
+       ``make formal`` (router), ``make pnr`` (bank queue and router)
+   * - IN-10
+     - low
+     - The RAM wrapper selected the read data of a macro memory by a
+       registered tile index one bit wide even when the memory had one tile,
+       as the coarse record of the pile-up lane has, so an index of one read
+       past the single tile. The flop form read its array at an address past
+       the depth when the depth was no power of two.
+     - The tile of a read is registered one-hot and selects the read data
+       by an AND-OR, and a memory of one tile reads its macro directly. The
+       flop form ignores an address past its depth.
+     - ``make elab``, ``ram_shapes``, the accumulator and pile-up unit
+       tests, ``make pnr`` (histogram bank and pile-up lane)
 
 Accumulator specification
 =========================
@@ -422,3 +449,52 @@ the specification and the RTL.
      - The area ratio of the small build was given as 9.7.
      - Corrected to 9.8.
      - none needed
+
+Row interleaving
+================
+
+Row interleaving, which is later work and not built, was reviewed before its
+design by a reviewer who had the requirements, the plan and the block's
+specification, and no RTL. The faults shown are given in the table below
+with the fix now in the plan. Each will be covered by the test named when
+the feature is built.
+
+.. list-table:: Row interleaving review
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - IR-1
+     - high
+     - The ToT sums have one copy per pixel and window, cleared at every
+       fine pass start. Interleaved, F(r+1) starts while R(r) has not yet
+       read row r's sums, so every echo of row r takes the walk entry of a
+       near-zero mean ToT.
+     - ToT sums per half, written by the event's half, cleared only at a
+       pass start of their own half and read by the readout item's half.
+     - not built. Planned: two interleaved rows with different ToT
+       distributions and a steep walk table
+   * - IR-2
+     - medium
+     - Events and faults without a shot tag are credited to the latest
+       pass. With C(r) tags still live after C(r+1) starts, a parity error
+       of row r flags row r+1's pixel, a port-down record goes to row r+1
+       only, and a stray strobe takes the latest row's parity.
+     - While tags of two passes are live, a tagless link error flags the
+       pixel in every half with a live tag, port-down and relock events are
+       raised once for each parity with a live tag, and a stray strobe takes
+       the parity of the pass that is firing.
+     - not built. Planned: faults in the retire window of a pass boundary
+   * - IR-3
+     - medium
+     - A coarse dump slows one coarse readout to about 18 us, so the other
+       row of an interleaved pair misses the zoom target, and a dump on the
+       second row delays the first row's fine readout past 15 us.
+     - A row whose active set enables a coarse dump runs unpaired. Fine
+       dumps keep the pairing.
+     - not built. Planned: a coarse dump on a middle row of an interleaved
+       run
