@@ -113,7 +113,8 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 
 PNR_UNITS := mlh_peak mlh_pileup mlh_regs mlh_zoom mlh_hist_bank mlh_bank_queue mlh_crossbar \
              mlh_range mlh_hist_dma mlh_out_fmt mlh_admit mlh_readout_seq mlh_bin_map mlh_shot_seq \
-             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats mlh_router
+             mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats mlh_router \
+             mlh_peak_filter mlh_peak_collect mlh_peak_ambient mlh_peak_measure
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
@@ -132,6 +133,7 @@ PNR_PARAMS_mlh_pileup_dead :=
 PNR_PARAMS_mlh_pileup_seed := PIX_PER_BANK=16
 PNR_PARAMS_mlh_pileup_live :=
 PNR_PARAMS_mlh_peak        := PIX_PER_BANK=16
+PNR_PARAMS_mlh_peak_filter :=
 PNR_PARAMS_mlh_peak_collect :=
 PNR_PARAMS_mlh_peak_ambient := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak_measure := PIX_PER_BANK=16
