@@ -60,16 +60,16 @@ target that measured it.
        not rerun, so the figure is that of the earlier run.
    * - Layout of the whole block
      - by unit only
-     - ``make pnr``. The top-level glue of ``mlh_top`` (677 cells in the
-       large build, no registers) is in no unit. The zoom controller, the
-       crossbar, the readout sequencer and the router are laid out at
-       reduced sizes. The peak detector (about 80,000 cells) is laid out
-       whole, above the 40,000-cell unit size. The RTL of the peak detector, the
-       router (bank queue, crossbar), the range estimator, the registers, the
-       histogram bank, the bin mapping, the DMA and the shot sequencer
-       changed for timing after their last layout, and those layouts were
-       not rerun. Their unit synthesis meets the clock by 413 ps or more
-       (``make synth UNIT=name``).
+     - ``make pnr``. The block is laid out unit by unit, and the top-level
+       glue of ``mlh_top`` (848 cells in the large build, no registers) is
+       in no unit. The zoom controller, the crossbar, the readout sequencer
+       and the router are laid out at reduced sizes. The peak detector
+       (121,987 placed cells), the pile-up lane, the registers, the range
+       estimator and the formatter are laid out whole, above the
+       40,000-cell unit size. Of the peak detector's modules laid out as
+       units of their own, the filter and the collector fit that size, and
+       the ambient and threshold stage (46,784) and the measurement stage
+       (47,999) do not.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
@@ -81,6 +81,10 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
+- The later work of the requirements is not built: row interleaving,
+  neighbour-pixel coincidence filtering, retroreflector ghost rejection, ECC
+  on the histogram SRAM and compressed histogram export. In release 1.0 the
+  laser idles during the zoom decision of each row.
 - Admission at queue thresholds of 1 to 47 is predicted only in the
   ``top_admit_*`` tests, from the decisions that the admission monitor sees
   at the router's admission stages. The other top-level tests have no
@@ -160,8 +164,10 @@ The weaknesses below were found by tests, probes or reasoning.
   Every group of the test plan has a started bin.
 - The port minimum delays count from the clock source, so every input is
   padded for the clock-tree latency plus the hold uncertainty in layout.
-  The range estimator gets about 20,000 hold buffers, and the crossbar
-  reached the flow's hold-buffer limit.
+  The range estimator gets about 17,000 hold buffers and the crossbar about
+  12,100. The flow's own hold repair after the clock tree stops at its
+  buffer limit in most units, and the second repair of
+  ``syn/hold_repair.tcl``, with a higher limit, clears the rest.
 - The ambient field of the pixel record saturates at 4,095.94 counts a
   coarse bin, as the record format sets. A pixel whose coarse bins saturate
   and whose live counts clamp reports that maximum, marked only by its
@@ -189,9 +195,11 @@ The weaknesses below were found by tests, probes or reasoning.
   of the machine's 23 GB once (the process was stopped by the system, the
   point passed when run alone).
 - Rows of the fault table whose old text occurs more than once within 100
-  lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33, M36)
+  lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33)
   stop the mutant run as ambiguous when their line moves, and their line
-  number must then be set again.
+  number must then be set again. A row whose line is rewritten while the old
+  text stands once on another line within 100 lines is applied to that other
+  line without warning, as M36 was before it left the table.
 - One Verilator build holds every top-level test, and its testbench becomes
   one function of about 10 MB, which is compiled at ``-O0`` (``dv/cxx_large.sh``)
   because ``-O1`` had not finished after 13 minutes.
@@ -201,9 +209,21 @@ The weaknesses below were found by tests, probes or reasoning.
   lane and the peak detector take the row settings one to three cycles late
   and rely on the row-set rule that a set never changes inside a pixel
   (assertion ``a_block_span``).
-- The bank queue head is read through its 96-entry select and the write
-  stage bypass, the router's latest path (``make synth UNIT=mlh_router``,
-  +447 ps). A registered head is not built.
+- The bank queue head is read through a compare of its row with each of the
+  12 rows, a column select and the write stage bypass, the router's latest
+  path (``make synth UNIT=mlh_router``, +448 ps). A registered head is not
+  built.
+- In the dead-span sums of the pile-up lane (``mlh_pileup_dead``), the
+  entries of the ``reach`` vector above ``DEAD_MAX - 2`` are assigned and
+  never read. Synthesis removes them.
+- The split of the peak detector into its collector, ambient and
+  measurement modules was proved equal to the detector before the split by
+  Yosys's equivalence induction (every register and output, 29,962 bits).
+  The equivalence checker gave no answer within its 25-minute budget, and
+  eqy left 41 of 613 partitions unproved, all in registers with a
+  synchronous reset or a stall enable, where its cut showed the reset and
+  the enable as free inputs. The cause was not settled. The routed netlist
+  of every peak module is proved equal to its RTL by ``make pnr``.
 - The whole-block estimate of ``make synth`` reports the latest paths of the
   worst modules only, so chains that cross several units (time correction to
   the shot table, admission to the crossbar, bank queue read into the bin
