@@ -32,32 +32,6 @@ target that measured it.
    * - Target
      - Best figure
      - Measured by, and reason
-   * - ``make ci`` within 30 minutes
-     - 33.0 minutes
-     - ``.ci/run`` on 8 cores (34.7 minutes in an earlier run on an idle
-       machine): lint and elaboration about 1 minute, tests 6, coverage 22,
-       formal 2 and mutants 4, when the unit testbenches still selected
-       their scenario at compile time and coverage built 104 models. They
-       now select it at run time, so ``make coverage`` builds 44 models (one
-       a testbench and size, and the two whole-design inventories). On a
-       machine shared with other jobs, ``make coverage`` with ``JOBS=4`` then
-       took 35.2 minutes and ``make test`` with its default of 8 jobs took
-       4.0 minutes. ``.ci/run`` has not been run since.
-   * - Test plan cover points
-     - 148 of 152 bins hit, 2 unreachable
-     - ``make coverage``, every bin of an array, automatic set or cross
-       counted on its own. Not hit in that run: the link overrun class and
-       the overrun flag of a pixel record (no test then loaded the ports
-       beyond the router section's load), the truncated flag of a
-       pixel record (a commit refuses more windows than a record holds
-       echoes, so at most ``NUM_ECHOES`` echoes are found), and the cross of
-       8 ns coarse bins with 62.5 ps fine bins (refused by the fine span
-       rule). Verilator ignores ``binsof``, so the unreachable cross bin
-       cannot be excluded. Lines (99.3%) and branches (98.8%) meet 90%.
-       ``top_port_overrun``, added after that run, hits both overrun bins
-       (5,675 samples of the overrun class and 16 records with the flag in
-       a Verilator coverage model of that test alone). ``make coverage`` was
-       not rerun, so the figure is that of the earlier run.
    * - Layout of the whole block
      - by unit only
      - ``make pnr``. The block is laid out unit by unit, and the top-level
