@@ -216,11 +216,13 @@ Each is measured over the traffic named and is checked in tests ``acc_rate``
    ====================================================  ====================
 
 In a fine pass the bank also adds the event's time-over-threshold to
-``o_tot_sum[lpix][window]``. The sum is read in the cycle after acceptance and
-written in the cycle after that, and a read of a sum that is being written
-takes the new value. The sums are 22-bit
-and saturate at 4,194,303. A pass start with ``ctx.pass`` = 1 clears every
-sum. Coarse updates leave the sums alone.
+``o_tot_sum[half][lpix][window]``, in the half of the event. The sum is read
+in the cycle after acceptance and written in the cycle after that, and a read
+of a sum that is being written takes the new value. The sums are 22-bit and
+saturate at 4,194,303. A pass start clears every sum of its own half and
+leaves the other half alone, so the sums of a fine pass stay readable while
+the next pass accumulates into the other half. Coarse updates leave the sums
+alone. The peak detector reads the sums of the half of the readout item.
 
 The bank's outputs toward the pass control are listed below.
 

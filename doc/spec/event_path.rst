@@ -133,7 +133,12 @@ The port is up after reset. Two 8-bit counters follow the outcomes, and
 
 ``o_port_down`` is high while the port is down. Going down adds one to the
 port-down counter and raises an error event. A relock raises an error event.
-Both events carry the row parity of the pass accumulating at the time. The
+Each of these changes raises one event for every row parity set in
+``i_err_parities``, which are the parities with a live tag, or the parity of
+the latest pass start when no tag is live (section Shot Sequencer, Live
+tags). With two parities set, the event of parity 0 is presented first and
+that of parity 1 in the next cycle. Without interleaving exactly one parity
+is set. The
 lock state is kept across a change of ``prbs_mode``.
 
 .. table:: Receiver error events

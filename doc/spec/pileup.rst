@@ -91,24 +91,33 @@ windows. Word ``m`` of local pixel ``lpix`` holds ``P_(2m)`` and ``g_(2m)`` of
 the coarse pass, where ``P_k`` is the sum of ``g_j`` for ``j < k`` in the
 pixel (21 bits) and ``g_k`` is the raw count ``h_k`` of coarse bin ``k`` (12
 bits, 0 where ``bin_ok`` is clear). The word is written as the item of word
-``m`` leaves the input buffer. The record keeps only the last coarse readout of the lane, which
-is the coarse pass of the same row when the fine readout runs, because a
-readout of the next row's coarse pass starts only after the fine readout has
-left the lanes.
+``m`` leaves the input buffer. The record holds one copy for each row parity,
+and a coarse readout writes, and a fine readout reads, the copy of its item's
+parity (``ctx.parity``). In an interleaved run the coarse readout of row r+1
+runs between the coarse and the fine readout of row r, so the copy of row r
+must outlive it. Without interleaving each copy holds the last coarse readout
+of its parity, which is the coarse pass of the same row when the fine
+readout runs.
 
-The record is 256 words of 33 bits for each local pixel, 4,096 words in the
-large build (135,168 bits) and 1,024 words in the small one. It is behind the
-RAM wrapper, as two or one 2,048-word macros a lane. A coarse pass writes one
-word a cycle and a fine pass reads at most one word a cycle, so one port
-serves both.
+A copy is 256 words of 33 bits for each local pixel, so the record is 8,192
+words a lane in the large build (270,336 bits) and 2,048 words in the small
+one. It is behind the RAM wrapper. In the large build a lane has four
+2,048-word macros (``fakeram7_2048x39``), 32 in the block with 108,384 um2 of
+macro area, against 16 and 54,192 um2 for one copy. A coarse pass writes one
+word a cycle and a fine pass reads at most one word a cycle, and the readouts
+run one at a time, so one port serves both.
 
 A record per window would be smaller. A window needs the counts of at most 33
 coarse bins that leave its dead span (64 fine bins of 500 ps over 1 ns coarse
-bins) and one sum, about 26,800 bits a bank for 64 windows. It cannot be filled
-until the zoom controller has placed the windows, after the pixel's readout has
-ended, so the pixel's coarse bins must be buffered in any case. That buffer is
-written by the next pixel while it is read, which needs two macros, and with
-the window store three macros a lane against the two above.
+bins) and one sum, about 26,800 bits a bank for 64 windows, or 53,600 bits for
+both parities in one macro. It cannot be filled until the zoom controller has
+placed the windows, after the pixel's readout has ended, so the pixel's coarse
+bins must be buffered in any case. That buffer is written by the next pixel
+while it is read, which needs two macros, so the window store would take three
+macros a lane (24 in the large build, 81,288 um2) against the four above. It
+is not built, because it moves the seed reads from the fine readout into the
+zoom placement and needs a new proof of the dead-span seeds. The known issues
+list the difference.
 
 Fine-pass seed
 --------------

@@ -22,6 +22,7 @@ The ports of ``mlh_top`` are listed below. ``P`` stands for ``NUM_PORTS``.
    ``i_ref_time``      in   15                 Emission delay from the dithered trigger, steps
    ``o_fire``          out  1          0       Laser fire request, one cycle
    ``o_fire_dither``   out  8          0       Trigger delay of this shot, steps, valid with ``o_fire``
+   ``o_fire_row``      out  16         0       Row number of this shot, valid with ``o_fire``
    ``i_psel``          in   1                  APB4 select
    ``i_penable``       in   1                  APB4 enable
    ``i_pwrite``        in   1                  APB4 write

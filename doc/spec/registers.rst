@@ -128,6 +128,8 @@ the shot sequencer.
    1    ``RUN_STOP``     pulse ``o_run_stop``
    2    ``COMMIT``       start the commit check of the shadow set
    3    ``STATS_CLEAR``  pulse ``o_stats_clear``, every statistics counter returns to zero
+   4    ``INTERLEAVE``   with ``RUN_START`` in the same write, the run that starts is interleaved
+                         (``o_run_interleave`` high with ``o_run_start``); alone, no action
    ===  ===============  ===============================================================
 
 ``STATUS`` is laid out as shown below.
@@ -141,6 +143,7 @@ the shot sequencer.
    1      ``COMMIT_CHECKING``  a commit request is being checked
    2      ``COMMIT_PENDING``   a checked commit waits for the next row start
    3      ``COMMIT_REFUSED``   the last commit request was refused, see ``COMMIT_RULES``
+   4      ``RUN_INTERLEAVED``  ``i_run_interleaved``, the latest run started since reset is interleaved
    15:8   ``PORT_DOWN``        ``i_port_down``, one bit a port, upper bits zero in the small build
    31:16  ``ROW_NUMBER``       ``i_row_number`` at the latest row start
    =====  ===================  ====================================================================
@@ -359,7 +362,7 @@ Statistic slot ``s`` is read at ``0x600 + 4 x s``. Each slot is a 32-bit
 saturating counter in the unit that sees the event, and a read returns its
 value in the first access cycle of the transfer. Writing ``STATS_CLEAR``
 clears every counter. The slots are listed below. Slot ``8 x p + k`` belongs
-to port ``p``. The slots of ports that the build lacks and slots 78 to 95
+to port ``p``. The slots of ports that the build lacks and slots 79 to 95
 have no counter. The register block reads them as zero, and like every slot
 they refuse writes. The counters reach the register block as
 ``i_port_stats`` (``port_stats_t``, one a port) and ``i_stats``
@@ -392,6 +395,8 @@ they refuse writes. The counters reach the register block as
    75          ``DMA_ERRORS``             DMA error responses
    76          ``INVALID_EVENTS``         events of invalid shots
    77          ``ECHOES``                 echoes reported
+   78          ``PASS_WAIT``              cycles of laser idle beyond one shot period at the pass
+                                          boundaries of interleaved runs (section Shot Sequencer)
    ==========  =========================  =======================================
 
 The exact event that each counter counts is given in the section of the unit

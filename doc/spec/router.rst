@@ -31,7 +31,7 @@ which is the OR of registered per-port pulses.
    ============================  ===  ================  ================================================
    ``i_row_cfg``                 in   2 sets            ``queue_threshold`` of each row parity is used
    ``i_shot_table``              in   8 entries         ``live`` and ``ctx.half`` of each tag are used
-   ``i_acc_ctx``                 in   3                 half currently accumulating, for link errors
+   ``i_link_halves``             in   2                 halves that a link error flags
    ``i_valid``, ``i_event``      in   P, P x cevent     corrected events, at most one a port a cycle
    ``i_port_down``               in   P                 port down, level
    ``i_link_err``                in   P                 link error pulse with ``i_link_err_pixel``
@@ -165,7 +165,9 @@ takes effect after the clear.
 
 Here P is ``NUM_PIXELS``. The overrun flag is set in the half of the lost
 event. A link error (``i_link_err`` with ``i_link_err_pixel``) sets the flag in
-the half currently accumulating (``i_acc_ctx.half``). A link error whose pixel
+every half named by ``i_link_halves``, which are the halves with a live tag,
+or the half of the latest pass start when no tag is live (section Shot
+Sequencer, Live tags). A link error whose pixel
 is not served by its port is ignored.
 
 Port FIFO and overrun

@@ -14,7 +14,8 @@ A run starts on ``i_run_start`` when no run is in progress, and
 ``o_run_busy`` is high from then until the run ends. A start while busy and a
 stop while idle are ignored. The run covers ``row_count`` rows, or runs until
 stopped when ``row_count`` is 0. ``i_run_stop`` lets the row in progress
-finish its fine pass and starts no further row. A stop between rows starts no
+(in an interleaved run, every started row) finish its fine pass and starts
+no further row. A stop between rows starts no
 further row either. The run ends when no row is left to start and every started row
 has closed. ``o_irq_run_done`` pulses then, and ``o_irq_row_done`` pulses for
 every ``i_row_closed``.
@@ -50,11 +51,104 @@ for the trailer of row r, so a long output stall can never let row r+2 load
 row r's active set or write into row r's error queue. The coarse pass of row
 r+1 runs during the fine readout of row r.
 
-Coarse passes use half 0 and fine passes half 1. ``o_pass_start`` and
+Without interleaving, coarse passes use half 0 and fine passes half 1. ``o_pass_start`` and
 ``o_pass_end`` each carry the row number and the pass context (half, pass
 type and row parity). The valid-shot field is 0 at the pass start. ``o_acc_active`` is high from the cycle of ``o_pass_start`` to the
-cycle of ``o_pass_end``, and ``o_acc_ctx`` holds the context of the latest
-pass.
+cycle of ``o_pass_end`` (in an interleaved run, while any started pass has
+not ended), and ``o_acc_ctx`` holds the context of the latest pass start.
+
+Interleaved runs
+----------------
+
+A run is interleaved when ``i_run_interleave`` is high in the cycle of the
+``i_run_start`` that starts it (``CTRL.INTERLEAVE``). The mode holds from the
+run's first shot to its end, and ``o_run_interleaved`` shows the mode of the
+latest run started since reset (0 after reset). A run started without the bit
+follows the schedule above exactly, and every rule of this section applies to
+interleaved runs only.
+
+Passes still fire one at a time, but the next pass may start as soon as the
+last shot of the pass before it has fired, while the tags of that pass are
+still live. The halves alternate pass by pass: the first pass of the run takes
+half 0 and every later pass the half that the pass before it did not take.
+Rows are taken in pairs, and the four passes of the pair r, r+1 fire in the
+order given below. The readout named in the third column normally runs while
+the pass fires.
+
+.. table:: Passes of an interleaved pair
+
+   ========  ======================  =========================  ==========================================
+   Pass      Follows the last shot   Readout during the pass    Start condition
+   ========  ======================  =========================  ==========================================
+   C(r)      of the previous row's   R(r-1)                     its half clear, row r-2 closed
+             fine pass
+   C(r+1)    of C(r)                 Z(r)                       its half clear, row r-1 closed
+   F(r)      of C(r+1)               Z(r+1)                     zoom of row r done, its half clear
+   F(r+1)    of F(r)                 R(r)                       zoom of row r+1 done, its half clear
+   ========  ======================  =========================  ==========================================
+
+The next pass is chosen in the cycle after the last shot of a pass has fired,
+by the rules below. A row is started as its coarse pass becomes the next pass:
+``o_row_start`` pulses once the row of the same parity has closed, and the
+coarse ``o_pass_start`` follows two cycles later if the pass's start condition
+then holds, or in the cycle after it first holds. A fine ``o_pass_start``
+pulses in the cycle after its start condition holds.
+
+#. After C(r) of the first row of a pair, the next row r+1 is started if a row
+   is left to start. If the active set of row r+1, loaded at its row start,
+   has ``dump_coarse`` clear, C(r+1) is the next pass and r+1 is the second
+   row of the pair. Otherwise row r runs alone and F(r) is the next pass.
+   If no row is left to start, F(r) is the next pass.
+#. After C(r+1) of the second row of a pair, F(r) is the next pass, and after
+   F(r), F(r+1).
+#. After the fine pass of the second row of a pair, or of a row that ran
+   alone, the next row, if one is left, is started as the first row of a new
+   pair.
+#. A row whose active set enables ``dump_coarse`` runs alone. Its coarse pass
+   starts only when every earlier pass of the run has ended (``o_pass_end``),
+   F follows its C, and the row after it starts only once its fine pass has
+   ended. This holds also for a row started under rule 1, whose coarse pass
+   then follows the fine pass of row r.
+
+A row runs alone when it has no partner: the last row of an odd row count, a
+row whose run was stopped before its partner started, and a row next to a
+coarse dump. A stop lets every started row finish and starts no further row,
+so a stop during C(r) of a first row leaves r alone, and a stop at any later
+pass of a pair finishes both rows. ``i_zoom_done`` pulses once for every
+coarse readout, in the order of the coarse pass ends, and the sequencer
+credits each pulse to the row parity of the oldest coarse pass that has ended
+and not yet been credited. The credit of a parity is cleared at its fine pass
+start and at run start.
+
+A pass ends by the pass end rule below, applied to its own tags and half, so
+the tags of the next pass may be live while it ends. Passes end in the order
+in which they started: a pass whose rule holds waits for the end of the pass
+before it. Readouts run one at a time in the order of the pass ends.
+
+Interleaving needs no change to the active sets, the error queues or the
+commit rule, because the two rows of a pair have different parities and a
+row starts only after the row two before it has closed.
+
+Pass wait
+^^^^^^^^^
+
+In an interleaved run the first shot of every pass except the run's first
+waits, as every other shot, until ``shot_period`` cycles (0 acts as 1) after
+the previous ``o_fire`` of the run, so that the fire interval across a pass
+boundary stays one shot period while the next pass is ready in time. When the
+next pass waits for its start condition, the laser idles longer. At the first
+``o_fire`` of every pass except the run's first, the number of cycles by which
+the interval from the previous ``o_fire`` exceeds the new pass's
+``shot_period`` (0 acts as 1) is added to the ``PASS_WAIT`` statistic, if it
+is positive. The interval is counted to at least 16,777,215 cycles. A run
+started without ``INTERLEAVE`` adds nothing to ``PASS_WAIT``.
+
+Fire row
+^^^^^^^^
+
+``o_fire_row`` gives, in the cycle of every ``o_fire`` and in both modes, the
+row number of the pass that fires, which is the row field of that row's
+packet header. It keeps its value between fires and is 0 after reset.
 
 Fire and dither
 ---------------
@@ -64,7 +158,9 @@ before ``o_fire``:
 
 #. fewer than the pass's shot count have fired,
 #. the ``o_fire`` will come at least ``shot_period`` cycles (0 acts as 1) after
-   the last one of the pass, which does not apply to the first shot,
+   the last one of the pass, which does not apply to the first shot (in an
+   interleaved run, after the last one of the run, which does not apply to
+   the run's first shot),
 #. the next tag is not live.
 
 So the sequencer waits rather than reuse a live tag. The first shot fires no
@@ -83,7 +179,7 @@ Tags and shot table
 
 Shots take the eight tags in turn, starting from tag 0 after reset. A tag is
 live from the cycle in which its ``o_fire`` is high for exactly
-``retire_time`` cycles (0 acts as 1). In the next cycle ``o_retire`` pulses
+``retire_time`` cycles (0 acts as 1) of its own pass. In the next cycle ``o_retire`` pulses
 with the tag, the shot's context and whether the shot was valid, and the tag
 is no longer live. The shot table entry of a tag is given below. It is
 written at the fire and keeps its values until the tag is fired again.
@@ -147,7 +243,8 @@ several things meet in one cycle, the outcome is as follows.
    ======  ==========  ==================================================  ======================
 
 Code 1 is an invalid shot and code 2 a stray strobe. The parity of a stray
-strobe is that of the current row in the cycle the strobe arrives. The current
+strobe is that of the current row in the cycle the strobe arrives, and in an
+interleaved run that of the latest pass start, which is the pass that fires. The current
 row is the row of the latest ``o_row_start`` since reset, also after its fine
 pass has ended and across a run end, and row 0 before the first row start. The events
 are presented on ``o_err_valid`` and ``o_err`` one a cycle, two cycles after
@@ -165,9 +262,11 @@ them with the events lost at its queues (section Errors and Reset).
 Pass end
 --------
 
-A pass ends after its last shot has fired, when no tag is live, the in-flight
-count of the pass's half is zero and no bank reports that half busy, and no
-earlier than seven cycles after the last ``o_retire`` pulse. ``o_pass_end``
+A pass ends after its last shot has fired, when no tag of the pass's half is
+live, the in-flight count of the pass's half is zero and no bank reports that
+half busy, and no earlier than seven cycles after the last ``o_retire`` pulse
+of a shot of that half. Without interleaving only one pass has live tags, so
+this is the same as waiting for every tag. ``o_pass_end``
 pulses in the cycle after these hold. The in-flight count of a half adds every
 ``i_inflight_inc`` bit and subtracts every ``i_inflight_dec`` bit whose half
 bit names that half, every cycle, with two cycles of pipeline. An event that
@@ -209,16 +308,28 @@ because a tag is never reused before it retires.
 Reset
 -----
 
-After reset the sequencer is idle with no run in progress, no tag is live, the
-tag pointer is at tag 0, neither half is clear, no row is open, the dither
+After reset the sequencer is idle with no run in progress, the mode is not
+interleaved, no tag is live, the tag pointer is at tag 0, neither half is clear, no row is open, the dither
 LFSR holds 0xACE1 and every counter is zero. ``o_fire`` is low while
 ``i_rst_n`` is low. A reset in the middle of a run ends it with no pass end, no
 retire and no interrupt. A run start in the first cycle after reset is taken,
 and the first row then waits for ``i_half_clear`` of half 0.
 
+Live tags
+---------
+
+Faults that carry no shot tag are given to the passes whose tags are live.
+``o_live_halves`` has bit h set when a tag of a shot of half h is live, and
+``o_live_parities`` has bit p set when a tag of a shot of row parity p is
+live, each as the shot table shows in the same cycle. When no tag is live,
+each shows the half or parity of the latest pass start (``o_acc_ctx``), so
+exactly one bit is set. Without interleaving the live tags all belong to the
+latest pass, so both show that pass alone. The receivers and the router use
+them as the section Event Path and the router section give.
+
 Statistics
 ----------
 
-The sequencer keeps three 32-bit saturating counters, cleared by a statistics
-clear: shots fired, invalid shots and stray strobes. They count every shot and
-strobe, including those whose error event is lost.
+The sequencer keeps four 32-bit saturating counters, cleared by a statistics
+clear: shots fired, invalid shots, stray strobes and pass wait cycles. They
+count every shot and strobe, including those whose error event is lost.
