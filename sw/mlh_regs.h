@@ -49,10 +49,12 @@
 #define MLH_CTRL_RUN_STOP                    (1u << 1)
 #define MLH_CTRL_COMMIT                      (1u << 2)
 #define MLH_CTRL_STATS_CLEAR                 (1u << 3)
+#define MLH_CTRL_INTERLEAVE                  (1u << 4)
 #define MLH_STATUS_RUN_BUSY                  (1u << 0)
 #define MLH_STATUS_COMMIT_CHECKING           (1u << 1)
 #define MLH_STATUS_COMMIT_PENDING            (1u << 2)
 #define MLH_STATUS_COMMIT_REFUSED            (1u << 3)
+#define MLH_STATUS_RUN_INTERLEAVED           (1u << 4)
 #define MLH_STATUS_PORT_DOWN_SHIFT           8u
 #define MLH_STATUS_PORT_DOWN_MASK            0x0000FF00u
 #define MLH_STATUS_ROW_SHIFT                 16u
@@ -180,6 +182,7 @@
 #define MLH_STAT_DMA_ERRORS                  75u
 #define MLH_STAT_INVALID_EVENTS              76u
 #define MLH_STAT_ECHOES                      77u
+#define MLH_STAT_PASS_WAIT                   78u
 #define MLH_STAT_PORT(p, k)                  (MLH_STAT_PORT_BASE + MLH_STAT_PORT_SLOTS * (p) + (k))
 
 /* interrupt status and enable bits */

@@ -25,6 +25,7 @@ module mlh_top
     input  logic [ STAMP_W-1:0] i_ref_time,
     output logic                o_fire,
     output logic [DITHER_W-1:0] o_fire_dither,
+    output logic [        15:0] o_fire_row,
 
     // APB4 slave
     input  logic                    i_psel,
@@ -79,6 +80,7 @@ module mlh_top
       .i_ref_time   (i_ref_time),
       .o_fire       (o_fire),
       .o_fire_dither(o_fire_dither),
+      .o_fire_row   (o_fire_row),
       .i_psel       (i_psel),
       .i_penable    (i_penable),
       .i_pwrite     (i_pwrite),

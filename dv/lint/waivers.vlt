@@ -7,7 +7,6 @@
 lint_off -rule DECLFILENAME -file "*/rtl/models/fakeram7_*.sv"
 
 // router: only the half of the pass context records is used
-lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_acc_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_retire_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_pass_start_info*"
 
@@ -39,3 +38,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 
 // accumulator: the word-pair swap reads the two low bits of the local pixel
 lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"
+
+// interface step: removed when the units take the interleaved rules
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mlh_top.sv" -match "*o_acc_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/event/mlh_event_rx.sv" -match "*i_err_parities*"

@@ -36,7 +36,7 @@ module mlh_hist_bank
 
     // per-half pixel state and status
     output logic [             1:0][PIX_PER_BANK-1:0]               o_saturated,
-    output logic [PIX_PER_BANK-1:0][ MAX_WINDOWS-1:0][TOTSUM_W-1:0] o_tot_sum,
+    output logic [1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] o_tot_sum,
     output logic [             1:0]                                 o_busy,
     output logic                                                    o_binned,
     output logic [   SAT_CNT_W-1:0]                                 o_sat,
@@ -444,7 +444,7 @@ module mlh_hist_bank
   // ---------------------------------------------------------------------------
   // The sum of a fine update is read in its read stage and written back in the
   // next cycle. A read of the entry that is being written takes the new sum.
-  logic [PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum_r;
+  logic [1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum_r;
   logic                                                   tot_valid_r;
   logic                                                   tot_half_r;
   logic [ LPIX_USED_W-1:0]                                tot_lpix_r;
@@ -457,7 +457,8 @@ module mlh_hist_bank
   logic                                                   tot_same;
 
   assign tot_take = r0_valid_r && (r0_upd_r.ctx.pass == PASS_FINE);
-  assign tot_same = tot_valid_r && (tot_lpix_r == LPIX_USED_W'(r0_upd_r.lpix))
+  assign tot_same = tot_valid_r && (tot_half_r == r0_upd_r.ctx.half)
+                    && (tot_lpix_r == LPIX_USED_W'(r0_upd_r.lpix))
                     && (tot_window_r == r0_upd_r.window);
   assign tot_next = {1'b0, tot_old_r} + (TOTSUM_W + 1)'(tot_value_r);
   assign tot_new = tot_next[TOTSUM_W] ? '1 : tot_next[TOTSUM_W-1:0];
@@ -475,16 +476,22 @@ module mlh_hist_bank
     tot_lpix_r   <= LPIX_USED_W'(r0_upd_r.lpix);
     tot_window_r <= r0_upd_r.window;
     tot_value_r  <= r0_upd_r.tot;
-    tot_old_r    <= tot_same ? tot_new : tot_sum_r[LPIX_USED_W'(r0_upd_r.lpix)][r0_upd_r.window];
+    tot_old_r    <= tot_same ? tot_new
+                    : tot_sum_r[r0_upd_r.ctx.half][LPIX_USED_W'(r0_upd_r.lpix)][r0_upd_r.window];
   end
 
+  // a pass start clears the sums of its own half only
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tot_sum_r <= '0;
-    end else if (i_pass_start && (i_pass_start_info.ctx.pass == PASS_FINE)) begin
-      tot_sum_r <= '0;
-    end else if (tot_valid_r) begin
-      tot_sum_r[tot_lpix_r][tot_window_r] <= tot_new;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        if (i_pass_start && (i_pass_start_info.ctx.half == 1'(half))) begin
+          tot_sum_r[half] <= '0;
+        end else if (tot_valid_r && (tot_half_r == 1'(half))) begin
+          tot_sum_r[half][tot_lpix_r][tot_window_r] <= tot_new;
+        end
+      end
     end
   end
 
@@ -591,8 +598,8 @@ module mlh_hist_bank
   else $error("word held twice in the pipeline");
   a_tot_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tot_valid_r |-> !(i_pass_start && (i_pass_start_info.ctx.pass == PASS_FINE)))
-  else $error("ToT sum written in the cycle of a fine pass start");
+    tot_valid_r |-> !(i_pass_start && (i_pass_start_info.ctx.half == tot_half_r)))
+  else $error("ToT sum written in the cycle of its own half's pass start");
   logic [1:0] pass_seen_r;
 
   always_ff @(posedge i_clk) begin

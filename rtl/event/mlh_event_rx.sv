@@ -21,7 +21,7 @@ module mlh_event_rx
   // control
   input glb_cfg_t i_glb_cfg,
   input logic     i_stats_clear,
-  input logic     i_acc_parity,
+  input logic [1:0] i_err_parities,
 
   // events
   output logic   o_valid,
@@ -357,7 +357,7 @@ module mlh_event_rx
       err_r        <= '0;
       err_r.source <= ERR_SRC_RX;
       err_r.code   <= go_down ? RX_ERR_PORT_DOWN : RX_ERR_RELOCK;
-      err_r.parity <= i_acc_parity;
+      err_r.parity <= i_err_parities[1];
       err_r.unit   <= 8'(PORT);
     end
   end

@@ -16,12 +16,14 @@ module mlh_shot_seq
   input row_cfg_t [1:0] i_row_cfg,
   input glb_cfg_t       i_glb_cfg,
   input logic           i_run_start,
+  input logic           i_run_interleave,
   input logic           i_run_stop,
   input logic           i_stats_clear,
 
   // laser and reference
   output logic                o_fire,
   output logic [DITHER_W-1:0] o_fire_dither,
+  output logic [        15:0] o_fire_row,
   input  logic                i_ref_valid,
   input  logic [ STAMP_W-1:0] i_ref_time,
 
@@ -59,11 +61,17 @@ module mlh_shot_seq
   output logic [15:0] o_row_number,
   output logic        o_row_parity,
   output logic        o_run_busy,
+  output logic        o_run_interleaved,
+
+  // halves and parities with a live tag
+  output logic [1:0] o_live_halves,
+  output logic [1:0] o_live_parities,
 
   // statistics, interrupts and error events
   output logic       [31:0] o_stat_shots,
   output logic       [31:0] o_stat_invalid,
   output logic       [31:0] o_stat_stray,
+  output logic       [31:0] o_stat_pass_wait,
   output logic              o_irq_row_done,
   output logic              o_irq_run_done,
   output logic              o_err_valid,
@@ -189,6 +197,7 @@ module mlh_shot_seq
   logic [        15:0] lfsr_nxt;
   logic                fire_r;
   logic [DITHER_W-1:0] fire_dither_r;
+  logic [        15:0] fire_row_r;
   logic [DITHER_W-1:0] dither;
 
   assign lfsr_nxt = {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
@@ -199,10 +208,14 @@ module mlh_shot_seq
       lfsr_r        <= LFSR_SEED;
       fire_r        <= 1'b0;
       fire_dither_r <= '0;
+      fire_row_r    <= '0;
     end else begin
       lfsr_r <= lfsr_nxt;
       fire_r <= fire;
-      if (fire) fire_dither_r <= dither;
+      if (fire) begin
+        fire_dither_r <= dither;
+        fire_row_r    <= row_r;
+      end
     end
   end
 
@@ -210,6 +223,7 @@ module mlh_shot_seq
   // laser before the first reset edge clears it
   assign o_fire        = fire_r && i_rst_n;
   assign o_fire_dither = fire_dither_r;
+  assign o_fire_row    = fire_row_r;
 
   // ---------------------------------------------------------------------------
   // Shot table
@@ -254,6 +268,33 @@ module mlh_shot_seq
   assign o_retire            = retire;
   assign o_retire_valid_shot = retire_valid;
   assign o_retire_ctx        = retire_ctx;
+
+  // ---------------------------------------------------------------------------
+  // Run mode and live tags
+  // ---------------------------------------------------------------------------
+  logic       interleaved_r;
+  logic [1:0] tag_halves;
+  logic [1:0] tag_parities;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) interleaved_r <= 1'b0;
+    else if (state_r == SEQ_IDLE && i_run_start) interleaved_r <= i_run_interleave;
+  end
+
+  always_comb begin
+    tag_halves   = '0;
+    tag_parities = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (o_shot_table[t].live) begin
+        tag_halves[o_shot_table[t].ctx.half]     = 1'b1;
+        tag_parities[o_shot_table[t].ctx.parity] = 1'b1;
+      end
+    end
+  end
+
+  assign o_run_interleaved = interleaved_r;
+  assign o_live_halves     = (tag_halves != '0) ? tag_halves : 2'(1) << ctx_r.half;
+  assign o_live_parities   = (tag_parities != '0) ? tag_parities : 2'(1) << ctx_r.parity;
 
   // ---------------------------------------------------------------------------
   // In-flight count per half
@@ -518,6 +559,8 @@ module mlh_shot_seq
     .i_inc  (invalid_inc),
     .o_count(o_stat_invalid)
   );
+
+  assign o_stat_pass_wait = '0;
 
   mlh_sat_counter u_cnt_stray (
     .i_clk  (i_clk),

@@ -13,7 +13,7 @@ module mlh_peak
 
     input row_cfg_t    [             1:0]                                 i_row_cfg,
     input zoom_pixel_t [             1:0][PIX_PER_BANK-1:0]               i_zoom,
-    input logic        [PIX_PER_BANK-1:0][ MAX_WINDOWS-1:0][TOTSUM_W-1:0] i_tot_sum,
+    input logic        [1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] i_tot_sum,
 
     input  logic       i_valid,
     input  cbin_item_t i_item,

@@ -14,7 +14,7 @@ module mlh_peak_measure
 
     input peak_cfg_t   [             1:0]                                 i_cfg,
     input zoom_pixel_t [             1:0][PIX_PER_BANK-1:0]               i_zoom,
-    input logic        [PIX_PER_BANK-1:0][ MAX_WINDOWS-1:0][TOTSUM_W-1:0] i_tot_sum,
+    input logic        [1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] i_tot_sum,
 
     input logic                            i_filt_valid,
     input word_meta_t                      i_filt_meta,
@@ -297,7 +297,7 @@ module mlh_peak_measure
   always_ff @(posedge i_clk) begin
     if (fine_step_r[0]) begin
       w_zoom_r    <= i_zoom[w_pass_r.parity][w_meta_r.lpix[PIX_W-1:0]];
-      w_tot_sum_r <= i_tot_sum[w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
+      w_tot_sum_r <= i_tot_sum[w_pass_r.half][w_meta_r.lpix[PIX_W-1:0]][w_meta_r.window];
       noise_r     <= noise;
     end
   end

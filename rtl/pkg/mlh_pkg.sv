@@ -83,8 +83,8 @@ package mlh_pkg;
     PASS_FINE   = 1'b1
   } pass_e;
 
-  // Coarse passes accumulate in half 0 and fine passes in half 1. The half
-  // still travels with every item so that row interleaving needs no new path.
+  // Without interleaving coarse passes accumulate in half 0 and fine passes
+  // in half 1. An interleaved run alternates the halves pass by pass.
   typedef struct packed {
     logic  half;
     pass_e pass;
@@ -410,6 +410,7 @@ package mlh_pkg;
   localparam int STAT_DMA_ERRORS    = 75;
   localparam int STAT_INVALID_EVENTS = 76;
   localparam int STAT_ECHOES        = 77;
+  localparam int STAT_PASS_WAIT     = 78;
   localparam int STATS_W            = 32;
 
   // counters of one event port
@@ -440,6 +441,7 @@ package mlh_pkg;
     logic [STATS_W-1:0] dma_errors;
     logic [STATS_W-1:0] invalid_events;
     logic [STATS_W-1:0] echoes;
+    logic [STATS_W-1:0] pass_wait;
   } block_stats_t;
 
   // port counters in slot order

@@ -62,11 +62,13 @@ package mlh_regmap_pkg;
   localparam int CTRL_RUN_STOP = 1;
   localparam int CTRL_COMMIT = 2;
   localparam int CTRL_STATS_CLEAR = 3;
+  localparam int CTRL_INTERLEAVE = 4;
 
   localparam int STATUS_RUN_BUSY = 0;
   localparam int STATUS_COMMIT_CHECKING = 1;
   localparam int STATUS_COMMIT_PENDING = 2;
   localparam int STATUS_COMMIT_REFUSED = 3;
+  localparam int STATUS_RUN_INTERLEAVED = 4;
   localparam int STATUS_PORT_DOWN_LSB = 8;
   localparam int STATUS_PORT_DOWN_W = 8;
   localparam int STATUS_ROW_LSB = 16;

@@ -33,6 +33,7 @@ module mlh_regs
 
     // control pulses
     output logic o_run_start,
+    output logic o_run_interleave,
     output logic o_run_stop,
     output logic o_stats_clear,
 
@@ -41,6 +42,7 @@ module mlh_regs
     input logic                 i_row_parity,
     input logic [         15:0] i_row_number,
     input logic                 i_run_busy,
+    input logic                 i_run_interleaved,
     input logic [NUM_PORTS-1:0] i_port_down,
 
     // statistics and interrupts
@@ -123,6 +125,7 @@ module mlh_regs
   logic                                                           commit_loaded;
 
   logic                                                           run_start_r;
+  logic                                                           interleave_r;
   logic                                                           run_stop_r;
   logic                                                           stats_clear_r;
 
@@ -180,6 +183,7 @@ module mlh_regs
     status_word[STATUS_COMMIT_CHECKING]                   = (commit_state_r == CMT_CHECK);
     status_word[STATUS_COMMIT_PENDING]                    = (commit_state_r == CMT_PENDING);
     status_word[STATUS_COMMIT_REFUSED]                    = refused_r;
+    status_word[STATUS_RUN_INTERLEAVED]                   = i_run_interleaved;
     status_word[STATUS_PORT_DOWN_LSB+:STATUS_PORT_DOWN_W] = STATUS_PORT_DOWN_W'(i_port_down);
     status_word[STATUS_ROW_LSB+:STATUS_ROW_W]             = row_number_r;
   end
@@ -272,6 +276,7 @@ module mlh_regs
     stats_word[STAT_DMA_ERRORS]     = i_stats.dma_errors;
     stats_word[STAT_INVALID_EVENTS] = i_stats.invalid_events;
     stats_word[STAT_ECHOES]         = i_stats.echoes;
+    stats_word[STAT_PASS_WAIT]      = i_stats.pass_wait;
   end
 
   always_comb begin
@@ -338,16 +343,20 @@ module mlh_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_start_r   <= 1'b0;
+      interleave_r  <= 1'b0;
       run_stop_r    <= 1'b0;
       stats_clear_r <= 1'b0;
     end else begin
       run_start_r   <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_START];
+      interleave_r  <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_START]
+                       && wdata_q[CTRL_INTERLEAVE];
       run_stop_r    <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_STOP];
       stats_clear_r <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_STATS_CLEAR];
     end
   end
 
-  assign o_run_start   = run_start_r;
+  assign o_run_start      = run_start_r;
+  assign o_run_interleave = interleave_r;
   assign o_run_stop    = run_stop_r;
   assign o_stats_clear = stats_clear_r;
 

@@ -18,7 +18,7 @@ module mlh_admit
     input logic [         1:0][5:0] i_threshold,
     input logic [NUM_TAGS-1:0]      i_tag_live,
     input logic [NUM_TAGS-1:0]      i_tag_half,
-    input logic                     i_acc_half,
+    input logic [               1:0] i_link_halves,
 
     // corrected events
     input logic                                 i_valid,
@@ -252,7 +252,7 @@ module mlh_admit
                                       && (i_event.ctx.half == half[0]));
           link_r[half][pix] <= (link_r[half][pix] && !half_clear[half])
                                || down_half[half]
-                               || (i_link_err && link_in_port && (i_acc_half == half[0])
+                               || (i_link_err && link_in_port && i_link_halves[half]
                                    && (i_link_err_pixel[LOCAL_W-1:0] == LOCAL_W'(pix)));
         end
       end

@@ -17,7 +17,7 @@ module mlh_router
     input row_cfg_t    [         1:0] i_row_cfg,
     input logic                       i_stats_clear,
     input shot_entry_t [NUM_TAGS-1:0] i_shot_table,
-    input pass_ctx_t                  i_acc_ctx,
+    input logic [1:0]                 i_link_halves,
 
     // corrected events
     input logic    [NUM_PORTS-1:0] i_valid,
@@ -111,7 +111,7 @@ module mlh_router
         .i_threshold(threshold),
         .i_tag_live(tag_live),
         .i_tag_half(tag_half),
-        .i_acc_half(i_acc_ctx.half),
+        .i_link_halves(i_link_halves),
         .i_valid(i_valid[port]),
         .i_event(i_event[port]),
         .i_queue_level(queue_level),

@@ -23,6 +23,7 @@ module mlh_top
   input  logic [STAMP_W-1:0]                  i_ref_time,
   output logic                                o_fire,
   output logic [DITHER_W-1:0]                 o_fire_dither,
+  output logic [15:0]                         o_fire_row,
 
   // APB4 slave
   input  logic                                i_psel,
@@ -82,6 +83,7 @@ module mlh_top
   logic [1:0][WALK_ENTRIES-1:0][WALK_W-1:0]     walk;
   glb_cfg_t                                     glb_cfg;
   logic                                         run_start;
+  logic                                         run_interleave;
   logic                                         run_stop;
   logic                                         stats_clear;
   port_stats_t [NUM_PORTS-1:0]                  port_stats;
@@ -109,8 +111,9 @@ module mlh_top
   logic                                         zoom_done;
   logic                                         row_closed;
   logic                                         row_closed_parity;
-  pass_ctx_t                                    acc_ctx;
-  logic                                         acc_active;
+  logic                                         run_interleaved;
+  logic [1:0]                                   live_halves;
+  logic [1:0]                                   live_parities;
 
   logic [NUM_PORTS-1:0]                         inflight_inc;
   logic [NUM_PORTS-1:0]                         inflight_inc_half;
@@ -144,7 +147,7 @@ module mlh_top
   logic [NUM_BANKS-1:0]                         upd_ready;
   hupdate_t [NUM_BANKS-1:0]                     upd;
   logic [NUM_BANKS-1:0][1:0][PIX_PER_BANK-1:0]  pix_saturated;
-  logic [NUM_BANKS-1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum;
+  logic [NUM_BANKS-1:0][1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum;
 
   // ---------------------------------------------------------------------------
   // Readout path
@@ -209,12 +212,14 @@ module mlh_top
     .o_walk         (walk),
     .o_glb_cfg      (glb_cfg),
     .o_run_start    (run_start),
+    .o_run_interleave (run_interleave),
     .o_run_stop     (run_stop),
     .o_stats_clear  (stats_clear),
     .i_row_start    (row_start),
     .i_row_parity   (row_parity),
     .i_row_number   (row_number),
     .i_run_busy     (run_busy),
+    .i_run_interleaved (run_interleaved),
     .i_port_down    (port_down),
     .i_port_stats   (port_stats),
     .i_stats        (stats),
@@ -234,10 +239,12 @@ module mlh_top
     .i_row_cfg           (row_cfg),
     .i_glb_cfg           (glb_cfg),
     .i_run_start         (run_start),
+    .i_run_interleave    (run_interleave),
     .i_run_stop          (run_stop),
     .i_stats_clear       (stats_clear),
     .o_fire              (o_fire),
     .o_fire_dither       (o_fire_dither),
+    .o_fire_row          (o_fire_row),
     .i_ref_valid         (i_ref_valid),
     .i_ref_time          (i_ref_time),
     .o_shot_table        (shot_table),
@@ -257,8 +264,8 @@ module mlh_top
     .o_pass_start_info   (pass_start_info),
     .o_pass_end          (pass_end),
     .o_pass_end_info     (pass_end_info),
-    .o_acc_active        (acc_active),
-    .o_acc_ctx           (acc_ctx),
+    .o_acc_active        (),
+    .o_acc_ctx           (),
     .i_half_clear        (half_clear),
     .i_zoom_done         (zoom_done),
     .i_row_closed        (row_closed),
@@ -267,9 +274,13 @@ module mlh_top
     .o_row_number        (row_number),
     .o_row_parity        (row_parity),
     .o_run_busy          (run_busy),
+    .o_run_interleaved   (run_interleaved),
+    .o_live_halves       (live_halves),
+    .o_live_parities     (live_parities),
     .o_stat_shots        (stats.shots),
     .o_stat_invalid      (stats.invalid_shots),
     .o_stat_stray        (stats.stray_strobes),
+    .o_stat_pass_wait    (stats.pass_wait),
     .o_irq_row_done      (irq_event.row_done),
     .o_irq_run_done      (irq_event.run_done),
     .o_err_valid         (err_valid[NUM_PORTS]),
@@ -293,7 +304,7 @@ module mlh_top
       .i_parity          (i_ev_parity[port]),
       .i_glb_cfg         (glb_cfg),
       .i_stats_clear     (stats_clear),
-      .i_acc_parity      (acc_ctx.parity),
+      .i_err_parities    (live_parities),
       .o_valid           (rx_valid[port]),
       .o_event           (rx_event[port]),
       .o_port_down       (port_down[port]),
@@ -346,7 +357,7 @@ module mlh_top
     .i_port_down         (port_down),
     .i_link_err          (link_err),
     .i_link_err_pixel    (link_err_pixel),
-    .i_acc_ctx           (acc_ctx),
+    .i_link_halves       (live_halves),
     .i_retire            (retire),
     .i_retire_tag        (retire_tag),
     .i_retire_valid_shot (retire_valid_shot),

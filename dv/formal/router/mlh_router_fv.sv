@@ -187,7 +187,7 @@ module mlh_router_fv
       .i_row_cfg          (row_cfg),
       .i_stats_clear      (1'b0),
       .i_shot_table       (shot_table),
-      .i_acc_ctx          ('0),
+      .i_link_halves      (2'b01),
       .i_valid            (i_valid),
       .i_event            (events),
       .i_port_down        (i_port_down),

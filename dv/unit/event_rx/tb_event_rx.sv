@@ -48,7 +48,7 @@ module tb_event_rx;
     .i_parity         (parity),
     .i_glb_cfg        (glb_cfg),
     .i_stats_clear    (stats_clear),
-    .i_acc_parity     (acc_parity),
+    .i_err_parities   (2'(1) << acc_parity),
     .o_valid          (rx_valid),
     .o_event          (rx_event),
     .o_port_down      (port_down),

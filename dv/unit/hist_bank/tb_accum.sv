@@ -52,7 +52,7 @@ module tb_accum;
   logic        [  NUM_BANKS-1:0]                                                upd_ready;
   hupdate_t    [  NUM_BANKS-1:0]                                                upd;
   logic        [  NUM_BANKS-1:0][           1:0][        PPB-1:0]               saturated;
-  logic        [  NUM_BANKS-1:0][       PPB-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum;
+  logic        [  NUM_BANKS-1:0][1:0][PPB-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum;
   logic        [  NUM_BANKS-1:0][           1:0]                                busy;
   logic        [  NUM_BANKS-1:0]                                                binned;
   logic        [  NUM_BANKS-1:0][ SAT_CNT_W-1:0]                                sat;
@@ -368,9 +368,9 @@ module tb_accum;
           for (int win = 0; win < MAX_WINDOWS; win++) begin
             longint expect_sum = (tot_model[bank][lpix][win] > 4194303) ? 4194303 :
                                  tot_model[bank][lpix][win];
-            if (longint'(tot_sum[bank][lpix][win]) != expect_sum) begin
+            if (longint'(tot_sum[bank][half][lpix][win]) != expect_sum) begin
               $error("ToT sum bank %0d lpix %0d win %0d is %0d, expected %0d", bank, lpix, win,
-                     tot_sum[bank][lpix][win], expect_sum);
+                     tot_sum[bank][half][lpix][win], expect_sum);
               errors++;
             end
           end

@@ -19,7 +19,7 @@ module tb_peak;
   logic                                                    rst_n;
   row_cfg_t       [    1:0]                                row_cfg;
   zoom_pixel_t    [    1:0][        PPB-1:0]               zoom;
-  logic           [PPB-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum;
+  logic           [1:0][PPB-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] tot_sum;
   logic                                                    in_valid;
   cbin_item_t                                              in_item;
   pix_ctx_t                                                in_ctx;
@@ -348,7 +348,7 @@ module tb_peak;
       ex.cen_den = CSUM_W'(den);
       ex.width = 7'(width);
       ex.at_edge = (p == 0 || p == nb - 1);
-      ex.tot_sum = tot_sum[lpix][w];
+      ex.tot_sum = tot_sum[1][lpix][w];
       ex.tot_count = (BIN_W + 6)'(totc);
       ex.win_start = z.windows[w].start;
       ex.fine_width = cfg.fine_width;
@@ -598,7 +598,10 @@ module tb_peak;
         zoom[parity][lpix].coarse_denom = ($urandom_range(0, 8) == 0) ? '0 :
             SHOTS_W'($urandom_range(1, 1024));
         if ($urandom_range(0, 20) == 0) zoom[parity][lpix].ambient = '1;
-        for (int w = 0; w < 4; w++) tot_sum[lpix][w] = TOTSUM_W'($urandom);
+        for (int w = 0; w < 4; w++) begin
+          tot_sum[0][lpix][w] = TOTSUM_W'($urandom);
+          tot_sum[1][lpix][w] = TOTSUM_W'($urandom);
+        end
       end
     end
     case (test_name)

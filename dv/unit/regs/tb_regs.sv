@@ -92,6 +92,8 @@ module tb_regs;
   logic                                                   row_parity;
   logic     [         15:0]                               row_number;
   logic                                                   run_busy;
+  logic                                                   run_interleave;
+  logic                                                   run_interleaved;
   logic     [    NPORT-1:0]                               port_down;
   logic     [NUM_STATS-1:0][            31:0]             stats;
   logic     [  NUM_IRQ-1:0]                               irq_pulse;
@@ -127,6 +129,7 @@ module tb_regs;
     block_stats.dma_errors     = stats[STAT_DMA_ERRORS];
     block_stats.invalid_events = stats[STAT_INVALID_EVENTS];
     block_stats.echoes         = stats[STAT_ECHOES];
+    block_stats.pass_wait      = stats[STAT_PASS_WAIT];
     irq_event.row_done         = irq_pulse[IRQ_ROW_DONE];
     irq_event.run_done         = irq_pulse[IRQ_RUN_DONE];
     irq_event.err_overflow     = irq_pulse[IRQ_ERR_OVERFLOW];
@@ -136,7 +139,7 @@ module tb_regs;
 
   // a slot with a counter behind it in this build
   function automatic bit stat_driven(int slot);
-    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_ECHOES);
+    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_PASS_WAIT);
   endfunction
 
   always #1 clk = ~clk;
@@ -163,12 +166,14 @@ module tb_regs;
       .o_walk       (walk),
       .o_glb_cfg    (glb_cfg),
       .o_run_start  (run_start),
+      .o_run_interleave (run_interleave),
       .o_run_stop   (run_stop),
       .o_stats_clear(stats_clear),
       .i_row_start  (row_start),
       .i_row_parity (row_parity),
       .i_row_number (row_number),
       .i_run_busy   (run_busy),
+      .i_run_interleaved (run_interleaved),
       .i_port_down  (port_down),
       .i_port_stats (port_stats),
       .i_stats      (block_stats),
@@ -543,6 +548,7 @@ module tb_regs;
     row_parity = 1'b0;
     row_number = '0;
     run_busy   = 1'b0;
+    run_interleaved = 1'b0;
     port_down  = '0;
     irq_pulse  = '0;
     loads      = 0;

@@ -73,7 +73,7 @@ module tb_router;
       .i_row_cfg          (row_cfg),
       .i_stats_clear      (stats_clear),
       .i_shot_table       (shot_table),
-      .i_acc_ctx          (acc_ctx),
+      .i_link_halves      (2'(1) << acc_ctx.half),
       .i_valid            (ev_valid),
       .i_event            (ev),
       .i_port_down        (port_down),
