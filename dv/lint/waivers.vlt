@@ -32,7 +32,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*ECHO_REC_W*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mlh_sp_ram.sv" -match "*tile_rdata*"
 
 // top: status outputs that no register reads yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*acc_active*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*readout_busy*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 
@@ -40,5 +39,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"
 
 // interface step: removed when the units take the interleaved rules
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mlh_top.sv" -match "*o_acc_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/event/mlh_event_rx.sv" -match "*i_err_parities*"

@@ -49,8 +49,6 @@ module mlh_shot_seq
   output pass_info_t       o_pass_start_info,
   output logic             o_pass_end,
   output pass_info_t       o_pass_end_info,
-  output logic             o_acc_active,
-  output pass_ctx_t        o_acc_ctx,
   input  logic       [1:0] i_half_clear,
   input  logic             i_zoom_done,
   input  logic             i_row_closed,
@@ -83,6 +81,7 @@ module mlh_shot_seq
   localparam int INC_W = $clog2(NUM_PORTS + 1);
   localparam int DEC_W = $clog2(NUM_DEC + 1);
   localparam int DRAIN_W = $clog2(PASS_DRAIN + 1);
+  localparam int GAP_W = 24;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
 
   typedef enum logic [2:0] {
@@ -96,19 +95,37 @@ module mlh_shot_seq
     SEQ_RUN_END
   } seq_state_e;
 
+  // pass of the current pair that is started next, or fires
+  typedef enum logic [1:0] {
+    STEP_FIRST_COARSE,
+    STEP_SECOND_COARSE,
+    STEP_FIRST_FINE,
+    STEP_SECOND_FINE
+  } pair_step_e;
+
   // ---------------------------------------------------------------------------
   // Run, row and pass state
   // ---------------------------------------------------------------------------
   seq_state_e                state_r;
+  pair_step_e                step_r;
   logic                      busy_r;
   logic                      stop_r;
+  logic                      interleaved_r;
   logic       [        15:0] row_next_r;
   logic       [        15:0] row_r;
+  logic       [        15:0] first_row_r;
+  logic       [        15:0] second_row_r;
+  logic                      paired_r;
+  logic                      deferred_r;
+  logic                      after_dump_r;
   logic       [         1:0] row_open_r;
   logic       [         1:0] half_clean_r;
-  logic                      zoom_ready_r;
+  logic       [         1:0] zoom_credit_r;
+  logic                      next_half_r;
+  logic                      end_half_r;
+  logic                      pass_in_run_r;
   pass_ctx_t                 ctx_r;
-  logic                      acc_active_r;
+  logic       [        15:0] pass_row_r;
   logic                      pass_end_r;
 
   logic                      rows_done;
@@ -118,33 +135,67 @@ module mlh_shot_seq
   logic                      pass_go;
   logic                      pass_done;
   logic                      run_done;
+  logic                      run_begin;
+  logic                      fire_done;
+  logic                      second_step;
+  logic                      go_dump;
+  logic                      defer_go;
+  logic                      none_open;
+  logic       [        15:0] go_row;
   pass_ctx_t                 go_ctx;
 
-  // pass settings, latched at pass start
+  // pass records, one for each half
+  logic       [         1:0]               open_r;
+  logic       [         1:0]               fired_all_r;
+  logic       [         1:0][        15:0] rec_row_r;
+  pass_ctx_t  [         1:0]               rec_ctx_r;
+  logic       [         1:0][CYCLES_W-1:0] retire_time_r;
+  logic       [         1:0][CYCLES_W-1:0] ref_timeout_r;
+  logic       [         1:0][ STAMP_W-1:0] ref_limit_r;
+
+  // settings of the pass that fires
   logic       [ SHOTS_W-1:0] shots_r;
   logic       [CYCLES_W-1:0] period_r;
-  logic       [CYCLES_W-1:0] retire_time_r;
-  logic       [CYCLES_W-1:0] ref_timeout_r;
   logic       [DITHER_W-1:0] dither_mask_r;
-  logic       [ STAMP_W-1:0] ref_limit_r;
   row_cfg_t                  go_cfg;
 
-  assign rows_done = stop_r || (i_glb_cfg.row_count != '0 && row_next_r == i_glb_cfg.row_count);
-  assign row_go    = state_r == SEQ_ROW_WAIT && !rows_done && half_clean_r[0]
-                  && !row_open_r[row_next_r[0]];
-  assign coarse_go = state_r == SEQ_COARSE_START;
-  assign fine_go = state_r == SEQ_ZOOM_WAIT && zoom_ready_r && half_clean_r[1];
-  assign pass_go = coarse_go || fine_go;
-  assign run_done = state_r == SEQ_RUN_END && row_open_r == '0;
+  assign rows_done   = stop_r || (i_glb_cfg.row_count != '0 && row_next_r == i_glb_cfg.row_count);
+  assign run_begin   = state_r == SEQ_IDLE && i_run_start;
+  assign second_step = step_r == STEP_SECOND_COARSE || step_r == STEP_SECOND_FINE;
+  assign go_row      = second_step ? second_row_r : first_row_r;
+  assign go_cfg      = i_row_cfg[go_row[0]];
+  assign go_dump     = go_cfg.dump_coarse;
+  assign none_open   = open_r == '0;
+
+  // The active set of a row is loaded in the cycle of its row start, so the
+  // dump bit of a second row is read first in the cycle after it.
+  assign defer_go    = interleaved_r && state_r == SEQ_COARSE_START
+                    && step_r == STEP_SECOND_COARSE && !deferred_r && go_dump;
+
+  always_comb begin
+    if (!interleaved_r) begin
+      row_go    = state_r == SEQ_ROW_WAIT && !rows_done && half_clean_r[0]
+               && !row_open_r[row_next_r[0]];
+      coarse_go = state_r == SEQ_COARSE_START;
+    end else begin
+      row_go    = state_r == SEQ_ROW_WAIT && !rows_done && !row_open_r[row_next_r[0]]
+               && (step_r == STEP_SECOND_COARSE || !after_dump_r || none_open);
+      coarse_go = state_r == SEQ_COARSE_START && !defer_go && half_clean_r[next_half_r]
+               && (!go_dump || none_open);
+    end
+  end
+
+  assign fine_go   = state_r == SEQ_ZOOM_WAIT && zoom_credit_r[go_row[0]]
+                  && half_clean_r[next_half_r];
+  assign pass_go   = coarse_go || fine_go;
+  assign run_done  = state_r == SEQ_RUN_END && row_open_r == '0;
 
   always_comb begin
     go_ctx        = ctx_r;
-    go_ctx.half   = fine_go;
+    go_ctx.half   = next_half_r;
     go_ctx.pass   = fine_go ? PASS_FINE : PASS_COARSE;
-    go_ctx.parity = row_r[0];
+    go_ctx.parity = go_row[0];
   end
-
-  assign go_cfg = i_row_cfg[row_r[0]];
 
   logic unused_cfg;
   assign unused_cfg = ^{i_glb_cfg.prbs_mode, i_glb_cfg.link_err_limit, i_glb_cfg.link_recover,
@@ -154,7 +205,7 @@ module mlh_shot_seq
                         go_cfg.coarse_dead_span, go_cfg.fine_dead_span,
                         go_cfg.ambient_min_bins, go_cfg.min_signal, go_cfg.taps, go_cfg.num_taps,
                         go_cfg.k_thresh, go_cfg.interp_parabola, go_cfg.queue_threshold,
-                        go_cfg.dump_coarse, go_cfg.dump_fine};
+                        go_cfg.dump_fine};
 
   // ---------------------------------------------------------------------------
   // Fire timing
@@ -162,6 +213,8 @@ module mlh_shot_seq
   logic                fire;
   logic                next_free;
   logic                first_shot_r;
+  logic                pass_first_r;
+  logic                run_fired_r;
   logic [ SHOTS_W-1:0] fired_r;
   logic [CYCLES_W-1:0] since_fire_r;
   logic [CYCLES_W-1:0] period_last;
@@ -171,20 +224,29 @@ module mlh_shot_seq
   assign shots_left = fired_r != shots_r;
   assign fire        = state_r == SEQ_FIRE && shots_left && next_free
                     && (first_shot_r || since_fire_r >= period_last);
+  assign fire_done   = state_r == SEQ_FIRE && !shots_left;
 
+  // In an interleaved run only the first shot of the run is free of the
+  // period, so the interval across a pass boundary stays one shot period.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fired_r      <= '0;
       first_shot_r <= 1'b0;
+      pass_first_r <= 1'b0;
+      run_fired_r  <= 1'b0;
       since_fire_r <= '0;
     end else begin
       if (pass_go) begin
         fired_r      <= '0;
-        first_shot_r <= 1'b1;
+        first_shot_r <= !interleaved_r || !run_fired_r;
+        pass_first_r <= 1'b1;
       end else if (fire) begin
         fired_r      <= fired_r + 1'b1;
         first_shot_r <= 1'b0;
+        pass_first_r <= 1'b0;
       end
+      if (run_begin) run_fired_r <= 1'b0;
+      else if (fire) run_fired_r <= 1'b1;
       if (fire) since_fire_r <= '0;
       else if (since_fire_r != '1) since_fire_r <= since_fire_r + 1'b1;
     end
@@ -214,7 +276,7 @@ module mlh_shot_seq
       fire_r <= fire;
       if (fire) begin
         fire_dither_r <= dither;
-        fire_row_r    <= row_r;
+        fire_row_r    <= pass_row_r;
       end
     end
   end
@@ -228,12 +290,17 @@ module mlh_shot_seq
   // ---------------------------------------------------------------------------
   // Shot table
   // ---------------------------------------------------------------------------
-  logic                any_live;
   logic                retire;
   logic                retire_valid;
   pass_ctx_t           retire_ctx;
   logic      [TAG_W:0] invalid_inc;
   logic                stray;
+  logic                stray_parity;
+  logic      [    1:0] tag_halves;
+  logic      [    1:0] tag_parities;
+
+  // a stray strobe goes to the pass that fires in an interleaved run
+  assign stray_parity = interleaved_r ? ctx_r.parity : row_r[0];
 
   mlh_shot_table #(
     .NUM_PORTS(NUM_PORTS)
@@ -247,13 +314,14 @@ module mlh_shot_seq
     .i_retire_time      (retire_time_r),
     .i_ref_timeout      (ref_timeout_r),
     .i_ref_limit        (ref_limit_r),
-    .i_row_parity       (row_r[0]),
+    .i_stray_parity     (stray_parity),
     .i_ref_valid        (i_ref_valid),
     .i_ref_time         (i_ref_time),
     .i_early            (i_early),
     .i_early_tag        (i_early_tag),
     .o_shot_table       (o_shot_table),
-    .o_any_live         (any_live),
+    .o_live_halves      (tag_halves),
+    .o_live_parities    (tag_parities),
     .o_retire           (retire),
     .o_retire_tag       (o_retire_tag),
     .o_retire_valid_shot(retire_valid),
@@ -272,24 +340,9 @@ module mlh_shot_seq
   // ---------------------------------------------------------------------------
   // Run mode and live tags
   // ---------------------------------------------------------------------------
-  logic       interleaved_r;
-  logic [1:0] tag_halves;
-  logic [1:0] tag_parities;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) interleaved_r <= 1'b0;
-    else if (state_r == SEQ_IDLE && i_run_start) interleaved_r <= i_run_interleave;
-  end
-
-  always_comb begin
-    tag_halves   = '0;
-    tag_parities = '0;
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (o_shot_table[t].live) begin
-        tag_halves[o_shot_table[t].ctx.half]     = 1'b1;
-        tag_parities[o_shot_table[t].ctx.parity] = 1'b1;
-      end
-    end
+    else if (run_begin) interleaved_r <= i_run_interleave;
   end
 
   assign o_run_interleaved = interleaved_r;
@@ -332,23 +385,34 @@ module mlh_shot_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Pass end
+  // Pass end, per half and in start order
   // ---------------------------------------------------------------------------
-  logic [DRAIN_W-1:0]              since_retire_r;
-  logic [        1:0][SHOTS_W-1:0] valid_count_r;
+  // Passes alternate halves, so the oldest pass that has not ended is on the
+  // half after the last one that ended.
+  logic [1:0][DRAIN_W-1:0] since_retire_r;
+  logic [1:0][SHOTS_W-1:0] valid_count_r;
+  logic [1:0]              half_retire;
+  logic [1:0]              half_ready;
 
-  assign pass_done = state_r == SEQ_END_WAIT && !any_live && !retire
-                  && since_retire_r == DRAIN_W'(PASS_DRAIN)
-                  && half_idle[ctx_r.half] && !half_busy[ctx_r.half];
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      half_retire[h] = retire && retire_ctx.half == 1'(h);
+      half_ready[h]  = open_r[h] && fired_all_r[h] && !tag_halves[h] && !half_retire[h]
+                    && since_retire_r[h] == DRAIN_W'(PASS_DRAIN)
+                    && half_idle[h] && !half_busy[h];
+    end
+  end
+
+  assign pass_done = half_ready[end_half_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       since_retire_r <= '0;
       valid_count_r  <= '0;
     end else begin
-      if (retire) since_retire_r <= '0;
-      else if (since_retire_r != DRAIN_W'(PASS_DRAIN)) since_retire_r <= since_retire_r + 1'b1;
       for (int h = 0; h < 2; h++) begin
+        if (half_retire[h]) since_retire_r[h] <= '0;
+        else if (since_retire_r[h] != DRAIN_W'(PASS_DRAIN)) since_retire_r[h] <= since_retire_r[h] + 1'b1;
         if (pass_go && go_ctx.half == 1'(h)) begin
           valid_count_r[h] <= '0;
         end else if (retire && retire_valid && retire_ctx.half == 1'(h)) begin
@@ -360,38 +424,112 @@ module mlh_shot_seq
 
   assign o_valid_shots = valid_count_r;
 
+  // pass records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r        <= '0;
+      fired_all_r   <= '0;
+      rec_ctx_r     <= '0;
+      end_half_r    <= 1'b0;
+      next_half_r   <= 1'b0;
+      pass_in_run_r <= 1'b0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (pass_go && next_half_r == 1'(h)) begin
+          open_r[h]      <= 1'b1;
+          fired_all_r[h] <= 1'b0;
+          rec_ctx_r[h]   <= go_ctx;
+        end else begin
+          if (pass_done && end_half_r == 1'(h)) open_r[h] <= 1'b0;
+          if (fire_done && ctx_r.half == 1'(h)) fired_all_r[h] <= 1'b1;
+        end
+      end
+      if (run_begin) begin
+        end_half_r    <= 1'b0;
+        next_half_r   <= 1'b0;
+        pass_in_run_r <= 1'b0;
+      end else begin
+        if (pass_done) end_half_r <= !end_half_r;
+        if (pass_go) begin
+          next_half_r   <= !next_half_r;
+          pass_in_run_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_row_r     <= '0;
+      retire_time_r <= '0;
+      ref_timeout_r <= '0;
+      ref_limit_r   <= '0;
+    end else if (pass_go) begin
+      rec_row_r[next_half_r]     <= go_row;
+      retire_time_r[next_half_r] <= go_cfg.retire_time;
+      ref_timeout_r[next_half_r] <= go_cfg.ref_timeout;
+      ref_limit_r[next_half_r]   <= go_cfg.ref_limit;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequencer state machine
   // ---------------------------------------------------------------------------
+  // Without interleaving a pass is chosen after the one before it has ended.
+  // An interleaved run chooses it in the cycle after the last shot of the one
+  // before it, and steps through the pair C(r), C(r+1), F(r), F(r+1).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= SEQ_IDLE;
+      step_r       <= STEP_FIRST_COARSE;
       busy_r       <= 1'b0;
       stop_r       <= 1'b0;
       row_next_r   <= '0;
       row_r        <= '0;
+      first_row_r  <= '0;
+      second_row_r <= '0;
+      paired_r     <= 1'b0;
+      deferred_r   <= 1'b0;
+      after_dump_r <= 1'b0;
       ctx_r        <= '0;
-      acc_active_r <= 1'b0;
+      pass_row_r   <= '0;
     end else begin
       if (i_run_stop && busy_r) stop_r <= 1'b1;
 
       unique case (state_r)
         SEQ_IDLE: begin
           if (i_run_start) begin
-            state_r    <= SEQ_ROW_WAIT;
-            busy_r     <= 1'b1;
-            stop_r     <= 1'b0;
-            row_next_r <= '0;
+            state_r      <= SEQ_ROW_WAIT;
+            step_r       <= STEP_FIRST_COARSE;
+            busy_r       <= 1'b1;
+            stop_r       <= 1'b0;
+            row_next_r   <= '0;
+            paired_r     <= 1'b0;
+            deferred_r   <= 1'b0;
+            after_dump_r <= 1'b0;
           end
         end
 
+        // a second row that can't start leaves the first row alone
         SEQ_ROW_WAIT: begin
           if (rows_done) begin
-            state_r <= SEQ_RUN_END;
+            if (step_r == STEP_SECOND_COARSE) begin
+              state_r <= SEQ_ZOOM_WAIT;
+              step_r  <= STEP_FIRST_FINE;
+            end else begin
+              state_r <= SEQ_RUN_END;
+            end
           end else if (row_go) begin
             state_r    <= SEQ_ROW_START;
             row_r      <= row_next_r;
             row_next_r <= row_next_r + 1'b1;
+            if (step_r == STEP_SECOND_COARSE) begin
+              second_row_r <= row_next_r;
+              paired_r     <= 1'b1;
+            end else begin
+              first_row_r  <= row_next_r;
+              after_dump_r <= 1'b0;
+            end
           end
         end
 
@@ -400,26 +538,75 @@ module mlh_shot_seq
           state_r <= SEQ_COARSE_START;
         end
 
+        // a second row with a coarse dump waits until the first has fired
         SEQ_COARSE_START: begin
-          state_r <= SEQ_FIRE;
-          ctx_r   <= go_ctx;
+          if (defer_go) begin
+            state_r    <= SEQ_ZOOM_WAIT;
+            step_r     <= STEP_FIRST_FINE;
+            deferred_r <= 1'b1;
+          end else if (coarse_go) begin
+            state_r <= SEQ_FIRE;
+          end
         end
 
         SEQ_FIRE: begin
-          if (!shots_left) state_r <= SEQ_END_WAIT;
+          if (!shots_left) begin
+            if (!interleaved_r) begin
+              state_r <= SEQ_END_WAIT;
+            end else begin
+              unique case (step_r)
+                STEP_FIRST_COARSE: begin
+                  if (go_dump || rows_done) begin
+                    state_r <= SEQ_ZOOM_WAIT;
+                    step_r  <= STEP_FIRST_FINE;
+                  end else begin
+                    state_r <= SEQ_ROW_WAIT;
+                    step_r  <= STEP_SECOND_COARSE;
+                  end
+                end
+                STEP_SECOND_COARSE: begin
+                  state_r <= SEQ_ZOOM_WAIT;
+                  step_r  <= deferred_r ? STEP_SECOND_FINE : STEP_FIRST_FINE;
+                end
+                STEP_FIRST_FINE: begin
+                  if (deferred_r) begin
+                    state_r <= SEQ_COARSE_START;
+                    step_r  <= STEP_SECOND_COARSE;
+                  end else if (paired_r) begin
+                    state_r <= SEQ_ZOOM_WAIT;
+                    step_r  <= STEP_SECOND_FINE;
+                  end else begin
+                    state_r      <= SEQ_ROW_WAIT;
+                    step_r       <= STEP_FIRST_COARSE;
+                    after_dump_r <= go_dump;
+                  end
+                end
+                default: begin
+                  state_r      <= SEQ_ROW_WAIT;
+                  step_r       <= STEP_FIRST_COARSE;
+                  after_dump_r <= deferred_r;
+                  paired_r     <= 1'b0;
+                  deferred_r   <= 1'b0;
+                end
+              endcase
+            end
+          end
         end
 
         SEQ_END_WAIT: begin
           if (pass_done) begin
-            state_r <= (ctx_r.pass == PASS_COARSE) ? SEQ_ZOOM_WAIT : SEQ_ROW_WAIT;
+            if (ctx_r.pass == PASS_COARSE) begin
+              state_r <= SEQ_ZOOM_WAIT;
+              step_r  <= STEP_FIRST_FINE;
+            end else begin
+              state_r <= SEQ_ROW_WAIT;
+              step_r  <= STEP_FIRST_COARSE;
+            end
           end
         end
 
         SEQ_ZOOM_WAIT: begin
-          if (fine_go) begin
-            state_r <= SEQ_FIRE;
-            ctx_r   <= go_ctx;
-          end
+          if (fine_go) state_r <= SEQ_FIRE;
         end
 
         SEQ_RUN_END: begin
@@ -432,46 +619,95 @@ module mlh_shot_seq
         default: state_r <= SEQ_IDLE;
       endcase
 
-      if (pass_go) acc_active_r <= 1'b1;
-      else if (pass_end_r) acc_active_r <= 1'b0;
+      if (pass_go) begin
+        ctx_r      <= go_ctx;
+        pass_row_r <= go_row;
+      end
     end
   end
 
-  // pass settings
+  // settings of the pass that fires
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shots_r       <= '0;
       period_r      <= '0;
-      retire_time_r <= '0;
-      ref_timeout_r <= '0;
       dither_mask_r <= '0;
-      ref_limit_r   <= '0;
     end else if (pass_go) begin
       shots_r       <= fine_go ? go_cfg.fine_shots : go_cfg.coarse_shots;
       period_r      <= go_cfg.shot_period;
-      retire_time_r <= go_cfg.retire_time;
-      ref_timeout_r <= go_cfg.ref_timeout;
       dither_mask_r <= go_cfg.dither_mask;
-      ref_limit_r   <= go_cfg.ref_limit;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Half, zoom and row gates
   // ---------------------------------------------------------------------------
+  // Zoom dones come in the order of the coarse pass ends. In an interleaved
+  // run each one is credited to the parity of the oldest ended coarse pass
+  // still without one, and without interleaving to any fine pass.
+  logic [1:0] zoom_queue_r;
+  logic [1:0] zoom_waiting_r;
+  logic       zoom_push;
+  logic       zoom_pop;
+  logic [1:0] credit_set;
+  logic [1:0] credit_clear;
+
+  assign zoom_push = interleaved_r && pass_done && rec_ctx_r[end_half_r].pass == PASS_COARSE;
+  assign zoom_pop  = interleaved_r && i_zoom_done && zoom_waiting_r[0];
+
+  always_comb begin
+    credit_set   = '0;
+    credit_clear = '0;
+    if (!interleaved_r) begin
+      if (i_zoom_done) credit_set = 2'b11;
+      if (fine_go) credit_clear = 2'b11;
+    end else begin
+      if (zoom_pop) credit_set[zoom_queue_r[0]] = 1'b1;
+      if (fine_go) credit_clear[go_row[0]] = 1'b1;
+    end
+    if (run_begin) credit_clear = 2'b11;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      half_clean_r <= '0;
-      zoom_ready_r <= 1'b0;
-      row_open_r   <= '0;
+      half_clean_r   <= '0;
+      zoom_credit_r  <= '0;
+      zoom_queue_r   <= '0;
+      zoom_waiting_r <= '0;
+      row_open_r     <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         if (pass_go && go_ctx.half == 1'(h)) half_clean_r[h] <= 1'b0;
         else if (i_half_clear[h]) half_clean_r[h] <= 1'b1;
       end
 
-      if (fine_go || (state_r == SEQ_IDLE && i_run_start)) zoom_ready_r <= 1'b0;
-      else if (i_zoom_done) zoom_ready_r <= 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        if (credit_clear[p]) zoom_credit_r[p] <= 1'b0;
+        else if (credit_set[p]) zoom_credit_r[p] <= 1'b1;
+      end
+
+      // two-entry queue of ended coarse passes, entry 0 the oldest
+      if (run_begin) begin
+        zoom_waiting_r <= '0;
+      end else if (zoom_push && !zoom_pop) begin
+        if (!zoom_waiting_r[0]) begin
+          zoom_waiting_r[0] <= 1'b1;
+          zoom_queue_r[0]   <= rec_ctx_r[end_half_r].parity;
+        end else begin
+          zoom_waiting_r[1] <= 1'b1;
+          zoom_queue_r[1]   <= rec_ctx_r[end_half_r].parity;
+        end
+      end else if (zoom_pop && !zoom_push) begin
+        zoom_waiting_r <= {1'b0, zoom_waiting_r[1]};
+        zoom_queue_r[0] <= zoom_queue_r[1];
+      end else if (zoom_pop && zoom_push) begin
+        if (zoom_waiting_r[1]) begin
+          zoom_queue_r[0] <= zoom_queue_r[1];
+          zoom_queue_r[1] <= rec_ctx_r[end_half_r].parity;
+        end else begin
+          zoom_queue_r[0] <= rec_ctx_r[end_half_r].parity;
+        end
+      end
 
       for (int p = 0; p < 2; p++) begin
         if (row_go && row_next_r[0] == 1'(p)) row_open_r[p] <= 1'b1;
@@ -508,14 +744,14 @@ module mlh_shot_seq
 
   always_ff @(posedge i_clk) begin
     if (pass_go) begin
-      pass_start_info_r.row         <= row_r;
+      pass_start_info_r.row         <= go_row;
       pass_start_info_r.valid_shots <= '0;
       pass_start_info_r.ctx         <= go_ctx;
     end
     if (pass_done) begin
-      pass_end_info_r.row         <= row_r;
-      pass_end_info_r.valid_shots <= valid_count_r[ctx_r.half];
-      pass_end_info_r.ctx         <= ctx_r;
+      pass_end_info_r.row         <= rec_row_r[end_half_r];
+      pass_end_info_r.valid_shots <= valid_count_r[end_half_r];
+      pass_end_info_r.ctx         <= rec_ctx_r[end_half_r];
     end
   end
 
@@ -527,10 +763,49 @@ module mlh_shot_seq
   assign o_pass_start_info = pass_start_info_r;
   assign o_pass_end        = pass_end_r;
   assign o_pass_end_info   = pass_end_info_r;
-  assign o_acc_active      = acc_active_r;
-  assign o_acc_ctx         = ctx_r;
   assign o_irq_row_done    = irq_row_r;
   assign o_irq_run_done    = irq_run_r;
+
+  // ---------------------------------------------------------------------------
+  // Pass wait
+  // ---------------------------------------------------------------------------
+  // The interval to the first shot of a pass is taken at its fire and the
+  // excess over the period added two cycles later, off the fire path.
+  logic [GAP_W-1:0] gap_r;
+  logic             wait_valid_r;
+  logic [GAP_W-1:0] wait_gap_r;
+  logic [GAP_W-1:0] wait_period_r;
+  logic [GAP_W-1:0] wait_excess_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r         <= '0;
+      wait_valid_r  <= 1'b0;
+      wait_gap_r    <= '0;
+      wait_period_r <= '0;
+      wait_excess_r <= '0;
+    end else begin
+      if (fire) gap_r <= GAP_W'(1);
+      else if (gap_r != '1) gap_r <= gap_r + 1'b1;
+
+      wait_valid_r  <= fire && pass_first_r && interleaved_r && run_fired_r;
+      wait_gap_r    <= gap_r;
+      wait_period_r <= (period_r == '0) ? GAP_W'(1) : GAP_W'(period_r);
+
+      if (wait_valid_r && wait_gap_r > wait_period_r) wait_excess_r <= wait_gap_r - wait_period_r;
+      else wait_excess_r <= '0;
+    end
+  end
+
+  mlh_sat_counter #(
+    .INC_W(GAP_W)
+  ) u_cnt_pass_wait (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(i_stats_clear),
+    .i_inc  (wait_excess_r),
+    .o_count(o_stat_pass_wait)
+  );
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -560,8 +835,6 @@ module mlh_shot_seq
     .o_count(o_stat_invalid)
   );
 
-  assign o_stat_pass_wait = '0;
-
   mlh_sat_counter u_cnt_stray (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -580,7 +853,8 @@ module mlh_shot_seq
     && inflight_r[1] + INFLIGHT_W'(inc_sum_r[1]) >= INFLIGHT_W'(dec_sum_r[1]));
 
   a_fire_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> acc_active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fire |-> open_r[ctx_r.half] && !fired_all_r[ctx_r.half]);
 
   a_pass_start_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_go |-> half_clean_r[go_ctx.half]);
@@ -588,9 +862,34 @@ module mlh_shot_seq
   a_row_not_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_go |-> !row_open_r[row_next_r[0]]);
 
-  a_end_after_start :
+  a_end_after_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pass_done |-> acc_active_r && !shots_left);
+    pass_done |-> open_r[end_half_r] && fired_all_r[end_half_r]);
+
+  a_one_firing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(open_r & ~fired_all_r));
+
+  a_start_free_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_go |-> !open_r[next_half_r]);
+
+  a_end_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r != '0 |-> open_r[end_half_r]);
+
+  a_halves_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass_go |-> go_ctx.half == (pass_in_run_r ? !ctx_r.half : 1'b0));
+
+  a_release_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass_go && !interleaved_r |-> go_ctx.half == fine_go && none_open);
+
+  a_tag_pass_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tag_halves & ~open_r) == '0);
+
+  a_zoom_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    zoom_push |-> !zoom_waiting_r[1] || zoom_pop);
 `endif
 
 endmodule

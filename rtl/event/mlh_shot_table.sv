@@ -18,11 +18,11 @@ module mlh_shot_table
     input  logic      [DITHER_W-1:0] i_fire_dither,
     output logic                     o_next_free,
 
-    // pass settings
-    input logic [CYCLES_W-1:0] i_retire_time,
-    input logic [CYCLES_W-1:0] i_ref_timeout,
-    input logic [ STAMP_W-1:0] i_ref_limit,
-    input logic                i_row_parity,
+    // settings of the pass on each half, and the parity of a stray strobe
+    input logic [1:0][CYCLES_W-1:0] i_retire_time,
+    input logic [1:0][CYCLES_W-1:0] i_ref_timeout,
+    input logic [1:0][ STAMP_W-1:0] i_ref_limit,
+    input logic                     i_stray_parity,
 
     // reference strobe and early events
     input logic                            i_ref_valid,
@@ -32,7 +32,8 @@ module mlh_shot_table
 
     // table and retire
     output shot_entry_t [NUM_TAGS-1:0] o_shot_table,
-    output logic                       o_any_live,
+    output logic        [         1:0] o_live_halves,
+    output logic        [         1:0] o_live_parities,
     output logic                       o_retire,
     output logic        [   TAG_W-1:0] o_retire_tag,
     output logic                       o_retire_valid_shot,
@@ -61,13 +62,29 @@ module mlh_shot_table
   logic      [   TAG_W-1:0]               fire_ptr_r;
   logic      [   TAG_W-1:0]               retire_ptr_r;
 
-  logic      [CYCLES_W-1:0]               retire_last;
-  logic      [CYCLES_W-1:0]               timeout_last;
+  logic      [         1:0][CYCLES_W-1:0] retire_last;
+  logic      [         1:0][CYCLES_W-1:0] timeout_last;
 
-  assign retire_last  = (i_retire_time == '0) ? '0 : i_retire_time - 1'b1;
-  assign timeout_last = (i_ref_timeout == '0) ? '0 : i_ref_timeout - 1'b1;
-  assign o_next_free  = !live_r[fire_ptr_r];
-  assign o_any_live   = |live_r;
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      retire_last[h]  = (i_retire_time[h] == '0) ? '0 : i_retire_time[h] - 1'b1;
+      timeout_last[h] = (i_ref_timeout[h] == '0) ? '0 : i_ref_timeout[h] - 1'b1;
+    end
+  end
+
+  assign o_next_free = !live_r[fire_ptr_r];
+
+  // halves and parities of the live tags
+  always_comb begin
+    o_live_halves   = '0;
+    o_live_parities = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (live_r[t]) begin
+        o_live_halves[ctx_r[t].half]     = 1'b1;
+        o_live_parities[ctx_r[t].parity] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -117,9 +134,11 @@ module mlh_shot_table
   logic [NUM_TAGS-1:0] over_limit;
   logic [NUM_TAGS-1:0] turn_invalid;
   logic [NUM_TAGS-1:0] fire_here;
-  logic                ref_over;
+  logic [NUM_TAGS-1:0] retire_due;
+  logic [         1:0] ref_over;
 
-  assign ref_over = i_ref_time > i_ref_limit;
+  assign ref_over[0] = i_ref_time > i_ref_limit[0];
+  assign ref_over[1] = i_ref_time > i_ref_limit[1];
 
   always_comb begin
     early = '0;
@@ -128,12 +147,17 @@ module mlh_shot_table
     end
   end
 
+  // Each tag keeps the retire time of its own pass, so a tag of a later pass
+  // with a shorter retire time can come due first. It then waits for the tags
+  // before it, which keeps the retires in fire order and one a cycle.
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
       fire_here[t]    = i_fire && (fire_ptr_r == TAG_W'(t));
-      last_live[t]    = live_r[t] && (age_r[t] == retire_last);
-      timeout[t]      = waiting_r[t] && !take[t] && ((age_r[t] == timeout_last) || last_live[t]);
-      over_limit[t]   = take[t] && ref_over;
+      retire_due[t]   = age_r[t] >= retire_last[ctx_r[t].half];
+      last_live[t]    = live_r[t] && (retire_ptr_r == TAG_W'(t)) && retire_due[t];
+      timeout[t]      = waiting_r[t] && !take[t]
+                     && ((age_r[t] == timeout_last[ctx_r[t].half]) || last_live[t]);
+      over_limit[t]   = take[t] && ref_over[ctx_r[t].half];
       turn_invalid[t] = live_r[t] && !invalid_r[t] && (timeout[t] || early[t] || over_limit[t]);
     end
   end
@@ -296,7 +320,7 @@ module mlh_shot_table
 
   always_comb begin
     for (int parity = 0; parity < 2; parity++) begin
-      stray_arrive[parity] = o_stray && (i_row_parity == 1'(parity));
+      stray_arrive[parity] = o_stray && (i_stray_parity == 1'(parity));
       stray_leave[parity] = send_stray && (stray_parity == 1'(parity));
       stray_lost[parity]   = stray_arrive[parity] && !stray_leave[parity]
                            && (stray_pend_r[parity] == '1);

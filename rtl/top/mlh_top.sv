@@ -264,8 +264,6 @@ module mlh_top
     .o_pass_start_info   (pass_start_info),
     .o_pass_end          (pass_end),
     .o_pass_end_info     (pass_end_info),
-    .o_acc_active        (),
-    .o_acc_ctx           (),
     .i_half_clear        (half_clear),
     .i_zoom_done         (zoom_done),
     .i_row_closed        (row_closed),

@@ -30,7 +30,6 @@ module tb_seq_errors;
   logic        [NUM_PORTS-1:0]              early;
   logic        [NUM_PORTS-1:0][  TAG_W-1:0] early_tag;
   shot_entry_t [ NUM_TAGS-1:0]              shot_table;
-  logic                                     any_live;
   logic                                     retire;
   logic        [    TAG_W-1:0]              retire_tag;
   logic                                     retire_valid;
@@ -53,16 +52,17 @@ module tb_seq_errors;
     .i_fire_ctx         (fire_ctx),
     .i_fire_dither      (fire_dither),
     .o_next_free        (next_free),
-    .i_retire_time      (retire_time),
-    .i_ref_timeout      (ref_timeout),
-    .i_ref_limit        (ref_limit),
-    .i_row_parity       (row_parity),
+    .i_retire_time      ({retire_time, retire_time}),
+    .i_ref_timeout      ({ref_timeout, ref_timeout}),
+    .i_ref_limit        ({ref_limit, ref_limit}),
+    .i_stray_parity     (row_parity),
     .i_ref_valid        (ref_valid),
     .i_ref_time         (ref_time),
     .i_early            (early),
     .i_early_tag        (early_tag),
     .o_shot_table       (shot_table),
-    .o_any_live         (any_live),
+    .o_live_halves      (),
+    .o_live_parities    (),
     .o_retire           (retire),
     .o_retire_tag       (retire_tag),
     .o_retire_valid_shot(retire_valid),

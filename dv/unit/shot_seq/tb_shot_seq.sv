@@ -101,6 +101,12 @@ module tb_shot_seq;
   glb_cfg_t                                 glb_cfg;
   logic                                     run_start;
   logic                                     run_stop;
+  logic                                     run_interleave;
+  logic                                     run_interleaved;
+  logic        [         15:0]              fire_row;
+  logic        [          1:0]              live_halves;
+  logic        [          1:0]              live_parities;
+  logic        [         31:0]              stat_pass_wait;
   logic                                     fire;
   logic        [ DITHER_W-1:0]              fire_dither;
   logic                                     ref_valid;
@@ -159,10 +165,12 @@ module tb_shot_seq;
     .i_row_cfg          (row_cfg),
     .i_glb_cfg          (glb_cfg),
     .i_run_start        (run_start),
+    .i_run_interleave   (run_interleave),
     .i_run_stop         (run_stop),
     .i_stats_clear      (1'b0),
     .o_fire             (fire),
     .o_fire_dither      (fire_dither),
+    .o_fire_row         (fire_row),
     .i_ref_valid        (ref_valid),
     .i_ref_time         (ref_time),
     .o_shot_table       (shot_table),
@@ -182,8 +190,6 @@ module tb_shot_seq;
     .o_pass_start_info  (pass_start_info),
     .o_pass_end         (pass_end),
     .o_pass_end_info    (pass_end_info),
-    .o_acc_active       (acc_active),
-    .o_acc_ctx          (acc_ctx),
     .i_half_clear       (half_clear),
     .i_zoom_done        (zoom_done),
     .i_row_closed       (row_closed),
@@ -192,15 +198,36 @@ module tb_shot_seq;
     .o_row_number       (row_number),
     .o_row_parity       (row_parity),
     .o_run_busy         (run_busy),
+    .o_run_interleaved  (run_interleaved),
+    .o_live_halves      (live_halves),
+    .o_live_parities    (live_parities),
     .o_stat_shots       (stat_shots),
     .o_stat_invalid     (stat_invalid),
     .o_stat_stray       (stat_stray),
+    .o_stat_pass_wait   (stat_pass_wait),
     .o_irq_row_done     (irq_row_done),
     .o_irq_run_done     (irq_run_done),
     .o_err_valid        (err_valid),
     .o_err              (err),
     .o_err_lost         (err_lost)
   );
+
+  // passes started and not ended, and the context of the latest start
+  int        passes_open;
+  pass_ctx_t start_ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passes_open <= 0;
+      start_ctx   <= '0;
+    end else begin
+      passes_open <= passes_open + int'(pass_start) - int'(pass_end);
+      if (pass_start) start_ctx <= pass_start_info.ctx;
+    end
+  end
+
+  assign acc_active = pass_start || passes_open > 0;
+  assign acc_ctx    = pass_start ? pass_start_info.ctx : start_ctx;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     mlh_time_corr u_time_corr (
@@ -761,6 +788,7 @@ module tb_shot_seq;
 
     rst_n          = 1'b0;
     run_start      = 1'b0;
+    run_interleave = 1'b0;
     run_stop       = 1'b0;
     glb_cfg        = '0;
     row_cfg        = '0;
