@@ -34,6 +34,13 @@ module tb_shot_seq;
     int close;
     int stop_row;
     int run_rows;
+    int il;         // interleaved run
+    int vary;       // odd rows take other shot counts, period and retire time
+    int stop_pass;  // stop in this pass of the pair of rows 2 and 3
+    int dump_row;   // row whose active set enables the coarse dump
+    int readout;    // cycles of one readout
+    int zoom;       // cycles from a coarse readout to its zoom done
+    int zoom_hold;  // zoom dones of a pair held back to come back to back
   } case_t;
 
   case_t settings;
@@ -46,46 +53,122 @@ module tb_shot_seq;
         c = '{period: 40, retire: 100, timeout: 20, mask: 8'h3F, limit: 1000,
               shots: 64, rows: 1, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 0, edges: 0, busy: 0, dec_max: 4, close: 100,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       "retire":
         c = '{period: 20, retire: 400, timeout: 15, mask: 8'hFF, limit: 1000,
               shots: 48, rows: 1, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 2, edges: 0, busy: 0, dec_max: 20, close: 100,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       "invalid":
         c = '{period: 60, retire: 200, timeout: 25, mask: 8'h0F, limit: 900,
               shots: 96, rows: 2, p_miss: 15, p_early: 15, p_over: 10, p_stray: 30,
               events: 3, edges: 0, busy: 0, dec_max: 30, close: 100,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       "pass_end":
         c = '{period: 30, retire: 120, timeout: 20, mask: 8'hFF, limit: 1000,
               shots: 32, rows: 3, p_miss: 5, p_early: 5, p_over: 0, p_stray: 0,
               events: 4, edges: 1, busy: 1, dec_max: 600, close: 300,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       "schedule":
         c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000,
               shots: 16, rows: 6, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 1, edges: 0, busy: 0, dec_max: 10, close: 900,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       "stop":
         c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000,
               shots: 16, rows: 0, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 1, edges: 0, busy: 0, dec_max: 10, close: 400,
-              stop_row: 2, run_rows: 0};
+              stop_row: 2, run_rows: 0, default: 0};
       "reset":
         c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000,
               shots: 16, rows: 4, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 2, edges: 0, busy: 0, dec_max: 10, close: 400,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       "edge":
         c = '{period: 25, retire: 150, timeout: 12, mask: 8'hFF, limit: 1000,
               shots: 40, rows: 2, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 2, edges: 1, busy: 0, dec_max: 40, close: 100,
-              stop_row: -1, run_rows: 0};
+              stop_row: -1, run_rows: 0, default: 0};
       default: ;
     endcase
+    c.stop_pass = -1;
+    c.dump_row  = -1;
+
+    // interleaved runs, named il_*
+    if (name.substr(0, 2) == "il_") begin
+      c = '{period: 16, retire: 60, timeout: 10, mask: 8'hFF, limit: 1000, shots: 16, rows: 6,
+            events: 2, dec_max: 10, close: 300, stop_row: -1, stop_pass: -1, dump_row: -1,
+            readout: 150, zoom: 40, il: 1, default: 0};
+      case (name)
+        "il_pairs": ;
+        "il_vary": begin
+          c.vary  = 1;
+          c.edges = 1;
+          c.busy  = 1;
+          c.dec_max = 40;
+        end
+        "il_invalid": begin
+          c.vary    = 1;
+          c.rows    = 4;
+          c.p_miss  = 15;
+          c.p_early = 15;
+          c.p_over  = 10;
+          c.p_stray = 30;
+          c.events  = 3;
+        end
+        "il_odd": c.rows = 5;
+        "il_stop0", "il_stop1", "il_stop2", "il_stop3": begin
+          c.rows      = 0;
+          c.stop_pass = name.substr(7, 7).atoi();
+        end
+        // short readouts, so that only the dump rule holds the dump row back
+        "il_dump_first", "il_dump_second": begin
+          c.dump_row = (name == "il_dump_first") ? 2 : 3;
+          c.readout  = 60;
+          c.close    = 20;
+        end
+        "il_wait": begin
+          c.vary    = 1;
+          c.readout = 500;
+          c.close   = 700;
+        end
+        "il_zoom": c.zoom_hold = 1;
+        "il_reset": c.rows = 4;
+        default: c.shots = 0;
+      endcase
+    end
     c.run_rows = (c.stop_row >= 0) ? c.stop_row + 1 : c.rows;
+    if (c.stop_pass >= 0) c.run_rows = (c.stop_pass == 0) ? 3 : 4;
     return c;
+  endfunction
+
+  // settings of one row, as its active set holds them
+  typedef struct {
+    int   period;
+    int   retire;
+    int   timeout;
+    int   coarse_shots;
+    int   fine_shots;
+    logic dump;
+  } row_set_t;
+
+  function automatic row_set_t row_set(int row);
+    row_set_t r;
+    r.period       = settings.period;
+    r.retire       = settings.retire;
+    r.timeout      = settings.timeout;
+    r.coarse_shots = settings.shots;
+    r.fine_shots   = settings.shots;
+    r.dump         = row == settings.dump_row;
+    // odd rows retire far sooner, so their first tags come due before the
+    // last tags of the pass before them
+    if (settings.vary != 0 && row % 2 == 1) begin
+      r.period       = settings.period + 8;
+      r.retire       = settings.timeout + 8;
+      r.coarse_shots = settings.shots + 5;
+      r.fine_shots   = settings.shots - 3;
+    end
+    return r;
   endfunction
 
   localparam int REF_DELAY = 4;
@@ -258,7 +341,28 @@ module tb_shot_seq;
     logic      early;
     logic      over;
     int        ref_at;
+    int        pass_index;
+    int        retire_at;
   } shot_t;
+
+  // passes in start order, with what the spec makes of them
+  typedef struct {
+    int        row;
+    pass_ctx_t ctx;
+    int        start;
+    int        shots;
+    int        period;
+    int        retire;
+    int        timeout;
+    int        fired;
+    int        last_fire;
+    int        retired;
+    int        last_retire;
+    int        valid;
+    int        ended;
+  } pass_t;
+
+  pass_t passes[$];
 
   int            cyc = 0;
   logic          model_on = 1'b1;
@@ -275,14 +379,21 @@ module tb_shot_seq;
   int            seen_err_invalid = 0;
   int            seen_err_stray = 0;
   int            tag_live_until       [ NUM_TAGS];
+  pass_ctx_t     tag_ctx              [ NUM_TAGS];
   int            last_fire = -1;
   int            fires_in_pass = 0;
   int            waited_fires = 0;
+  int            exp_shots;
   int            retires = 0;
   logic   [15:0] lfsr_model;
 
   // calendars of stimulus, keyed by cycle
   logic          ref_cal              [int];
+  logic          stray_cal            [int];
+  logic          clear_cal            [2] [int];
+  logic          zoom_cal             [int];
+  int            seen_stray_parity    [2] = '{0, 0};
+  int            deferred_retires = 0;
   int            ref_cal_time         [int];
   event_t        ev_cal               [NUM_PORTS] [int];
   logic   [ 1:0] dec_cal              [  NUM_DEC] [int];
@@ -308,14 +419,25 @@ module tb_shot_seq;
     shot_t s;
     int    c;
     int    port;
+    int    live;
+    int    timeout;
     s.fire_cycle = cyc;
     s.tag        = tag;
     s.ctx        = ctx;
+    s.pass_index = passes.size() - 1;
+    timeout      = passes[$].timeout;
+    // retires keep fire order, so a tag that comes due early waits
+    s.retire_at  = cyc + passes[$].retire;
+    if (shots.size() > 0 && shots[$].retire_at >= s.retire_at) begin
+      s.retire_at = shots[$].retire_at + 1;
+      deferred_retires++;
+    end
+    live = s.retire_at - cyc;
     s.missing    = $urandom_range(0, 99) < settings.p_miss;
     s.early      = !s.missing && $urandom_range(0, 99) < settings.p_early;
     s.over       = !s.missing && !s.early && $urandom_range(0, 99) < settings.p_over;
     // a strobe in the last cycle of the timeout is still taken
-    s.ref_at     = (settings.p_stray != 0 && $urandom_range(0, 3) == 0) ? settings.timeout - 1 : REF_DELAY;
+    s.ref_at     = (settings.p_stray != 0 && $urandom_range(0, 3) == 0) ? timeout - 1 : REF_DELAY;
     shots.push_back(s);
     if (s.missing || s.early || s.over) exp_invalid++;
 
@@ -325,8 +447,9 @@ module tb_shot_seq;
           $urandom_range(0, settings.limit);
     end else if (settings.p_stray != 0 && $urandom_range(0, 1) == 0) begin
       // one cycle after the timeout the strobe is stray
-      ref_cal[cyc+settings.timeout]      = 1'b1;
-      ref_cal_time[cyc+settings.timeout] = 0;
+      ref_cal[cyc+timeout]      = 1'b1;
+      ref_cal_time[cyc+timeout] = 0;
+      stray_cal[cyc+timeout]    = 1'b1;
       exp_stray++;
     end
 
@@ -341,10 +464,10 @@ module tb_shot_seq;
 
     for (int i = 0; i < settings.events; i++) begin
       port = $urandom_range(0, NUM_PORTS - 1);
-      c    = free_slot(port, cyc + $urandom_range(s.ref_at + 1, settings.retire - 1), cyc + settings.retire - 1);
+      c    = free_slot(port, cyc + $urandom_range(s.ref_at + 1, live - 1), cyc + live - 1);
       if (c >= 0) begin
         plan_event(port, c, tag);
-        if (s.missing && c >= cyc + settings.timeout) exp_refused++;
+        if (s.missing && c >= cyc + timeout) exp_refused++;
         else if (s.missing || s.early || s.over) exp_refused++;
         else exp_forward++;
       end
@@ -352,20 +475,21 @@ module tb_shot_seq;
 
     // last live cycle and retire cycle, on both ports
     if (settings.edges != 0 && !s.missing && !s.early && !s.over) begin
-      if (!ev_cal[0].exists(cyc + settings.retire - 1)) begin
-        plan_event(0, cyc + settings.retire - 1, tag);
+      if (!ev_cal[0].exists(cyc + live - 1)) begin
+        plan_event(0, cyc + live - 1, tag);
         exp_forward++;
       end
-      if (!ev_cal[1].exists(cyc + settings.retire)) begin
-        plan_event(1, cyc + settings.retire, tag);
+      if (!ev_cal[1].exists(cyc + live)) begin
+        plan_event(1, cyc + live, tag);
         exp_late++;
       end
     end
 
     // a stray strobe once this shot has stopped waiting and before the next one
-    if (settings.p_stray != 0 && $urandom_range(0, 99) < settings.p_stray && !ref_cal.exists(cyc + settings.timeout + 2)) begin
-      ref_cal[cyc+settings.timeout+2]      = 1'b1;
-      ref_cal_time[cyc+settings.timeout+2] = 0;
+    if (settings.p_stray != 0 && $urandom_range(0, 99) < settings.p_stray && !ref_cal.exists(cyc + timeout + 2)) begin
+      ref_cal[cyc+timeout+2]      = 1'b1;
+      ref_cal_time[cyc+timeout+2] = 0;
+      stray_cal[cyc+timeout+2]    = 1'b1;
       exp_stray++;
     end
   endtask
@@ -450,7 +574,13 @@ module tb_shot_seq;
           $error("fire outside a pass");
           errors++;
         end
-        if (fires_in_pass > 0) begin
+        if (passes.size() == 0 || fire_row !== 16'(passes[$].row)) begin
+          $error("fire row %0d, expected %0d", fire_row, passes[$].row);
+          errors++;
+        end
+        if (settings.il != 0) begin
+          check_il_fire(tag);
+        end else if (fires_in_pass > 0) begin
           if (cyc - last_fire < settings.period) begin
             $error("fire %0d cycles after the last, period %0d", cyc - last_fire, settings.period);
             errors++;
@@ -463,25 +593,31 @@ module tb_shot_seq;
             waited_fires++;
           end
         end
-        tag_live_until[tag] = cyc + settings.retire - 1;
-        last_fire           = cyc;
+        last_fire = cyc;
         fires_in_pass++;
         plan_shot(tag, acc_ctx);
+        tag_live_until[tag] = shots[$].retire_at - 1;
+        tag_ctx[tag]        = acc_ctx;
+        passes[$].fired++;
+        passes[$].last_fire = cyc;
       end
       lfsr_model = {
         lfsr_model[14:0], lfsr_model[15] ^ lfsr_model[13] ^ lfsr_model[12] ^ lfsr_model[10]
       };
 
-      // retire exactly retire_time cycles after fire
+      // retire_time cycles of its own pass after fire, in fire order
       if (retire) begin
         shot_t s;
         s = shots[retires];
         retires++;
-        if (retire_tag != 3'(s.tag) || cyc != s.fire_cycle + settings.retire) begin
+        if (retire_tag != 3'(s.tag) || cyc != s.retire_at) begin
           $error("retire tag %0d at %0d, expected tag %0d at %0d", retire_tag, cyc, s.tag,
-                 s.fire_cycle + settings.retire);
+                 s.retire_at);
           errors++;
         end
+        passes[s.pass_index].retired++;
+        passes[s.pass_index].last_retire = cyc;
+        if (!(s.missing || s.early || s.over)) passes[s.pass_index].valid++;
         if (retire_valid !== !(s.missing || s.early || s.over) || retire_ctx !== s.ctx) begin
           $error("retire of tag %0d valid %b, expected %b", retire_tag, retire_valid,
                  !(s.missing || s.early || s.over));
@@ -518,7 +654,10 @@ module tb_shot_seq;
           errors++;
         end
         if (err.code == 8'd1) seen_err_invalid++;
-        else if (err.code == 8'd2) seen_err_stray++;
+        else if (err.code == 8'd2) begin
+          seen_err_stray++;
+          seen_stray_parity[err.parity]++;
+        end
       end
 
       // pass end only when the half is drained and idle
@@ -529,10 +668,12 @@ module tb_shot_seq;
           ready_since[h] = cyc;
         end
       end
-      if (pass_end) begin
+      if (pass_end) pass_ends++;
+      if (settings.il != 0) begin
+        // interleaved pass ends are checked cycle by cycle below
+      end else if (pass_end) begin
         int h;
         h = pass_end_info.ctx.half;
-        pass_ends++;
         if (ready_since[h] < 0 || ready_since[h] > cyc - 1) begin
           $error("pass end of half %0d before it drained", h);
           errors++;
@@ -618,9 +759,9 @@ module tb_shot_seq;
       zoom_done  <= 1'b0;
       row_closed <= 1'b0;
       for (int h = 0; h < 2; h++) begin
-        if (clear_at[h] == cyc + 1) half_clear[h] <= 1'b1;
+        if (clear_at[h] == cyc + 1 || clear_cal[h].exists(cyc + 1)) half_clear[h] <= 1'b1;
       end
-      if (zoom_at == cyc + 1) zoom_done <= 1'b1;
+      if (zoom_at == cyc + 1 || zoom_cal.exists(cyc + 1)) zoom_done <= 1'b1;
       if (close_at.size() > 0 && close_at[0] == cyc + 1) begin
         row_closed        <= 1'b1;
         row_closed_parity <= close_parity[0];
@@ -667,9 +808,21 @@ module tb_shot_seq;
         if (rows_started >= 1 && rows_closed < rows_started) overlaps++;
         row_open_model[row_parity] = 1'b1;
         rows_started++;
+        load_row_set(row_parity, int'(row_number));
       end
 
       if (pass_start) begin
+        row_set_t r;
+        pass_t    q;
+        r             = row_set(int'(pass_start_info.row));
+        q             = '{row: int'(pass_start_info.row), ctx: pass_start_info.ctx, start: cyc,
+                          period: r.period, retire: r.retire, timeout: r.timeout, last_fire: -1,
+                          last_retire: -1000, ended: -1, default: 0};
+        q.shots       = (pass_start_info.ctx.pass == PASS_FINE) ? r.fine_shots : r.coarse_shots;
+        passes.push_back(q);
+      end
+
+      if (pass_start && settings.il == 0) begin
         int h;
         h = pass_start_info.ctx.half;
         if (!clean[h]) begin
@@ -691,7 +844,7 @@ module tb_shot_seq;
         fires_in_pass = 0;
       end
 
-      if (pass_end) begin
+      if (pass_end && settings.il == 0) begin
         int h;
         h           = pass_end_info.ctx.half;
         clear_at[h] = cyc + READOUT;
@@ -704,6 +857,310 @@ module tb_shot_seq;
       end
 
       if (irq_run_done) run_done_seen++;
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Active set of a row, loaded at its row start as the register block does
+  // ---------------------------------------------------------------------------
+  task automatic load_row_set(input logic parity, input int row);
+    row_set_t r;
+    r = row_set(row);
+    row_cfg[parity].coarse_shots <= SHOTS_W'(r.coarse_shots);
+    row_cfg[parity].fine_shots   <= SHOTS_W'(r.fine_shots);
+    row_cfg[parity].shot_period  <= CYCLES_W'(r.period);
+    row_cfg[parity].retire_time  <= CYCLES_W'(r.retire);
+    row_cfg[parity].ref_timeout  <= CYCLES_W'(r.timeout);
+    row_cfg[parity].dump_coarse  <= r.dump;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interleaved schedule model
+  // ---------------------------------------------------------------------------
+  localparam int NEVER = 1 << 30;
+
+  int         run_start_cycle = -1;
+  int         stop_cycle = -1;
+  int         row_start_at       [int];
+  logic       after_first        [int];
+  int         clear_ready        [2] = '{NEVER, NEVER};
+  int         credit_ready       [2] = '{NEVER, NEVER};
+  int         zoom_wait          [$];
+  int         all_ended_at = 0;
+  int         end_next = 0;
+  int         expect_end = -1;
+  int         readout_free = 0;
+  int         last_zoom = 0;
+  int         last_close = 0;
+  int         exp_pass_wait = 0;
+  int         last_fire_run = -1;
+  int         inc_prev           [2] = '{0, 0};
+  int         dec_prev           [2] = '{0, 0};
+  int         net_count          [2] = '{0, 0};
+  int         zoom_pairs = 0;
+  logic       zoom_prev = 1'b0;
+  int         exp_stray_parity   [2] = '{0, 0};
+  int         order_errors = 0;
+
+  function automatic logic dump_of(input int row);
+    return row >= 0 && row_set(row).dump;
+  endfunction
+
+  // the row before a row may still be waiting to start
+  function automatic logic rows_left(input int row);
+    return (settings.rows == 0 || row < settings.rows) && stop_cycle < 0;
+  endfunction
+
+  // next pass of an interleaved run from the passes started so far
+  task automatic next_pass(output int row, output logic fine);
+    pass_t prev;
+    if (passes.size() < 2) begin
+      row  = 0;
+      fine = 1'b0;
+      return;
+    end
+    prev = passes[passes.size()-2];
+    if (prev.ctx.pass == PASS_COARSE) begin
+      if (after_first.exists(prev.row) && !dump_of(prev.row)) begin
+        row  = prev.row - 1;
+        fine = 1'b1;
+      end else if (after_first.exists(prev.row) || dump_of(prev.row)) begin
+        row  = prev.row;
+        fine = 1'b1;
+      end else if (after_first.exists(prev.row + 1)) begin
+        row  = dump_of(prev.row + 1) ? prev.row : prev.row + 1;
+        fine = dump_of(prev.row + 1);
+      end else begin
+        row  = rows_left(prev.row + 1) ? prev.row + 1 : prev.row;
+        fine = !rows_left(prev.row + 1);
+      end
+    end else begin
+      row  = prev.row + 1;
+      fine = after_first.exists(prev.row + 1) && !dump_of(prev.row + 1);
+    end
+  endtask
+
+  task automatic check_il_fire(input int tag);
+    pass_t q;
+    int    period;
+    int    due;
+    q      = passes[$];
+    period = (q.period == 0) ? 1 : q.period;
+    if (q.fired == 0) begin
+      due = q.start + 1;
+      if (last_fire_run >= 0) begin
+        due = max(due, last_fire_run + period);
+        exp_pass_wait += max(0, cyc - last_fire_run - period);
+      end
+    end else begin
+      due = last_fire_run + period;
+    end
+    due = max(due, tag_live_until[tag] + 2);
+    if (cyc != due || q.fired >= q.shots) begin
+      $error("fire %0d of pass %0d at %0d, expected at %0d", q.fired, passes.size() - 1, cyc,
+             due);
+      errors++;
+    end
+    last_fire_run = cyc;
+  endtask
+
+  logic [1:0] idle_now;
+  logic [1:0] busy_now;
+
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+      if (run_start) run_start_cycle = cyc;
+      if (run_stop && stop_cycle < 0) stop_cycle = cyc;
+
+      // stray strobes go to the current row, or to the latest pass start
+      if (ref_valid && stray_cal.exists(cyc)) begin
+        if (settings.il != 0) exp_stray_parity[acc_ctx.parity]++;
+        else exp_stray_parity[(rows_started > 0) ? (rows_started - 1) % 2 : 0]++;
+      end
+
+      // halves and parities of the live tags
+      begin
+        logic [1:0] halves;
+        logic [1:0] parities;
+        halves   = '0;
+        parities = '0;
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (tag_live_until[t] >= cyc) begin
+            halves[tag_ctx[t].half]     = 1'b1;
+            parities[tag_ctx[t].parity] = 1'b1;
+          end
+        end
+        if (halves == '0) halves = 2'(1) << acc_ctx.half;
+        if (parities == '0) parities = 2'(1) << acc_ctx.parity;
+        if (live_halves !== halves || live_parities !== parities) begin
+          $error("live halves %b parities %b, expected %b %b", live_halves, live_parities, halves,
+                 parities);
+          errors++;
+        end
+      end
+
+      // in-flight count as the pass end sees it, two cycles of pipeline
+      for (int h = 0; h < 2; h++) begin
+        idle_now[h]  = net_count[h] == 0 && inc_prev[h] == 0 && dec_prev[h] == 0;
+        net_count[h] += inc_prev[h] - dec_prev[h];
+        inc_prev[h]  = 0;
+        dec_prev[h]  = 0;
+        busy_now[h]  = 1'b0;
+        for (int b = 0; b < NUM_BANKS; b++) busy_now[h] |= bank_busy[b][h];
+      end
+      for (int p = 0; p < NUM_PORTS; p++) if (inc[p]) inc_prev[inc_half[p]]++;
+      for (int d = 0; d < NUM_DEC; d++) if (dec[d]) dec_prev[dec_half[d]]++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && model_on && settings.il != 0) begin
+      // readout inputs
+      for (int h = 0; h < 2; h++) begin
+        if (half_clear[h] && clear_ready[h] == NEVER) clear_ready[h] = cyc + 1;
+      end
+      if (zoom_done) begin
+        if (zoom_wait.size() == 0) begin
+          $error("zoom done with no coarse pass waiting for one");
+          errors++;
+        end else begin
+          credit_ready[zoom_wait.pop_front()] = cyc + 1;
+        end
+        if (zoom_prev) zoom_pairs++;
+      end
+      zoom_prev = zoom_done;
+
+      // row starts, at the cycle the spec gives
+      if (row_start) begin
+        int   row;
+        int   choice;
+        int   due;
+        row = int'(row_number);
+        row_start_at[row] = cyc;
+        if (passes.size() > 0 && passes[$].ctx.pass == PASS_COARSE
+            && passes[$].row == row - 1 && !after_first.exists(row - 1) && !dump_of(row - 1)) begin
+          after_first[row] = 1'b1;
+        end
+        choice = (passes.size() == 0) ? run_start_cycle + 1 : passes[$].last_fire + 1;
+        due = choice;
+        if (row >= 2) begin
+          due = max(due, closed_at_row.exists(row - 2) ? closed_at_row[row-2] + 1 : NEVER);
+        end
+        if (!after_first.exists(row) && dump_of(row - 1)) due = max(due, all_ended_at);
+        due++;
+        if (cyc != due) begin
+          $error("row %0d started at %0d, expected at %0d", row, cyc, due);
+          errors++;
+        end
+        if (stop_cycle >= 0 && cyc >= stop_cycle + 2) begin
+          $error("row %0d started after the stop", row);
+          errors++;
+        end
+      end
+
+      // pass starts, in the order and at the cycle the spec gives
+      if (pass_start) begin
+        int    row;
+        logic  fine;
+        int    due;
+        int    choice;
+        pass_t q;
+        pass_t prev;
+        q = passes[$];
+        next_pass(row, fine);
+        if (q.row != row || (q.ctx.pass == PASS_FINE) != fine || q.ctx.parity != row[0]
+            || q.ctx.half != ((passes.size() < 2) ? 1'b0 : !passes[passes.size()-2].ctx.half)) begin
+          $error("pass start %p of row %0d, expected %s of row %0d", q.ctx, q.row,
+                 fine ? "fine" : "coarse", row);
+          errors++;
+          order_errors++;
+        end
+        if (passes.size() >= 2) begin
+          prev   = passes[passes.size()-2];
+          choice = prev.last_fire + 1;
+        end else begin
+          prev   = q;
+          choice = 0;
+        end
+        if (q.ctx.pass == PASS_FINE) begin
+          if (prev.ctx.pass == PASS_COARSE && prev.row == q.row && !dump_of(q.row)) begin
+            if (after_first.exists(q.row + 1)) choice = row_start_at[q.row+1] + 2;
+            else if (stop_cycle >= 0) choice = max(choice, stop_cycle + 2);
+          end
+          due = max(choice, max(clear_ready[q.ctx.half], credit_ready[q.ctx.parity])) + 1;
+          credit_ready[q.ctx.parity] = NEVER;
+        end else if (prev.ctx.pass == PASS_FINE && after_first.exists(q.row)) begin
+          due = max(choice, max(clear_ready[q.ctx.half], all_ended_at)) + 1;
+        end else begin
+          due = max(row_start_at.exists(q.row) ? row_start_at[q.row] + 1 : NEVER,
+                       clear_ready[q.ctx.half]);
+          if (dump_of(q.row)) due = max(due, all_ended_at);
+          due++;
+        end
+        if (cyc != due) begin
+          $error("pass %0d started at %0d, expected at %0d", passes.size() - 1, cyc, due);
+          errors++;
+        end
+        clear_ready[q.ctx.half] = NEVER;
+        all_ended_at = NEVER;
+      end
+
+      // pass ends, in start order and in the cycle after the rule holds
+      if (pass_end) begin
+        if (expect_end != cyc || end_next >= passes.size()) begin
+          $error("pass end at %0d, expected at %0d", cyc, expect_end);
+          errors++;
+        end
+        if (end_next < passes.size()) begin
+          pass_t q;
+          int    start;
+          int    finish;
+          q = passes[end_next];
+          if (pass_end_info.row != 16'(q.row) || pass_end_info.ctx != q.ctx
+              || int'(pass_end_info.valid_shots) != q.valid
+              || int'(valid_shots[q.ctx.half]) != q.valid) begin
+            $error("pass end record %p, expected row %0d %p valid %0d", pass_end_info, q.row, q.ctx,
+                   q.valid);
+            errors++;
+          end
+          passes[end_next].ended = cyc;
+          end_next++;
+          if (end_next == passes.size()) all_ended_at = cyc;
+
+          // one readout at a time, in the order of the pass ends
+          start        = max(cyc, readout_free);
+          finish       = start + settings.readout;
+          readout_free = finish;
+          clear_cal[q.ctx.half][finish] = 1'b1;
+          if (q.ctx.pass == PASS_COARSE) begin
+            int z;
+            zoom_wait.push_back(q.ctx.parity);
+            z = finish + settings.zoom;
+            if (settings.zoom_hold != 0 && q.row % 2 == 0) z += 2 * settings.readout + 60;
+            z = max(z, last_zoom + 1);
+            last_zoom = z;
+            zoom_cal[z] = 1'b1;
+          end else begin
+            last_close = max(finish + settings.close, last_close + 1);
+            close_at.push_back(last_close);
+            close_parity.push_back(q.ctx.parity);
+          end
+        end
+      end else if (expect_end == cyc) begin
+        $error("pass %0d not ended at %0d", end_next, cyc);
+        errors++;
+      end
+
+      expect_end = -1;
+      if (end_next < passes.size()) begin
+        pass_t q;
+        q = passes[end_next];
+        if (q.fired == q.shots && q.last_fire < cyc && q.retired == q.shots
+            && cyc >= q.last_retire + 7 && idle_now[q.ctx.half] && !busy_now[q.ctx.half]) begin
+          expect_end = cyc + 1;
+        end
+      end
     end
   end
 
@@ -735,8 +1192,10 @@ module tb_shot_seq;
     @(posedge clk);
     run_start <= 1'b0;
     if (run_busy || acc_active || fire || stat_shots != 0 || stat_invalid != 0
-        || valid_shots != '0) begin
-      $error("state after reset: busy %b active %b shots %0d", run_busy, acc_active, stat_shots);
+        || valid_shots != '0 || run_interleaved || stat_pass_wait != 0 || fire_row != 0
+        || live_halves != 2'b01 || live_parities != 2'b01) begin
+      $error("state after reset: busy %b active %b shots %0d interleaved %b", run_busy, acc_active,
+             stat_shots, run_interleaved);
       errors++;
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -746,15 +1205,16 @@ module tb_shot_seq;
       end
     end
     @(posedge clk);
-    if (!run_busy) begin
+    if (!run_busy || run_interleaved !== (settings.il != 0)) begin
       $error("start in the first cycle after reset not taken");
       errors++;
     end
 
-    // no row before the halves are cleared again
+    // no row before the halves are cleared again, and in an interleaved run
+    // no coarse pass
     repeat (50) begin
       @(posedge clk);
-      if (row_start || fire) begin
+      if ((row_start && settings.il == 0) || pass_start || fire) begin
         $error("row start or fire before the halves were cleared");
         errors++;
       end
@@ -811,6 +1271,7 @@ module tb_shot_seq;
       row_cfg[p].ref_limit    = STAMP_W'(settings.limit);
     end
     glb_cfg.row_count = 16'(settings.rows);
+    run_interleave    = settings.il != 0;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -824,6 +1285,15 @@ module tb_shot_seq;
     @(posedge clk);
     run_start <= 1'b0;
 
+    // a stop in one pass of the pair of rows 2 and 3
+    if (settings.stop_pass >= 0) begin
+      wait (passes.size() >= 5 + settings.stop_pass);
+      repeat (3) @(posedge clk);
+      run_stop <= 1'b1;
+      @(posedge clk);
+      run_stop <= 1'b0;
+    end
+
     // a stop in the coarse pass of a row lets that row finish
     if (settings.stop_row >= 0) begin
       wait (rows_started == settings.stop_row + 1);
@@ -833,7 +1303,7 @@ module tb_shot_seq;
       run_stop <= 1'b0;
     end
 
-    if (test_name == "reset") run_reset_case();
+    if (test_name == "reset" || test_name == "il_reset") run_reset_case();
 
     wait (run_done_seen > 0);
     repeat (20) @(posedge clk);
@@ -844,7 +1314,11 @@ module tb_shot_seq;
              run_busy);
       errors++;
     end
-    if (stat_shots != 32'(2 * settings.run_rows * settings.shots) || stat_invalid != 32'(exp_invalid)
+    exp_shots = 0;
+    for (int row = 0; row < settings.run_rows; row++) begin
+      exp_shots += row_set(row).coarse_shots + row_set(row).fine_shots;
+    end
+    if (stat_shots != 32'(exp_shots) || stat_invalid != 32'(exp_invalid)
         || stat_stray != 32'(exp_stray)) begin
       $error("statistics shots %0d invalid %0d/%0d stray %0d/%0d", stat_shots, stat_invalid,
              exp_invalid, stat_stray, exp_stray);
@@ -863,6 +1337,21 @@ module tb_shot_seq;
       $error("events still in flight");
       errors++;
     end
+    if (stat_pass_wait != 32'(exp_pass_wait) || run_interleaved !== (settings.il != 0)) begin
+      $error("pass wait %0d, expected %0d, interleaved %b", stat_pass_wait, exp_pass_wait,
+             run_interleaved);
+      errors++;
+    end
+    if (seen_stray_parity != exp_stray_parity) begin
+      $error("stray strobes by parity %p, expected %p", seen_stray_parity, exp_stray_parity);
+      errors++;
+    end
+    if ((test_name == "il_wait" && exp_pass_wait == 0) || (test_name == "il_zoom" && zoom_pairs == 0)
+        || (test_name == "il_vary" && deferred_retires == 0)) begin
+      $error("case not reached: pass wait %0d, back-to-back zoom dones %0d, late retires %0d",
+             exp_pass_wait, zoom_pairs, deferred_retires);
+      errors++;
+    end
     if (test_name == "retire" && waited_fires == 0) begin
       $error("no shot waited for its tag");
       errors++;
@@ -875,6 +1364,8 @@ module tb_shot_seq;
     $display("shots %0d invalid %0d stray %0d forwarded %0d late %0d refused %0d waits %0d",
              stat_shots, stat_invalid, stat_stray, seen_forward, seen_late, seen_refused,
              waited_fires);
+    $display("passes %0d pass wait %0d late retires %0d back-to-back zoom dones %0d", passes.size(),
+             exp_pass_wait, deferred_retires, zoom_pairs);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;
