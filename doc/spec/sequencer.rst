@@ -53,9 +53,8 @@ r+1 runs during the fine readout of row r.
 
 Without interleaving, coarse passes use half 0 and fine passes half 1. ``o_pass_start`` and
 ``o_pass_end`` each carry the row number and the pass context (half, pass
-type and row parity). The valid-shot field is 0 at the pass start. ``o_acc_active`` is high from the cycle of ``o_pass_start`` to the
-cycle of ``o_pass_end`` (in an interleaved run, while any started pass has
-not ended), and ``o_acc_ctx`` holds the context of the latest pass start.
+type and row parity) of their own pass. The valid-shot field is 0 at the
+pass start.
 
 Interleaved runs
 ----------------
@@ -87,18 +86,30 @@ the pass fires.
    F(r+1)    of F(r)                 R(r)                       zoom of row r+1 done, its half clear
    ========  ======================  =========================  ==========================================
 
-The next pass is chosen in the cycle after the last shot of a pass has fired,
-by the rules below. A row is started as its coarse pass becomes the next pass:
-``o_row_start`` pulses once the row of the same parity has closed, and the
-coarse ``o_pass_start`` follows two cycles later if the pass's start condition
-then holds, or in the cycle after it first holds. A fine ``o_pass_start``
-pulses in the cycle after its start condition holds.
+The next pass is chosen in the cycle after the ``o_fire`` of the last shot of
+a pass (the choice cycle), by the rules below. The first pass of the run is
+chosen in the cycle after the ``i_run_start`` that starts it. A row is started
+as its coarse pass becomes the next pass: ``o_row_start`` pulses in the cycle
+after the first cycle, from the choice cycle on, in which no row of the same
+parity is open. Unlike a run without interleaving, the row start does not wait
+for its half to be clear. The coarse ``o_pass_start`` follows two cycles after
+``o_row_start`` if the pass's start condition then holds, or in the cycle after
+it first holds. A fine ``o_pass_start`` pulses in the cycle after the first
+cycle, from the choice cycle on, in which its start condition holds. A start
+condition that names a readout input (``i_half_clear``, ``i_zoom_done``,
+``i_row_closed``) holds from the cycle after that input's pulse, as without
+interleaving. The condition that every earlier pass has ended holds from the
+cycle of the last of their ``o_pass_end`` pulses.
 
 #. After C(r) of the first row of a pair, the next row r+1 is started if a row
    is left to start. If the active set of row r+1, loaded at its row start,
    has ``dump_coarse`` clear, C(r+1) is the next pass and r+1 is the second
-   row of the pair. Otherwise row r runs alone and F(r) is the next pass.
-   If no row is left to start, F(r) is the next pass.
+   row of the pair. Otherwise row r runs alone and F(r) is the next pass,
+   chosen two cycles after the ``o_row_start`` of row r+1. If no row is left
+   to start, F(r) is the next pass. It is chosen in the choice cycle when the
+   row count is reached, and after a stop in the choice cycle or two cycles
+   after the ``i_run_stop`` pulse, whichever is later, so a stop while row
+   r+1 waits to start leaves row r alone.
 #. After C(r+1) of the second row of a pair, F(r) is the next pass, and after
    F(r), F(r+1).
 #. After the fine pass of the second row of a pair, or of a row that ran
@@ -114,16 +125,24 @@ A row runs alone when it has no partner: the last row of an odd row count, a
 row whose run was stopped before its partner started, and a row next to a
 coarse dump. A stop lets every started row finish and starts no further row,
 so a stop during C(r) of a first row leaves r alone, and a stop at any later
-pass of a pair finishes both rows. ``i_zoom_done`` pulses once for every
-coarse readout, in the order of the coarse pass ends, and the sequencer
-credits each pulse to the row parity of the oldest coarse pass that has ended
-and not yet been credited. The credit of a parity is cleared at its fine pass
+pass of a pair finishes both rows. A stop is taken in the cycle after its
+``i_run_stop`` pulse, so no ``o_row_start`` pulses later than that cycle.
+``i_zoom_done`` pulses once for every coarse readout, in the order of the
+coarse pass ends, and the sequencer credits each pulse to the row parity of
+the oldest coarse pass that has ended and not yet been credited. A pulse with
+no such pass is ignored. The credit of a parity is cleared at its fine pass
 start and at run start.
 
 A pass ends by the pass end rule below, applied to its own tags and half, so
 the tags of the next pass may be live while it ends. Passes end in the order
 in which they started: a pass whose rule holds waits for the end of the pass
-before it. Readouts run one at a time in the order of the pass ends.
+before it, and its ``o_pass_end`` pulses no earlier than the cycle after the
+``o_pass_end`` of that pass. Readouts run one at a time in the order of the
+pass ends.
+
+Each shot keeps the retire time, reference timeout and reference limit of its
+own pass, so the settings of the next pass never change a live tag of the pass
+before it.
 
 Interleaving needs no change to the active sets, the error queues or the
 commit rule, because the two rows of a pair have different parities and a
@@ -181,7 +200,12 @@ Shots take the eight tags in turn, starting from tag 0 after reset. A tag is
 live from the cycle in which its ``o_fire`` is high for exactly
 ``retire_time`` cycles (0 acts as 1) of its own pass. In the next cycle ``o_retire`` pulses
 with the tag, the shot's context and whether the shot was valid, and the tag
-is no longer live. The shot table entry of a tag is given below. It is
+is no longer live. Tags retire in the order in which they fired, one a cycle.
+In an interleaved run the first tags of a pass can come due before the last
+tags of the pass before it, when that pass has the longer retire time. Such a
+tag stays live until the tag fired before it has retired, and its
+``o_retire`` pulses in the cycle after that tag's ``o_retire``. Without
+interleaving every live tag belongs to one pass, so this never happens. The shot table entry of a tag is given below. It is
 written at the fire and keeps its values until the tag is fired again.
 
 .. table:: Shot table entry
@@ -205,8 +229,8 @@ or its timeout expires. A strobe (``i_ref_valid``) is taken by the oldest
 waiting shot, and its ``ref_time`` is stored. A strobe with no shot waiting is
 a stray strobe. It is counted, raises an error event and is dropped. A shot
 fired in cycle F times out at the end of cycle F + ``ref_timeout`` - 1 (0
-acts as 1) if no strobe was taken for it by then, so a strobe in that last
-cycle is still taken. A shot that retires while it still waits is treated as
+acts as 1, the timeout of its own pass) if no strobe was taken for it by
+then, so a strobe in that last cycle is still taken. A shot that retires while it still waits is treated as
 timed out in its last live cycle.
 
 Invalid shots
@@ -217,7 +241,7 @@ A shot becomes invalid, once, for the first of these reasons:
 #. its reference times out,
 #. an event of the shot reaches time correction before its reference
    (``i_early`` with ``i_early_tag``),
-#. the ``ref_time`` it takes is above ``ref_limit``.
+#. the ``ref_time`` it takes is above the ``ref_limit`` of its own pass.
 
 An invalid shot keeps waiting for its strobe after an early event, so the
 strobe that follows is taken and not counted as stray. Every later event of an
@@ -243,8 +267,10 @@ several things meet in one cycle, the outcome is as follows.
    ======  ==========  ==================================================  ======================
 
 Code 1 is an invalid shot and code 2 a stray strobe. The parity of a stray
-strobe is that of the current row in the cycle the strobe arrives, and in an
-interleaved run that of the latest pass start, which is the pass that fires. The current
+strobe is that of the current row in the cycle the strobe arrives. While
+``o_run_interleaved`` is high (an interleaved run, and after it until the next
+run start) it is that of the latest pass start instead, which during a run is
+the pass that fires. The current
 row is the row of the latest ``o_row_start`` since reset, also after its fine
 pass has ended and across a run end, and row 0 before the first row start. The events
 are presented on ``o_err_valid`` and ``o_err`` one a cycle, two cycles after
@@ -267,7 +293,8 @@ live, the in-flight count of the pass's half is zero and no bank reports that
 half busy, and no earlier than seven cycles after the last ``o_retire`` pulse
 of a shot of that half. Without interleaving only one pass has live tags, so
 this is the same as waiting for every tag. ``o_pass_end``
-pulses in the cycle after these hold. The in-flight count of a half adds every
+pulses in the cycle after these hold, and in an interleaved run no earlier
+than the cycle after the ``o_pass_end`` of the pass before it. The in-flight count of a half adds every
 ``i_inflight_inc`` bit and subtracts every ``i_inflight_dec`` bit whose half
 bit names that half, every cycle, with two cycles of pipeline. An event that
 time correction checks in the last live cycle of its tag is forwarded, and its
@@ -313,7 +340,8 @@ interleaved, no tag is live, the tag pointer is at tag 0, neither half is clear,
 LFSR holds 0xACE1 and every counter is zero. ``o_fire`` is low while
 ``i_rst_n`` is low. A reset in the middle of a run ends it with no pass end, no
 retire and no interrupt. A run start in the first cycle after reset is taken,
-and the first row then waits for ``i_half_clear`` of half 0.
+and the first row then waits for ``i_half_clear`` of half 0 (in an interleaved
+run its row start does not, and its coarse pass start does).
 
 Live tags
 ---------
@@ -322,8 +350,8 @@ Faults that carry no shot tag are given to the passes whose tags are live.
 ``o_live_halves`` has bit h set when a tag of a shot of half h is live, and
 ``o_live_parities`` has bit p set when a tag of a shot of row parity p is
 live, each as the shot table shows in the same cycle. When no tag is live,
-each shows the half or parity of the latest pass start (``o_acc_ctx``), so
-exactly one bit is set. Without interleaving the live tags all belong to the
+each shows the half or parity of the latest pass start (0 before the first
+one since reset), so exactly one bit is set. Without interleaving the live tags all belong to the
 latest pass, so both show that pass alone. The receivers and the router use
 them as the section Event Path and the router section give.
 
