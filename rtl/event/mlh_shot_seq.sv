@@ -149,8 +149,8 @@ module mlh_shot_seq
   logic       [         1:0]               fired_all_r;
   logic       [         1:0][        15:0] rec_row_r;
   pass_ctx_t  [         1:0]               rec_ctx_r;
-  logic       [         1:0][CYCLES_W-1:0] retire_time_r;
-  logic       [         1:0][CYCLES_W-1:0] ref_timeout_r;
+  logic       [         1:0][CYCLES_W-1:0] retire_last_r;
+  logic       [         1:0][CYCLES_W-1:0] timeout_last_r;
   logic       [         1:0][ STAMP_W-1:0] ref_limit_r;
 
   // settings of the pass that fires
@@ -311,8 +311,8 @@ module mlh_shot_seq
     .i_fire_ctx         (ctx_r),
     .i_fire_dither      (dither),
     .o_next_free        (next_free),
-    .i_retire_time      (retire_time_r),
-    .i_ref_timeout      (ref_timeout_r),
+    .i_retire_last      (retire_last_r),
+    .i_timeout_last     (timeout_last_r),
     .i_ref_limit        (ref_limit_r),
     .i_stray_parity     (stray_parity),
     .i_ref_valid        (i_ref_valid),
@@ -458,17 +458,18 @@ module mlh_shot_seq
     end
   end
 
+  // the last live and waiting cycles are kept less one, off the retire path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_row_r     <= '0;
-      retire_time_r <= '0;
-      ref_timeout_r <= '0;
-      ref_limit_r   <= '0;
+      rec_row_r      <= '0;
+      retire_last_r  <= '0;
+      timeout_last_r <= '0;
+      ref_limit_r    <= '0;
     end else if (pass_go) begin
-      rec_row_r[next_half_r]     <= go_row;
-      retire_time_r[next_half_r] <= go_cfg.retire_time;
-      ref_timeout_r[next_half_r] <= go_cfg.ref_timeout;
-      ref_limit_r[next_half_r]   <= go_cfg.ref_limit;
+      rec_row_r[next_half_r]      <= go_row;
+      retire_last_r[next_half_r]  <= (go_cfg.retire_time == '0) ? '0 : go_cfg.retire_time - 1'b1;
+      timeout_last_r[next_half_r] <= (go_cfg.ref_timeout == '0) ? '0 : go_cfg.ref_timeout - 1'b1;
+      ref_limit_r[next_half_r]    <= go_cfg.ref_limit;
     end
   end
 

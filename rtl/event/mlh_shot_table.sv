@@ -19,8 +19,8 @@ module mlh_shot_table
     output logic                     o_next_free,
 
     // settings of the pass on each half, and the parity of a stray strobe
-    input logic [1:0][CYCLES_W-1:0] i_retire_time,
-    input logic [1:0][CYCLES_W-1:0] i_ref_timeout,
+    input logic [1:0][CYCLES_W-1:0] i_retire_last,   // retire time less one, 0 for 0
+    input logic [1:0][CYCLES_W-1:0] i_timeout_last,  // reference timeout less one, 0 for 0
     input logic [1:0][ STAMP_W-1:0] i_ref_limit,
     input logic                     i_stray_parity,
 
@@ -61,16 +61,6 @@ module mlh_shot_table
   logic      [NUM_TAGS-1:0][CYCLES_W-1:0] age_r;
   logic      [   TAG_W-1:0]               fire_ptr_r;
   logic      [   TAG_W-1:0]               retire_ptr_r;
-
-  logic      [         1:0][CYCLES_W-1:0] retire_last;
-  logic      [         1:0][CYCLES_W-1:0] timeout_last;
-
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      retire_last[h]  = (i_retire_time[h] == '0) ? '0 : i_retire_time[h] - 1'b1;
-      timeout_last[h] = (i_ref_timeout[h] == '0) ? '0 : i_ref_timeout[h] - 1'b1;
-    end
-  end
 
   assign o_next_free = !live_r[fire_ptr_r];
 
@@ -153,10 +143,10 @@ module mlh_shot_table
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
       fire_here[t]    = i_fire && (fire_ptr_r == TAG_W'(t));
-      retire_due[t]   = age_r[t] >= retire_last[ctx_r[t].half];
+      retire_due[t]   = age_r[t] >= i_retire_last[ctx_r[t].half];
       last_live[t]    = live_r[t] && (retire_ptr_r == TAG_W'(t)) && retire_due[t];
       timeout[t]      = waiting_r[t] && !take[t]
-                     && ((age_r[t] == timeout_last[ctx_r[t].half]) || last_live[t]);
+                     && ((age_r[t] == i_timeout_last[ctx_r[t].half]) || last_live[t]);
       over_limit[t]   = take[t] && ref_over[ctx_r[t].half];
       turn_invalid[t] = live_r[t] && !invalid_r[t] && (timeout[t] || early[t] || over_limit[t]);
     end

@@ -21,7 +21,7 @@ module tb_seq_errors;
   pass_ctx_t                                fire_ctx;
   logic        [ DITHER_W-1:0]              fire_dither;
   logic                                     next_free;
-  logic        [ CYCLES_W-1:0]              retire_time;
+  logic        [          1:0][CYCLES_W-1:0] retire_time;
   logic        [ CYCLES_W-1:0]              ref_timeout;
   logic        [  STAMP_W-1:0]              ref_limit;
   logic                                     row_parity;
@@ -52,8 +52,8 @@ module tb_seq_errors;
     .i_fire_ctx         (fire_ctx),
     .i_fire_dither      (fire_dither),
     .o_next_free        (next_free),
-    .i_retire_time      ({retire_time, retire_time}),
-    .i_ref_timeout      ({ref_timeout, ref_timeout}),
+    .i_retire_last      ({retire_time[1] - 1'b1, retire_time[0] - 1'b1}),
+    .i_timeout_last     ({2{ref_timeout - 1'b1}}),
     .i_ref_limit        ({ref_limit, ref_limit}),
     .i_stray_parity     (row_parity),
     .i_ref_valid        (ref_valid),
@@ -194,7 +194,7 @@ module tb_seq_errors;
 
   initial begin
     rst_n       = 1'b0;
-    retire_time = 16'd24;
+    retire_time = '{16'd24, 16'd24};
     ref_timeout = 16'd12;
     ref_limit   = 15'd500;
     fire_pct    = 0;
@@ -204,8 +204,11 @@ module tb_seq_errors;
     rst_n = 1'b1;
 
     for (int phase = 0; phase < 8; phase++) begin
-      retire_time = CYCLES_W'($urandom_range(4, 40));
-      ref_timeout = CYCLES_W'($urandom_range(1, int'(retire_time) - 1));
+      // each half keeps its own retire time, so tags come due out of order
+      retire_time[0] = CYCLES_W'($urandom_range(4, 40));
+      retire_time[1] = CYCLES_W'($urandom_range(4, 40));
+      ref_timeout    = CYCLES_W'($urandom_range(1, int'((retire_time[0] < retire_time[1])
+                                                        ? retire_time[0] : retire_time[1]) - 1));
       fire_pct    = $urandom_range(30, 100);
       strobe_pct  = $urandom_range(30, 100);
       early_pct   = $urandom_range(0, 20);
