@@ -518,7 +518,9 @@ module tb_shot_seq;
   // ---------------------------------------------------------------------------
   // Per-cycle model and checks
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
+  // The cycle count steps on the falling edge, so every block that runs at a
+  // rising edge reads the same count whatever order the simulator takes.
+  always @(negedge clk) begin
     if (!rst_n) begin
       lfsr_model = 16'hACE1;
       cyc        = 0;
@@ -553,6 +555,16 @@ module tb_shot_seq;
 
   always @(posedge clk) begin
     if (rst_n && model_on) begin
+      if (pass_start) begin
+        row_set_t r;
+        pass_t    q;
+        r       = row_set(int'(pass_start_info.row));
+        q       = '{row: int'(pass_start_info.row), ctx: pass_start_info.ctx, start: cyc,
+                    period: r.period, retire: r.retire, timeout: r.timeout, last_fire: -1,
+                    last_retire: -1000, ended: -1, default: 0};
+        q.shots = (pass_start_info.ctx.pass == PASS_FINE) ? r.fine_shots : r.coarse_shots;
+        passes.push_back(q);
+      end
 
       // fire, dither and tag reuse
       if (fire) begin
@@ -701,6 +713,9 @@ module tb_shot_seq;
           ready_since[h] = cyc;
         end
       end
+
+      model_tags_and_halves();
+      if (settings.il != 0) model_interleaved();
     end
   end
 
@@ -811,17 +826,6 @@ module tb_shot_seq;
         load_row_set(row_parity, int'(row_number));
       end
 
-      if (pass_start) begin
-        row_set_t r;
-        pass_t    q;
-        r             = row_set(int'(pass_start_info.row));
-        q             = '{row: int'(pass_start_info.row), ctx: pass_start_info.ctx, start: cyc,
-                          period: r.period, retire: r.retire, timeout: r.timeout, last_fire: -1,
-                          last_retire: -1000, ended: -1, default: 0};
-        q.shots       = (pass_start_info.ctx.pass == PASS_FINE) ? r.fine_shots : r.coarse_shots;
-        passes.push_back(q);
-      end
-
       if (pass_start && settings.il == 0) begin
         int h;
         h = pass_start_info.ctx.half;
@@ -902,6 +906,7 @@ module tb_shot_seq;
   logic       zoom_prev = 1'b0;
   int         exp_stray_parity   [2] = '{0, 0};
   int         order_errors = 0;
+  logic       current_parity = 1'b0;
 
   function automatic logic dump_of(input int row);
     return row >= 0 && row_set(row).dump;
@@ -968,15 +973,17 @@ module tb_shot_seq;
   logic [1:0] idle_now;
   logic [1:0] busy_now;
 
-  always @(posedge clk) begin
-    if (rst_n && model_on) begin
+  // called from the per-cycle model after its fire and retire updates
+  task automatic model_tags_and_halves();
+    begin
       if (run_start) run_start_cycle = cyc;
+      if (row_start) current_parity = row_number[0];
       if (run_stop && stop_cycle < 0) stop_cycle = cyc;
 
       // stray strobes go to the current row, or to the latest pass start
       if (ref_valid && stray_cal.exists(cyc)) begin
         if (settings.il != 0) exp_stray_parity[acc_ctx.parity]++;
-        else exp_stray_parity[(rows_started > 0) ? (rows_started - 1) % 2 : 0]++;
+        else exp_stray_parity[current_parity]++;
       end
 
       // halves and parities of the live tags
@@ -1012,10 +1019,10 @@ module tb_shot_seq;
       for (int p = 0; p < NUM_PORTS; p++) if (inc[p]) inc_prev[inc_half[p]]++;
       for (int d = 0; d < NUM_DEC; d++) if (dec[d]) dec_prev[dec_half[d]]++;
     end
-  end
+  endtask
 
-  always @(posedge clk) begin
-    if (rst_n && model_on && settings.il != 0) begin
+  task automatic model_interleaved();
+    begin
       // readout inputs
       for (int h = 0; h < 2; h++) begin
         if (half_clear[h] && clear_ready[h] == NEVER) clear_ready[h] = cyc + 1;
@@ -1162,7 +1169,7 @@ module tb_shot_seq;
         end
       end
     end
-  end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Reset in the coarse pass of row 1, then a start in the first cycle after
