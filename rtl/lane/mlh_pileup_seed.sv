@@ -39,11 +39,11 @@ module mlh_pileup_seed
   localparam int PIX_W = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;  // local pixel bits in use
   localparam int R_W = 7;  // step inside a coarse bin
 
-  // coarse record, {P_2m, g_2m} a word
+  // coarse record, {P_2m, g_2m} a word, one copy for each row parity
   localparam int PREFIX_W = BIN_W + BIN_IDX_W;
   localparam int REC_W = PREFIX_W + BIN_W;
   localparam int REC_WORD_W = BIN_IDX_W - 1;
-  localparam int REC_DEPTH = PIX_PER_BANK * COARSE_WORDS;
+  localparam int REC_DEPTH = 2 * PIX_PER_BANK * COARSE_WORDS;
   localparam int REC_ADDR_W = $clog2(REC_DEPTH);
   localparam int RAM_DEPTH = (REC_DEPTH > 2048) ? 2048 : REC_DEPTH;
   localparam int NUM_RAMS = REC_DEPTH / RAM_DEPTH;
@@ -65,7 +65,9 @@ module mlh_pileup_seed
   // Coarse record
   // ---------------------------------------------------------------------------
   // A coarse pass writes one word an item and a fine pass reads at most one
-  // word a cycle, so the single port never sees both.
+  // word a cycle, so the single port never sees both. The parity of the item
+  // is the top address bit, so a coarse readout of the other parity leaves
+  // the copy that a fine readout still has to read.
   logic      [  PREFIX_W-1:0]            prefix_r;
   logic      [  PREFIX_W-1:0]            prefix_now;
   logic                                  rec_write;
@@ -78,10 +80,12 @@ module mlh_pileup_seed
   logic      [  NUM_RAMS-1:0]            ram_en;
   logic      [  NUM_RAMS-1:0][REC_W-1:0] ram_rdata;
   logic      [     SEL_W-1:0]            ram_sel_r;
+  logic      [       PIX_W:0]            rec_pixel;  // {parity, lpix}
 
   assign prefix_now     = i_head.first ? '0 : prefix_r;
   assign rec_write      = i_pop && !i_fine;
-  assign rec_write_addr = {i_head.lpix[PIX_W-1:0], i_head.word};
+  assign rec_pixel      = {i_head.ctx.parity, i_head.lpix[PIX_W-1:0]};
+  assign rec_write_addr = {rec_pixel, i_head.word};
   assign rec_wdata      = '{prefix: prefix_now, count: i_counts[0]};
   assign rec_addr       = rec_write ? rec_write_addr : rec_read_addr;
 
@@ -269,21 +273,21 @@ module mlh_pileup_seed
 
   always_comb begin
     rec_read      = 1'b0;
-    rec_read_addr = {i_head.lpix[PIX_W-1:0], word_start};
+    rec_read_addr = {rec_pixel, word_start};
     if (win_head && win_valid && !prime_busy_r && !prime_done_r) begin
       rec_read = 1'b1;
     end else if (prime_busy_r) begin
       rec_read = 1'b1;
       case (prime_step_r)
-        3'd1:    rec_read_addr = {i_head.lpix[PIX_W-1:0], m_start_r + 1'b1};
-        3'd2:    rec_read_addr = {i_head.lpix[PIX_W-1:0], m_first_r};
-        3'd3:    rec_read_addr = {i_head.lpix[PIX_W-1:0], m_first_r + REC_WORD_W'(1)};
-        3'd4:    rec_read_addr = {i_head.lpix[PIX_W-1:0], m_first_r + REC_WORD_W'(2)};
+        3'd1:    rec_read_addr = {rec_pixel, m_start_r + 1'b1};
+        3'd2:    rec_read_addr = {rec_pixel, m_first_r};
+        3'd3:    rec_read_addr = {rec_pixel, m_first_r + REC_WORD_W'(1)};
+        3'd4:    rec_read_addr = {rec_pixel, m_first_r + REC_WORD_W'(2)};
         default: rec_read = 1'b0;
       endcase
     end else if (cache_shift) begin
       rec_read      = 1'b1;
-      rec_read_addr = {i_head.lpix[PIX_W-1:0], m_cache_r + REC_WORD_W'(3)};
+      rec_read_addr = {rec_pixel, m_cache_r + REC_WORD_W'(3)};
     end
   end
 

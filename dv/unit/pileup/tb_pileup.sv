@@ -5,7 +5,7 @@
 // exactly, dr4 fine pass with heavy discards, seed_leave coarse events that
 // leave the dead span inside the window, random random pixels, reset random
 // pixels with a reset in mid-traffic followed by new pixels from the first
-// cycle after it.
+// cycle after it, interleave readouts in the order of interleaved row pairs.
 
 module tb_pileup;
 
@@ -78,10 +78,9 @@ module tb_pileup;
   pix_ctx_t   exp_ctx_q       [  $];
   longint     exp_live_q      [  $];  // live count of the even and odd bin, for checks
 
-  // coarse record of each local pixel: raw bins of its last coarse block
-  int         record          [PPB]                                                        [512];
-  int         record_bins     [PPB];
-  bit         record_known    [PPB];
+  // coarse record of each parity and local pixel: raw bins of its last coarse block
+  int         record          [2][PPB][512];
+  bit         record_known    [2][PPB];
   int         exp_err_q       [  $];  // pixel first items with D = 0, {fine, parity, lpix}
 
   int         errors = 0;
@@ -89,6 +88,7 @@ module tb_pileup;
   int         checked = 0;
   int         clamps = 0;
   int         mode_checks = 0;
+  int         parity_seeds = 0;  // fine bins whose seed the other parity's record would change
 
   // one block (pixel or window) of bins h, with its configuration
   task automatic add_block(input bit fine, input bit parity, input int lpix, input int window,
@@ -122,8 +122,8 @@ module tb_pileup;
       int     x = int'(cfg.fine_dead_span) << fw;
       recip(c == 0 ? 1 : c, qc, lc);
       rho = (d * qc) >> (21 - lc);
-      if (!record_known[lpix])
-        $error("model: fine block of pixel %0d without a coarse record", lpix);
+      if (!record_known[parity][lpix])
+        $error("model: fine block of pixel %0d parity %0d without a coarse record", lpix, parity);
       for (int i = 0; i < 2 * words; i++) begin
         int     t = s_start + (i << fw);
         int     u;
@@ -131,7 +131,10 @@ module tb_pileup;
         if (cfg.fine_dead_span == 0) u = 0;
         else u = (t - x < 0) ? 0 : (t - x > s_start) ? s_start : t - x;
         e = zoom[parity][lpix].windows[window].valid ?
-            coarse_before(lpix, s_start, cs) - coarse_before(lpix, u, cs) : 0;
+            coarse_before(parity, lpix, s_start, cs) - coarse_before(parity, lpix, u, cs) : 0;
+        if (record_known[!parity][lpix] && zoom[parity][lpix].windows[window].valid &&
+            e != coarse_before(!parity, lpix, s_start, cs) - coarse_before(!parity, lpix, u, cs))
+          parity_seeds++;
         seed[i] = (e * rho + 32768) >> 16;
         if (seed[i] > (1 << 24) - 1) seed[i] = (1 << 24) - 1;
       end
@@ -201,19 +204,19 @@ module tb_pileup;
       exp_ctx_q.push_back(ctx);
     end
     if (!fine) begin
-      for (int k = 0; k < 512; k++) record[lpix][k] = (k < nbins) ? h[k] : 0;
-      record_bins[lpix]  = nbins;
-      record_known[lpix] = 1'b1;
+      for (int k = 0; k < 512; k++) record[parity][lpix][k] = (k < nbins) ? h[k] : 0;
+      record_known[parity][lpix] = 1'b1;
     end
   endtask
 
   // coarse events of the record before step t, linear inside a coarse bin
-  function automatic longint coarse_before(input int lpix, input int t, input int cs);
+  function automatic longint coarse_before(input bit parity, input int lpix, input int t,
+                                           input int cs);
     longint total = 0;
     int     k = t >> cs;
     int     r = t - (k << cs);
-    for (int j = 0; j < k; j++) total += record[lpix][j];
-    if (r > 0) total += (longint'(record[lpix][k]) * r) >> cs;
+    for (int j = 0; j < k; j++) total += record[parity][lpix][j];
+    if (r > 0) total += (longint'(record[parity][lpix][k]) * r) >> cs;
     return total;
   endfunction
 
@@ -272,7 +275,7 @@ module tb_pileup;
   task automatic random_pixel(input bit fine, input bit parity, input int lpix);
     pix_ctx_t ctx = random_ctx();
     int       level = $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(0, 300);
-    if (!fine || !record_known[lpix]) begin
+    if (!fine || !record_known[parity][lpix]) begin
       int nbins = $urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 140);
       int h[] = new[nbins];
       foreach (h[i]) h[i] = random_count(level);
@@ -322,12 +325,12 @@ module tb_pileup;
     int       h                  [] = new[32];
     foreach (coarse[i]) coarse[i] = 0;
     coarse[5] = seed;
-    ctx.denom = 1024;
-    add_block(1'b0, 1'b0, lpix, 0, 128, coarse, ctx, 1'b1, 1'b1);
-    ctx.denom = 768;
     row_cfg[1].fine_spads_log2 = 3'd0;
     row_cfg[1].fine_dead_span = 0;
     row_cfg[1].coarse_width = 2'd1;
+    ctx.denom = 1024;
+    add_block(1'b0, 1'b1, lpix, 0, 128, coarse, ctx, 1'b1, 1'b1);
+    ctx.denom = 768;
     zoom[1][lpix].coarse_denom = 1024;
     zoom[1][lpix].windows[0].valid = 1'b1;
     zoom[1][lpix].windows[0].start = STAMP_W'(6 * 32);
@@ -352,13 +355,13 @@ module tb_pileup;
     coarse[192] = 600;
     coarse[150] = 3000;
     ctx.denom = 1000;
-    row_cfg[0].coarse_spads_log2 = 3'd0;
-    row_cfg[0].coarse_dead_span = 0;
-    add_block(1'b0, 1'b0, lpix, 0, 256, coarse, ctx, 1'b1, 1'b1);
+    row_cfg[1].coarse_spads_log2   = 3'd0;
+    row_cfg[1].coarse_dead_span    = 0;
     row_cfg[1].fine_spads_log2     = 3'd0;
     row_cfg[1].fine_dead_span      = 64;
     row_cfg[1].fine_width          = 2'd1;
     row_cfg[1].coarse_width        = 2'd0;
+    add_block(1'b0, 1'b1, lpix, 0, 256, coarse, ctx, 1'b1, 1'b1);
     zoom[1][lpix].coarse_denom     = 1000;
     zoom[1][lpix].windows[0].valid = 1'b1;
     zoom[1][lpix].windows[0].start = 3200;
@@ -368,6 +371,62 @@ module tb_pileup;
     h[20] = 10;
     seed_leave_start = exp_q.size();
     add_block(1'b1, 1'b1, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
+  endtask
+
+  // Readouts in the order of an interleaved pair: Z(r), Z(r+1), R(r), R(r+1),
+  // twice over, with dense coarse bins so that a fine block seeded from the
+  // other parity's record would come out different.
+  task automatic interleave_pair(input bit parity_first);
+    for (int step = 0; step < 4; step++) begin
+      bit fine = (step >= 2);
+      bit parity = parity_first ^ step[0];
+      for (int lpix = 0; lpix < PPB; lpix++) begin
+        pix_ctx_t ctx = random_ctx();
+        if (ctx.denom == 0) ctx.denom = SHOTS_W'($urandom_range(16, 1024));
+        if (!fine) begin
+          int nbins = $urandom_range(128, 160);
+          int h[] = new[nbins];
+          int level = $urandom_range(20, 400);
+          foreach (h[i]) h[i] = $urandom_range(0, level);
+          add_block(1'b0, parity, lpix, 0, nbins, h, ctx, 1'b1, 1'b1);
+        end else begin
+          int nwin = $urandom_range(1, 4);
+          int nbins = $urandom_range(16, 64);
+          for (int w = 0; w < nwin; w++) begin
+            int h[] = new[nbins];
+            foreach (h[i]) h[i] = random_count(8);
+            add_block(1'b1, parity, lpix, w, nbins, h, ctx, w == 0, w == nwin - 1);
+          end
+        end
+      end
+    end
+  endtask
+
+  // random zoom tables, static while the readouts run
+  task automatic random_zoom();
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int lpix = 0; lpix < PPB; lpix++) begin
+        zoom[parity][lpix] = zoom_pixel_t'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+        if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
+        // starts inside the first 127 coarse bins, which every coarse block holds
+        for (int w = 0; w < 4; w++) begin
+          zoom[parity][lpix].windows[w].start =
+              STAMP_W'($urandom_range(0, 127 << (4 + int'(row_cfg[parity].coarse_width))));
+          if ($urandom_range(0, 3) == 0) zoom[parity][lpix].windows[w].valid = 1'b0;
+        end
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -393,31 +452,14 @@ module tb_pileup;
       "dr4": for (int p = 0; p < 8; p++) dr4_pixel(p, $urandom_range(0, 900));
       "seed_leave": seed_leave_pixel(0);
       "random", "reset": begin
-        // the table is static while the readout runs
-        for (int parity = 0; parity < 2; parity++) begin
-          for (int lpix = 0; lpix < PPB; lpix++) begin
-            zoom[parity][lpix] = zoom_pixel_t'({
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom,
-              $urandom
-            });
-            if ($urandom_range(0, 5) == 0) zoom[parity][lpix].coarse_denom = 0;
-            // starts inside the first 127 coarse bins, which every coarse block holds
-            for (int w = 0; w < 4; w++) begin
-              zoom[parity][lpix].windows[w].start =
-                  STAMP_W'($urandom_range(0, 127 << (4 + int'(row_cfg[parity].coarse_width))));
-              if ($urandom_range(0, 3) == 0) zoom[parity][lpix].windows[w].valid = 1'b0;
-            end
-          end
-        end
+        random_zoom();
         for (int p = 0; p < 40; p++) random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
+      end
+      "interleave": begin
+        random_zoom();
+        interleave_pair(1'b0);
+        interleave_pair(1'b0);
+        interleave_pair(1'b1);
       end
       default: $fatal(1, "no mode selected, +test=NAME expected");
     endcase
@@ -436,7 +478,7 @@ module tb_pileup;
         exp_ctx_q.delete();
         exp_live_q.delete();
         exp_err_q.delete();
-        foreach (record_known[p]) record_known[p] = 1'b0;
+        record_known = '{default: 1'b0};
         repeat (3) begin
           @(posedge clk);
           #0.1;
@@ -530,10 +572,17 @@ module tb_pileup;
           errors++;
           $error("%0d zero denominator events missing", exp_err_q.size());
         end
+        if (test_name == "interleave") begin
+          if (parity_seeds == 0) begin
+            errors++;
+            $error("no fine bin tells the two coarse records apart");
+          end
+          mode_checks++;
+        end
         if (errors == 0 && checked > 0 && stalls > 0) $display("TEST PASSED");
         else $error("TEST FAILED, %0d errors, %0d items, %0d stalls", errors, checked, stalls);
-        $display("items %0d, clamped bins %0d, mode checks %0d, resets %0d, error events %0d",
-                 checked, clamps, mode_checks, resets, err_checked);
+        $display("items %0d, clamped bins %0d, mode checks %0d, resets %0d, error events %0d, parity seeds %0d",
+                 checked, clamps, mode_checks, resets, err_checked, parity_seeds);
         $finish;
       end
       if (cycles > 400000) begin
