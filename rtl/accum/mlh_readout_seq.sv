@@ -48,6 +48,12 @@ module mlh_readout_seq
   localparam int WORDS_W = BIN_IDX_W;  // word count, up to 256
   localparam int CTX_W = $bits(pix_ctx_t) * NUM_BANKS;
 
+  // The schedule has at most one readout running and one waiting, because a
+  // pass starts only once the readout of its half two passes back has left
+  // the lanes. The second entry is margin.
+  localparam int PASS_QUEUE_DEPTH = 2;
+  localparam int PASS_QUEUE_W = $clog2(PASS_QUEUE_DEPTH + 1);
+
   typedef enum logic [2:0] {
     ST_INIT,
     ST_IDLE,
@@ -76,15 +82,15 @@ module mlh_readout_seq
   // ---------------------------------------------------------------------------
   // Pass end queue
   // ---------------------------------------------------------------------------
-  pass_info_t       queue_head;
-  logic             queue_full;
-  logic             queue_empty;
-  logic             queue_pop;
-  logic       [1:0] queue_level;
+  pass_info_t                    queue_head;
+  logic                          queue_full;
+  logic                          queue_empty;
+  logic                          queue_pop;
+  logic       [PASS_QUEUE_W-1:0] queue_level;
 
   mlh_fifo #(
       .WIDTH($bits(pass_info_t)),
-      .DEPTH(2)
+      .DEPTH(PASS_QUEUE_DEPTH)
   ) u_pass_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -365,9 +371,19 @@ module mlh_readout_seq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // a readout runs from its pop until its items have left the banks
+  logic readout_running;
+
+  assign readout_running = (state_r != ST_IDLE) || !ctx_empty;
+
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_end |-> !queue_full || queue_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_end |-> !queue_full)
   else $error("pass end queue overflow");
+  a_queue_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pass_end |-> (32'(queue_level) + 32'(readout_running)) <= 1)
+  else $error("pass end with %0d readouts waiting and one %s", queue_level,
+              readout_running ? "running" : "not running");
   a_lockstep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_item_valid == '0) || (i_item_valid == '1))
