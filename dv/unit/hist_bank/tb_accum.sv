@@ -22,6 +22,7 @@ module tb_accum;
   localparam int SC_RATE = 5;  // measured update rates
   localparam int SC_ORDER = 6;  // readout order, flags, odd sizes, second pass
   localparam int SC_RESET = 7;  // reset under traffic, first passes after the clear
+  localparam int SC_INTERLEAVE = 8;  // passes and readouts in the order of interleaved row pairs
   int scenario = 0;
 
   localparam int PPB = `PIXB;
@@ -153,11 +154,12 @@ module tb_accum;
   // ---------------------------------------------------------------------------
   int unsigned model             [        2][NUM_BANKS][ HALF_WORDS] [2];
   bit          sat_model         [        2][NUM_BANKS][        PPB];
-  longint      tot_model         [NUM_BANKS][      PPB][MAX_WINDOWS];
+  longint      tot_model         [        2][NUM_BANKS][        PPB][MAX_WINDOWS];
   int          errors = 0;
   longint      accepted = 0;
   longint      lost = 0;
   longint      items_checked = 0;
+  longint      tot_checks = 0;
   longint      cycle = 0;
   int          decs = 0;
 
@@ -171,7 +173,7 @@ module tb_accum;
       model[half][bank][u.addr][bin]++;
     end
     if (u.ctx.pass == PASS_FINE) begin
-      tot_model[bank][u.lpix][u.window] += longint'(u.tot);
+      tot_model[half][bank][u.lpix][u.window] += longint'(u.tot);
     end
     accepted++;
   endfunction
@@ -327,8 +329,24 @@ module tb_accum;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int lpix = 0; lpix < PPB; lpix++) begin
         sat_model[half][bank][lpix] = 1'b0;
-        if (pass == PASS_FINE) begin
-          for (int win = 0; win < MAX_WINDOWS; win++) tot_model[bank][lpix][win] = 0;
+        for (int win = 0; win < MAX_WINDOWS; win++) tot_model[half][bank][lpix][win] = 0;
+      end
+    end
+  endtask
+
+  // ToT sums of one half against the model, saturating at 22 bits
+  task automatic check_tot(input bit half, input string when);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int lpix = 0; lpix < PPB; lpix++) begin
+        for (int win = 0; win < MAX_WINDOWS; win++) begin
+          longint expect_sum = (tot_model[half][bank][lpix][win] > 4194303) ? 4194303 :
+                               tot_model[half][bank][lpix][win];
+          if (longint'(tot_sum[bank][half][lpix][win]) != expect_sum) begin
+            $error("%s: ToT sum half %0d bank %0d lpix %0d win %0d is %0d, expected %0d", when,
+                   half, bank, lpix, win, tot_sum[bank][half][lpix][win], expect_sum);
+            errors++;
+          end
+          tot_checks++;
         end
       end
     end
@@ -362,21 +380,7 @@ module tb_accum;
       end
     end while (pending);
 
-    if (pass == PASS_FINE) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        for (int lpix = 0; lpix < PPB; lpix++) begin
-          for (int win = 0; win < MAX_WINDOWS; win++) begin
-            longint expect_sum = (tot_model[bank][lpix][win] > 4194303) ? 4194303 :
-                                 tot_model[bank][lpix][win];
-            if (longint'(tot_sum[bank][half][lpix][win]) != expect_sum) begin
-              $error("ToT sum bank %0d lpix %0d win %0d is %0d, expected %0d", bank, lpix, win,
-                     tot_sum[bank][half][lpix][win], expect_sum);
-              errors++;
-            end
-          end
-        end
-      end
-    end
+    check_tot(half, "pass end");
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int lpix = 0; lpix < PPB; lpix++) begin
         if (saturated[bank][half][lpix] != sat_model[half][bank][lpix]) begin
@@ -846,6 +850,47 @@ module tb_accum;
     end
   endtask
 
+  // Two row pairs in the interleaved order: C(r) half 0, C(r+1) half 1, F(r)
+  // half 0, F(r+1) half 1, each pass ending while the readout of the pass
+  // before it runs, so the readouts come Z(r), Z(r+1), R(r), R(r+1). The ToT
+  // sums of F(r) must hold while F(r+1) accumulates into the other half, and
+  // the next coarse pass of half 0 clears half 0 only.
+  task automatic run_interleave();
+    gap_pct   = 20;
+    ready_pct = 60;
+    set_cfg(0, 203, 1, 33, 1, 3);
+    set_cfg(1, 128, 2, 64, 0, 4);
+    for (int pair = 0; pair < 2; pair++) begin
+      start_pass(0, PASS_COARSE, 0);
+      random_traffic(0, PASS_COARSE, 0, 1500);
+      end_pass(0, PASS_COARSE, 0);
+      start_pass(1, PASS_COARSE, 1);
+      @(posedge clk);
+      if (pair > 0) check_tot(1, "half 1 after the clear by its coarse pass");
+      random_traffic(1, PASS_COARSE, 1, 1500);
+      end_pass(1, PASS_COARSE, 1);
+      start_pass(0, PASS_FINE, 0);
+      random_traffic(0, PASS_FINE, 0, 2000);
+      end_pass(0, PASS_FINE, 0);
+      start_pass(1, PASS_FINE, 1);
+      random_traffic(1, PASS_FINE, 1, 2000);
+      // the fine sums of half 0 stay while half 1 accumulates
+      for (int probe = 0; probe < 4; probe++) begin
+        repeat (100) @(posedge clk);
+        check_tot(0, "half 0 while half 1 accumulates");
+      end
+      end_pass(1, PASS_FINE, 1);
+      check_tot(0, "half 0 after the fine pass of half 1");
+    end
+    // a pass start of half 0 clears half 0 and leaves half 1
+    start_pass(0, PASS_COARSE, 0);
+    @(posedge clk);
+    check_tot(0, "half 0 after its pass start");
+    check_tot(1, "half 1 after a pass start of half 0");
+    end_pass(0, PASS_COARSE, 0);
+    wait_readout_done();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -901,6 +946,7 @@ module tb_accum;
       SC_RATE:     run_rate();
       SC_ORDER:    run_order();
       SC_RESET:    run_reset();
+      SC_INTERLEAVE: run_interleave();
       default: begin
         $error("unknown scenario %0d", scenario);
         errors++;
@@ -918,8 +964,8 @@ module tb_accum;
              decs, accepted, lost);
       errors++;
     end
-    $display("%0d updates, %0d lost to saturation, %0d items checked", accepted, lost,
-             items_checked);
+    $display("%0d updates, %0d lost to saturation, %0d items checked, %0d ToT sums checked",
+             accepted, lost, items_checked, tot_checks);
     if (errors == 0 && items_checked > 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;

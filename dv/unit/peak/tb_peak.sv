@@ -139,9 +139,9 @@ module tb_peak;
   string          test_name;
 
   // one block into items; returns the pixel's live_clamp so far
-  function automatic bit push_block(input bit fine, input bit parity, input int lpix,
-                                    input int window, input longint c[], input int raw[],
-                                    input pix_ctx_t ctx, input bit pixel_first,
+  function automatic bit push_block(input bit fine, input bit half, input bit parity,
+                                    input int lpix, input int window, input longint c[],
+                                    input int raw[], input pix_ctx_t ctx, input bit pixel_first,
                                     input bit pixel_last, input bit clamp_in);
     int n = c.size();
     int words = (n + 1) / 2;
@@ -157,7 +157,7 @@ module tb_peak;
       st.item.pix_last   = (word == words - 1) && pixel_last;
       st.item.no_denom   = (ctx.denom == 0);
       st.item.live_clamp = ($urandom_range(0, 60) == 0);
-      st.item.ctx.half   = fine;
+      st.item.ctx.half   = half;
       st.item.ctx.pass   = fine ? PASS_FINE : PASS_COARSE;
       st.item.ctx.parity = parity;
       clamp |= st.item.live_clamp;
@@ -180,7 +180,7 @@ module tb_peak;
 
   // coarse pixel model
   task automatic coarse_pixel(input bit parity, input int lpix, input longint c[],
-                              input pix_ctx_t ctx);
+                              input pix_ctx_t ctx, input bit half = 1'b0);
     row_cfg_t       cfg = row_cfg[parity];
     int             nb = c.size();
     int             n = taps_n(cfg);
@@ -204,7 +204,7 @@ module tb_peak;
     bit             clamp;
     foreach (raw[i]) raw[i] = $urandom_range(0, 4095);
     if (ctx.denom == 0) foreach (c[i]) c[i] = 0;
-    clamp = push_block(1'b0, parity, lpix, 0, c, raw, ctx, 1'b1, 1'b1, 1'b0);
+    clamp = push_block(1'b0, half, parity, lpix, 0, c, raw, ctx, 1'b1, 1'b1, 1'b0);
     for (int i = 0; i < nb; i++) begin
       y[i] = filt(cfg, c, i);
       total += c[i];
@@ -289,7 +289,7 @@ module tb_peak;
 
   // fine pixel model, every window of the pixel
   task automatic fine_pixel(input bit parity, input int lpix, input int nwin, input int nb,
-                            input longint win_c[4][], input pix_ctx_t ctx);
+                            input longint win_c[4][], input pix_ctx_t ctx, input bit half = 1'b1);
     row_cfg_t    cfg = row_cfg[parity];
     int          n = taps_n(cfg);
     longint      af;
@@ -320,7 +320,7 @@ module tb_peak;
         raw[i] = $urandom_range(0, 4095);
         totc += raw[i];
       end
-      clamp = push_block(1'b1, parity, lpix, w, c, raw, ctx, w == 0, w == nwin - 1, clamp);
+      clamp = push_block(1'b1, half, parity, lpix, w, c, raw, ctx, w == 0, w == nwin - 1, clamp);
       for (int i = 0; i < nb; i++) begin
         y[i] = filt(cfg, c, i);
         if (y[i] > y[p]) p = i;
@@ -348,7 +348,7 @@ module tb_peak;
       ex.cen_den = CSUM_W'(den);
       ex.width = 7'(width);
       ex.at_edge = (p == 0 || p == nb - 1);
-      ex.tot_sum = tot_sum[1][lpix][w];
+      ex.tot_sum = tot_sum[half][lpix][w];
       ex.tot_count = (BIN_W + 6)'(totc);
       ex.win_start = z.windows[w].start;
       ex.fine_width = cfg.fine_width;
@@ -428,12 +428,14 @@ module tb_peak;
   task automatic random_pixels(input int count);
     for (int p = 0; p < count; p++) begin
       bit       parity = $urandom_range(0, 1);
+      // either half, as the halves alternate pass by pass in an interleaved run
+      bit       half = $urandom_range(0, 1);
       int       lpix = p % PPB;
       pix_ctx_t ctx = random_ctx();
       if ($urandom_range(0, 1)) begin
         longint c[] = new[row_cfg[parity].coarse_bins];
         scene(c, $urandom_range(0, 12), $urandom_range(0, 50));
-        coarse_pixel(parity, lpix, c, ctx);
+        coarse_pixel(parity, lpix, c, ctx, half);
       end else begin
         longint win_c                          [4][];
         int     nwin = $urandom_range(1, 4);
@@ -442,7 +444,7 @@ module tb_peak;
           win_c[w] = new[nb];
           scene(win_c[w], $urandom_range(0, 2), $urandom_range(0, 50));
         end
-        fine_pixel(parity, lpix, nwin, nb, win_c, ctx);
+        fine_pixel(parity, lpix, nwin, nb, win_c, ctx, half);
       end
     end
   endtask

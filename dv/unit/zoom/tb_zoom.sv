@@ -216,6 +216,7 @@ module tb_zoom;
   int      done_delay_max = 0;
   int     row_parity = 0;
   bit     checking_other = 0;
+  int     done_parity_q[$];  // rows sent back to back, in order, waiting for their done
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -278,12 +279,15 @@ module tb_zoom;
         $error("done %0d edges after the last valids", int'(($realtime - last_present) / 2.0));
         errors++;
       end
-      compare_parity(row_parity, "table at done");
+      if (done_parity_q.size() > 0) compare_parity(done_parity_q.pop_front(), "table at done of a row pair");
+      else compare_parity(row_parity, "table at done");
     end
   end
 
-  // one row: lane l presents lpix 0, 1, ... every pixel time, all lanes together
-  task automatic run_row(input int parity, input int pixel_time, input int directed_set);
+  // one row: lane l presents lpix 0, 1, ... every pixel time, all lanes together;
+  // a row sent back to back leaves its done to the caller
+  task automatic run_row(input int parity, input int pixel_time, input int directed_set,
+                         input bit back_to_back = 1'b0);
     coarse_result_t results[NUM_BANKS][PIX_PER_BANK];
     int             done_before;
     done_before = done_count;
@@ -299,7 +303,8 @@ module tb_zoom;
         known[parity][bank][lpix] = 0;
       end
     end
-    checking_other = 1;
+    checking_other = !back_to_back;
+    if (back_to_back) done_parity_q.push_back(parity);
     for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
       int waited;
       @(posedge clk);
@@ -324,6 +329,7 @@ module tb_zoom;
       if (waited > max_wait) max_wait = waited;
       repeat (pixel_time - waited - 1) @(posedge clk);
     end
+    if (back_to_back) return;
     repeat (DONE_LIMIT + 4) @(posedge clk);
     checking_other = 0;
     if (done_count != done_before + 1) begin
@@ -431,6 +437,25 @@ module tb_zoom;
         for (int row = 0; row < 6; row++) begin
           row_cfg[row%2] = random_cfg();
           run_row(row % 2, NUM_BANKS, 0);
+        end
+      end
+      "pair": begin
+        // coarse results of two rows back to back, as in an interleaved run,
+        // each row writing its own parity's table with one done each, in order
+        for (int pair = 0; pair < 4; pair++) begin
+          automatic int done_before = done_count;
+          row_cfg[0] = random_cfg();
+          row_cfg[1] = random_cfg();
+          run_row(0, (pair < 2) ? NUM_BANKS : 64, pair == 0, 1'b1);
+          run_row(1, (pair < 2) ? NUM_BANKS : 64, pair == 0, 1'b1);
+          repeat (DONE_LIMIT + 4) @(posedge clk);
+          if (done_count != done_before + 2 || done_parity_q.size() != 0) begin
+            $error("row pair %0d gave %0d done pulses, %0d rows without one", pair,
+                   done_count - done_before, done_parity_q.size());
+            errors++;
+          end
+          compare_parity(0, "parity 0 after the pair");
+          compare_parity(1, "parity 1 after the pair");
         end
       end
       "place": begin
