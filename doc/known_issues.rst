@@ -93,9 +93,10 @@ Known weaknesses
 
 The weaknesses below were found by tests, probes or reasoning.
 
-- Each lane keeps the coarse record of its last coarse readout only, which
-  the fine seeds read. Row interleaving, which is later work, would need a
-  second record.
+- The coarse record that the fine seeds read holds one copy for each row
+  parity, 32 ``fakeram7_2048x39`` in the large build. A store of the seed
+  counts of each placed window would take 24 (27,096 um2 less macro area),
+  but moves the seed reads into the zoom placement and is not built.
 - The fine readout waits six cycles at the first item of each used window
   while the lane reads its coarse record, about 256 cycles a row.
 - A row in which many pixels have a zero denominator fills the 16-entry

@@ -223,6 +223,12 @@ saturate at 4,194,303. A pass start clears every sum of its own half and
 leaves the other half alone, so the sums of a fine pass stay readable while
 the next pass accumulates into the other half. Coarse updates leave the sums
 alone. The peak detector reads the sums of the half of the readout item.
+It reads them until the last item of the fine readout has left the lanes, so
+a pass of that half must not start before then. The sequencer's start
+conditions meet this in both modes. Without interleaving the next pass of
+the half is the fine pass of the next row, which waits for that row's zoom
+decision, and in an interleaved run it is the coarse pass of row r+2, which
+waits for row r to close.
 
 The bank's outputs toward the pass control are listed below.
 
@@ -299,12 +305,21 @@ After reset the sequencer zeroes every row of half 0 and pulses
 ``o_half_clear[0]``, then does the same for half 1. This takes one cycle a row
 of four words, ``PIX_PER_BANK x 64`` cycles a half.
 
-On ``i_pass_end`` the pass end is queued (two entries). The sequencer serves
-queued pass ends in order, and a pass end that arrives during the clear after
-reset waits in the queue until the clear is done. It starts a readout once the
-previous one has finished and its last item has been taken by the lanes. A
-readout reads half ``ctx.half`` of all eight banks in the order below, one word
-a cycle while its context buffer is not full.
+On ``i_pass_end`` the pass end is queued. The sequencer serves queued pass
+ends in order, and a pass end that arrives during the clear after reset waits
+in the queue until the clear is done. It starts a readout once the previous
+one has finished and its last item has been taken by the lanes. A readout
+reads half ``ctx.half`` of all eight banks in the order below, one word a
+cycle while its context buffer is not full. Each readout takes its half, pass
+type and parity from its own pass end, so the interleaved order of readouts
+(Z(r), Z(r+1), R(r), R(r+1)) needs nothing else here.
+
+The queue holds two pass ends. The schedule lets at most one readout wait
+while another runs, in both modes, because a pass starts only after the
+readout of its half two passes before has left the lanes. A readout counts as
+running from its start until its last item has been taken. A pass end that
+arrives while one readout waits and another runs is a protocol error, caught
+by an assertion, and the second entry is margin.
 
 .. table:: Readout order
 

@@ -221,7 +221,8 @@ ambient and ``d_i = max(c_i - a_f, 0)``.
                                       ``2 x c_i >= c_p + a_f``, or 0 when
                                       ``c_p <= a_f``
    ``at_edge``                        ``p = 0`` or ``p = N - 1``
-   ``tot_sum``                        ``i_tot_sum[lpix][window]``, which must
+   ``tot_sum``                        ``i_tot_sum[ctx.half][lpix][window]``,
+                                      the sums of the item's half, which must
                                       hold still during the readout
    ``tot_count``                      ``sum h_i`` over the window
    ``win_start``                      ``z.windows[window].start``

@@ -38,7 +38,7 @@ lost. ``o_valid`` and ``o_ready`` are low while ``i_rst_n`` is low, and an item
 can be taken in the first cycle after the reset ends. The first item after a
 reset must be the first item of a pixel. A reset does not clear the coarse
 record, so a fine readout after a reset uses the record of the last coarse
-readout before it.
+readout of its parity before it.
 
 ``o_ctx`` carries the pixel context of the output item. The unit latches
 ``i_ctx`` at the first item of a pixel, which is an item with ``first`` set in a
@@ -99,13 +99,29 @@ must outlive it. Without interleaving each copy holds the last coarse readout
 of its parity, which is the coarse pass of the same row when the fine
 readout runs.
 
-A copy is 256 words of 33 bits for each local pixel, so the record is 8,192
-words a lane in the large build (270,336 bits) and 2,048 words in the small
-one. It is behind the RAM wrapper. In the large build a lane has four
-2,048-word macros (``fakeram7_2048x39``), 32 in the block with 108,384 um2 of
-macro area, against 16 and 54,192 um2 for one copy. A coarse pass writes one
-word a cycle and a fine pass reads at most one word a cycle, and the readouts
-run one at a time, so one port serves both.
+In the copy of parity ``q`` that word is at record address ``{q, lpix,
+m}``. A copy is 256 words of 33 bits for each local
+pixel, so the record is 8,192 words a lane in the large build (270,336 bits)
+and 2,048 words in the small one. It is behind the RAM wrapper, which picks
+the macros listed below. A coarse pass writes one word a cycle and a fine
+pass reads at most one word a cycle, and the readouts run one at a time, so
+one port serves both. The copy of row r is next written by the coarse
+readout of row r+2, which comes after the fine readout of row r in both
+modes.
+
+.. table:: Coarse record macros
+
+   =====  ======================  ==========  ===========  =====================
+   Build  Macro                   A lane      The block    Macro area, block
+   =====  ======================  ==========  ===========  =====================
+   Large  ``fakeram7_2048x39``    4           32           108,384 um2
+   Small  ``fakeram7_2048x39``    1           8            27,096 um2
+   =====  ======================  ==========  ===========  =====================
+
+One copy alone took 16 ``fakeram7_2048x39`` in the large build (54,192 um2)
+and, at 1,024 words a lane, 64 ``fakeram7_256x32`` in the small one (22,472
+um2), which the wrapper preferred there. A ``fakeram7_2048x39`` is 20.33 x
+166.6 um and a ``fakeram7_256x32`` is 8.36 x 42.0 um.
 
 A record per window would be smaller. A window needs the counts of at most 33
 coarse bins that leave its dead span (64 fine bins of 500 ps over 1 ns coarse

@@ -52,6 +52,13 @@ cycle after the last write, when the table already holds every entry of the
 row. The counts are reset by ``i_rst_n``. Every pixel must therefore be
 delivered exactly once a row.
 
+In an interleaved run the coarse readouts of the two rows of a pair come back
+to back, and the results of row r+1 follow those of row r with no fine
+readout between them. Each row is counted under its own parity, so
+``o_zoom_done`` pulses once for each coarse readout, in the order of the
+readouts, and row r+1 writes only the table of its own parity while row r's
+table waits for its fine pass.
+
 Reset
 -----
 
