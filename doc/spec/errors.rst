@@ -98,7 +98,7 @@ there.
    ======================  ==========================  =====================================================  =====================
    Place                   Capacity                    When full                                              Loss shown in
    ======================  ==========================  =====================================================  =====================
-   Receiver, per port      none, presented next cycle  cannot fill, one event a cycle at most                 (none possible)
+   Receiver, per port      one place a parity          a change whose parity's place still waits is lost      trailer, ``ERR_DROPPED``
    Sequencer, invalid      one place a tag             an invalid shot whose tag still waits is lost          trailer, ``ERR_DROPPED``
    Sequencer, strays       15 a row parity             a stray strobe beyond 15 is lost                       trailer, ``ERR_DROPPED``
    Router, overruns        one place a port and half   cannot fill, see below                                 (none possible)

@@ -134,12 +134,28 @@ The port is up after reset. Two 8-bit counters follow the outcomes, and
 ``o_port_down`` is high while the port is down. Going down adds one to the
 port-down counter and raises an error event. A relock raises an error event.
 Each of these changes raises one event for every row parity set in
-``i_err_parities``, which are the parities with a live tag, or the parity of
-the latest pass start when no tag is live (section Shot Sequencer, Live
-tags). With two parities set, the event of parity 0 is presented first and
-that of parity 1 in the next cycle. Without interleaving exactly one parity
-is set. The
-lock state is kept across a change of ``prbs_mode``.
+``i_err_parities`` in the cycle of the change, which are the parities with a
+live tag, or the parity of the latest pass start when no tag is live (section
+Shot Sequencer, Live tags). The lock state is kept across a change of
+``prbs_mode``.
+
+The receiver holds one waiting event for each parity. A change writes the
+place of every parity that it names, and the events are presented on
+``o_err_valid`` and ``o_err`` one a cycle from the cycle after the change,
+parity 0 first. With two parities set, the event of parity 0 is therefore
+presented in the cycle after the change and that of parity 1 in the next
+cycle. Without interleaving exactly one parity is set, and the event of every
+change is presented in the cycle after it.
+
+A change can follow the previous one in the next cycle: in PRBS mode, or in
+event mode when a good upper half arriving in ``EXPECT_LOWER`` takes the port
+down at a limit of 1 and its lower half relocks it at a recovery of 1. The
+parity 1 event of the first change then still waits. An event that finds the
+place of its parity still waiting, and not presented in that cycle, is lost.
+It is reported on ``o_err_lost``, one bit a parity, in the cycle after the
+change, and counted with the other losses (section Errors and Reset). The
+event of parity 0 is never lost, because it is presented in the cycle after
+its change.
 
 .. table:: Receiver error events
 

@@ -231,7 +231,8 @@ A source can also lose an event before it reaches the queues (section Errors
 and Reset). It then reports the loss on ``i_err_lost``, a count for each
 parity, in the cycle in which the event would have been presented, and the
 count is added to the lost count of that parity in that cycle as if the
-events had found the queue full.
+events had found the queue full. At the top level ``i_err_lost`` is the sum of
+the counts of the sequencer and of every event receiver.
 
 The trailer carries the number of error records sent and the lost count,
 which saturates at 65,535. Every lost event also adds one to the lost

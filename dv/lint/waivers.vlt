@@ -41,4 +41,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"
 
 // interface step: removed when the units take the interleaved rules
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mlh_top.sv" -match "*o_acc_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/event/mlh_event_rx.sv" -match "*i_err_parities*"

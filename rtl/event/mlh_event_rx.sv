@@ -42,7 +42,8 @@ module mlh_event_rx
 
   // error events
   output logic       o_err_valid,
-  output err_event_t o_err
+  output err_event_t o_err,
+  output logic [1:0] o_err_lost
 );
 
   localparam int PORT_SHIFT = $clog2(PIX_PER_PORT);
@@ -344,26 +345,58 @@ module mlh_event_rx
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  logic       err_valid_r;
-  err_event_t err_r;
+  // A change writes the place of every parity in i_err_parities, and parity 0
+  // is presented first. A change may follow the previous one in the next
+  // cycle (PRBS words, or a slip and a lower half at limits of 1), so a place
+  // can still hold the copy of the earlier change. The new event of that
+  // parity is then lost and reported on o_err_lost.
+  logic [1:0] place_valid_r;
+  logic [1:0] place_relock_r;
+  logic [1:0] place_free;
+  logic [1:0] place_write;
+  logic [1:0] place_lost;
+  logic [1:0] lost_r;
+  logic       change;
+  logic       present_parity;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) err_valid_r <= 1'b0;
-    else err_valid_r <= go_down || relock;
-  end
+  assign change         = go_down || relock;
+  assign present_parity = !place_valid_r[0];
+  assign place_free[0]  = place_valid_r[0];
+  assign place_free[1]  = place_valid_r[1] && !place_valid_r[0];
 
-  always_ff @(posedge i_clk) begin
-    if (go_down || relock) begin
-      err_r        <= '0;
-      err_r.source <= ERR_SRC_RX;
-      err_r.code   <= go_down ? RX_ERR_PORT_DOWN : RX_ERR_RELOCK;
-      err_r.parity <= i_err_parities[1];
-      err_r.unit   <= 8'(PORT);
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      place_write[parity] = change && i_err_parities[parity]
+                            && (!place_valid_r[parity] || place_free[parity]);
+      place_lost[parity]  = change && i_err_parities[parity] && place_valid_r[parity]
+                            && !place_free[parity];
     end
   end
 
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_valid_r  <= '0;
+      place_relock_r <= '0;
+      lost_r         <= '0;
+    end else begin
+      place_valid_r <= place_write | (place_valid_r & ~place_free);
+      lost_r        <= place_lost;
+      for (int parity = 0; parity < 2; parity++) begin
+        if (place_write[parity]) place_relock_r[parity] <= relock;
+      end
+    end
+  end
+
+  always_comb begin
+    o_err        = '0;
+    o_err.source = ERR_SRC_RX;
+    o_err.code   = place_relock_r[present_parity] ? RX_ERR_RELOCK : RX_ERR_PORT_DOWN;
+    o_err.parity = present_parity;
+    o_err.unit   = 8'(PORT);
+  end
+
+  assign o_err_valid = |place_valid_r;
+  assign o_err_lost  = lost_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -379,6 +412,24 @@ module mlh_event_rx
 
   a_no_forward_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> !$past(down_r));
+
+  a_parity_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) change |-> i_err_parities != '0)
+  else $error("port change with no parity to report it to");
+
+  // parity 0 leaves the cycle after its change, so only a parity 1 copy can wait
+  a_parity0_never_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !place_lost[0])
+  else $error("parity 0 error event lost");
+
+  a_one_parity_next_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    change && $onehot(i_err_parities) && !place_valid_r[1] |=> o_err_valid
+      && (o_err.parity == $past(i_err_parities[1])) && $onehot(place_valid_r))
+  else $error("single parity error event not presented in the next cycle");
+
+  c_copy_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) place_lost[1]);
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -240,8 +240,9 @@ package mlh_pkg;
     logic [31:0]        info;
   } err_event_t;
 
-  // error events a unit lost before the queues, per row parity and cycle
-  localparam int ERR_LOST_W = 4;
+  // Error events lost before the queues, per row parity and cycle. The
+  // sequencer loses up to nine in a cycle and each receiver one more.
+  localparam int ERR_LOST_W = 5;
 
 
 

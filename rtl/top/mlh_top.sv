@@ -186,6 +186,8 @@ module mlh_top
   logic [NUM_ERR_SRC-1:0]                       err_valid;
   err_event_t [NUM_ERR_SRC-1:0]                 err;
   logic [1:0][ERR_LOST_W-1:0]                   err_lost;
+  logic [1:0][ERR_LOST_W-1:0]                   seq_err_lost;
+  logic [NUM_PORTS-1:0][1:0]                    rx_err_lost;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -285,7 +287,7 @@ module mlh_top
     .o_irq_run_done      (irq_event.run_done),
     .o_err_valid         (err_valid[NUM_PORTS]),
     .o_err               (err[NUM_PORTS]),
-    .o_err_lost          (err_lost)
+    .o_err_lost          (seq_err_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -317,7 +319,8 @@ module mlh_top
       .o_cnt_prbs_single (port_stats[port].prbs_single),
       .o_cnt_prbs_multi  (port_stats[port].prbs_multi),
       .o_err_valid       (err_valid[port]),
-      .o_err             (err[port])
+      .o_err             (err[port]),
+      .o_err_lost        (rx_err_lost[port])
     );
 
     mlh_time_corr u_time_corr (
@@ -603,6 +606,16 @@ module mlh_top
   // ---------------------------------------------------------------------------
   // Output formatter
   // ---------------------------------------------------------------------------
+  // error events lost before the queues
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      err_lost[parity] = seq_err_lost[parity];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        err_lost[parity] = err_lost[parity] + ERR_LOST_W'(rx_err_lost[port][parity]);
+      end
+    end
+  end
+
   mlh_out_fmt #(
     .NUM_PIXELS  (NUM_PIXELS),
     .NUM_ECHOES  (NUM_ECHOES),

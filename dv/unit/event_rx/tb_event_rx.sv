@@ -19,7 +19,7 @@ module tb_event_rx;
   logic                     parity;
   glb_cfg_t                 glb_cfg;
   logic                     stats_clear;
-  logic                     acc_parity;
+  logic       [        1:0] err_parities;
   logic                     rx_valid;
   event_t                   rx_event;
   logic                     port_down;
@@ -33,6 +33,7 @@ module tb_event_rx;
   logic       [       31:0] cnt_prbs_multi;
   logic                     err_valid;
   err_event_t               err;
+  logic       [        1:0] err_lost;
 
   always #1 clk = ~clk;
 
@@ -48,7 +49,7 @@ module tb_event_rx;
     .i_parity         (parity),
     .i_glb_cfg        (glb_cfg),
     .i_stats_clear    (stats_clear),
-    .i_err_parities   (2'(1) << acc_parity),
+    .i_err_parities   (err_parities),
     .o_valid          (rx_valid),
     .o_event          (rx_event),
     .o_port_down      (port_down),
@@ -61,7 +62,8 @@ module tb_event_rx;
     .o_cnt_prbs_single(cnt_prbs_single),
     .o_cnt_prbs_multi (cnt_prbs_multi),
     .o_err_valid      (err_valid),
-    .o_err            (err)
+    .o_err            (err),
+    .o_err_lost       (err_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -76,6 +78,7 @@ module tb_event_rx;
   logic       [PIXEL_W-1:0] link_pixels     [$];
   err_event_t               err_seen        [$];
   int                       cycles = 0;
+  bit                       ignore_forward = 1'b0;
 
   always @(posedge clk) begin
     cycles++;
@@ -83,7 +86,7 @@ module tb_event_rx;
       $error("watchdog: %0d cycles", cycles);
       $finish;
     end
-    if (rst_n && rx_valid) begin
+    if (rst_n && rx_valid && !ignore_forward) begin
       forwarded++;
       if (expected.size() == 0) begin
         $error("unexpected event %h", rx_event);
@@ -102,6 +105,74 @@ module tb_event_rx;
       link_pixels.push_back(link_err_pixel);
     end
     if (rst_n && err_valid) err_seen.push_back(err);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error event model, one place a parity
+  // ---------------------------------------------------------------------------
+  // A change of o_port_down between two cycles is a change in the earlier one,
+  // reported to the parities driven in that cycle.
+  bit         m_valid     [2];
+  bit         m_relock    [2];
+  bit         prev_down;
+  logic [1:0] prev_parities;
+  int         m_lost      [2];
+  int         m_events    [2];
+
+  always @(posedge clk) begin
+    bit         lost_now[2];
+    int         present;
+    err_event_t exp_err;
+    if (!rst_n) begin
+      m_valid       = '{default: 1'b0};
+      prev_down     = 1'b0;
+      prev_parities = err_parities;
+    end else begin
+      // event presented in the previous cycle leaves
+      present = m_valid[0] ? 0 : 1;
+      if (m_valid[present]) m_valid[present] = 1'b0;
+
+      // change of the previous cycle
+      lost_now = '{default: 1'b0};
+      if (port_down != prev_down) begin
+        for (int p = 0; p < 2; p++) begin
+          if (prev_parities[p]) begin
+            if (m_valid[p]) begin
+              lost_now[p] = 1'b1;
+              m_lost[p]++;
+            end else begin
+              m_valid[p]  = 1'b1;
+              m_relock[p] = !port_down;
+              m_events[p]++;
+            end
+          end
+        end
+      end
+
+      // this cycle's outputs
+      checks++;
+      present = m_valid[0] ? 0 : 1;
+      if (err_valid !== (m_valid[0] || m_valid[1])) begin
+        $error("error valid %b, model %b", err_valid, m_valid[0] || m_valid[1]);
+        errors++;
+      end else if (err_valid) begin
+        exp_err        = '0;
+        exp_err.source = ERR_SRC_RX;
+        exp_err.code   = m_relock[present] ? 8'd2 : 8'd1;
+        exp_err.parity = 1'(present);
+        exp_err.unit   = 8'(PORT);
+        if (err !== exp_err) begin
+          $error("error event %h, model %h", err, exp_err);
+          errors++;
+        end
+      end
+      if (err_lost !== {lost_now[1], lost_now[0]}) begin
+        $error("lost %b, model %b%b", err_lost, lost_now[1], lost_now[0]);
+        errors++;
+      end
+      prev_down     = port_down;
+      prev_parities = err_parities;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -536,6 +607,143 @@ module tb_event_rx;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Down and relock with two live parities
+  // ---------------------------------------------------------------------------
+  task automatic expect_events(input string name, input int first, input int n,
+                               input int codes[$], input int parities[$]);
+    checks++;
+    if (err_seen.size() - first != n) begin
+      $error("%s: %0d error events, expected %0d", name, err_seen.size() - first, n);
+      errors++;
+      return;
+    end
+    for (int i = 0; i < n; i++) begin
+      if (err_seen[first+i].code != 8'(codes[i]) || err_seen[first+i].parity != 1'(parities[i]))
+      begin
+        $error("%s: event %0d code %0d parity %0d, expected %0d %0d", name, i,
+               err_seen[first+i].code, err_seen[first+i].parity, codes[i], parities[i]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic run_parity_cases();
+    int first;
+    event_t a, b;
+
+    // both parities at the down and at the relock
+    glb_cfg.link_err_limit = 8'd2;
+    glb_cfg.link_recover   = 8'd2;
+    err_parities           = 2'b11;
+    first                  = err_seen.size();
+    link_error(1'b0);
+    link_error(1'b1);
+    idle(2);
+    good_event(1'b0);
+    good_event(1'b0);
+    idle(3);
+    err_parities = 2'b01;
+    good_event(1'b1);
+    idle(6);
+    expect_events("both parities", first, 4, '{1, 1, 2, 2}, '{0, 1, 0, 1});
+
+    // parity change between the down and the relock
+    for (int i = 0; i < 4; i++) begin
+      logic [1:0] at_down;
+      logic [1:0] at_relock;
+      int         codes[$];
+      int         parities[$];
+      at_down   = (i == 0) ? 2'b01 : (i == 1) ? 2'b10 : (i == 2) ? 2'b11 : 2'b01;
+      at_relock = (i == 0) ? 2'b10 : (i == 1) ? 2'b11 : (i == 2) ? 2'b01 : 2'b11;
+      first        = err_seen.size();
+      err_parities = at_down;
+      link_error(1'b1);
+      link_error(1'b0);
+      idle(3);
+      err_parities = at_relock;
+      good_event(1'b0);
+      good_event(1'b0);
+      idle(3);
+      err_parities = 2'b01;
+      good_event(1'b1);
+      idle(6);
+      for (int p = 0; p < 2; p++) begin
+        if (at_down[p]) begin
+          codes.push_back(1);
+          parities.push_back(p);
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (at_relock[p]) begin
+          codes.push_back(2);
+          parities.push_back(p);
+        end
+      end
+      expect_events($sformatf("parity change %0d", i), first, codes.size(), codes, parities);
+    end
+
+    // down and relock in consecutive cycles: a slip on a held upper half,
+    // then its lower half, so the parity 1 copy of the down still waits
+    glb_cfg.link_err_limit = 8'd1;
+    glb_cfg.link_recover   = 8'd1;
+    err_parities           = 2'b11;
+    first                  = err_seen.size();
+    a                      = make_event(own_pixel());
+    b                      = make_event(own_pixel());
+    drive_half(1'b0, a[31:16], 1'b0);
+    drive_half(1'b0, b[31:16], 1'b0);
+    drive_half(1'b1, b[15:0], 1'b0);
+    idle(6);
+    expect_events("changes back to back", first, 3, '{1, 2, 1}, '{0, 0, 1});
+    if (m_lost[1] != 1) begin
+      $error("back to back: %0d parity 1 events lost, expected 1", m_lost[1]);
+      errors++;
+    end
+
+    // PRBS words at limits of 1 change the port every cycle
+    glb_cfg.prbs_mode = 1'b1;
+    idle(4);
+    prbs_state = 15'($urandom_range(1, 32767));
+    for (int k = 0; k < 600; k++) begin
+      logic [HALF_W-1:0] word;
+      word         = prbs_word();
+      err_parities = 2'($urandom_range(1, 3));
+      drive_half(k[0], word ^ (($urandom_range(0, 2) == 0 && k > 4) ? 16'h0010 : 16'h0), 1'b0);
+      if ($urandom_range(0, 5) == 0) idle($urandom_range(1, 2));
+    end
+    glb_cfg.prbs_mode      = 1'b0;
+    glb_cfg.link_err_limit = 8'd0;
+    idle(8);
+
+    // random link traffic with random parities and limits, events not checked
+    ignore_forward = 1'b1;
+    for (int k = 0; k < 400; k++) begin
+      event_t ev;
+      ev                     = make_event(own_pixel());
+      glb_cfg.link_err_limit = 8'($urandom_range(1, 3));
+      glb_cfg.link_recover   = 8'($urandom_range(0, 2));
+      err_parities           = 2'($urandom_range(1, 3));
+      case ($urandom_range(0, 4))
+        0: link_error(1'($urandom_range(0, 1)));
+        1: drive_half(1'b0, ev[31:16], 1'b0);
+        2: drive_half(1'b1, ev[15:0], 1'b0);
+        default: send_event(ev, 1'b0, 1'b0, 0);
+      endcase
+      if ($urandom_range(0, 3) == 0) idle(1);
+    end
+    glb_cfg.link_err_limit = 8'd0;
+    idle(8);
+    ignore_forward = 1'b0;
+    expected.delete();
+    $display("parities: %0d/%0d events, %0d/%0d lost (parity 0/1)", m_events[0], m_events[1],
+             m_lost[0], m_lost[1]);
+    if (m_lost[1] < 2 || m_events[1] < 10) begin
+      $error("parity cases lost too few events to exercise the places");
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reset in mid-traffic, and an event in the first cycle after it
   // ---------------------------------------------------------------------------
   task automatic run_reset_cases();
@@ -608,7 +816,7 @@ module tb_event_rx;
     parity      = 1'b0;
     glb_cfg     = '0;
     stats_clear = 1'b0;
-    acc_parity  = 1'b0;
+    err_parities = 2'b01;
     reset_dut();
 
     void'($value$plusargs("test=%s", test_name));
@@ -622,8 +830,9 @@ module tb_event_rx;
       end
       "reset": run_reset_cases();
       "prbs": run_prbs_cases();
+      "parities": run_parity_cases();
       default: begin
-        $error("no case selected, +test=segment, down, reset or prbs expected");
+        $error("no case selected, +test=segment, down, reset, prbs or parities expected");
         errors++;
       end
     endcase
