@@ -35,6 +35,7 @@ module tb_router;
   logic                                                    stats_clear;
   shot_entry_t [ NUM_TAGS-1:0]                             shot_table;
   pass_ctx_t                                               acc_ctx;
+  logic        [          1:0]                             link_halves;
   logic        [       NP-1:0]                             ev_valid;
   cevent_t     [       NP-1:0]                             ev;
   logic        [       NP-1:0]                             port_down;
@@ -73,7 +74,7 @@ module tb_router;
       .i_row_cfg          (row_cfg),
       .i_stats_clear      (stats_clear),
       .i_shot_table       (shot_table),
-      .i_link_halves      (2'(1) << acc_ctx.half),
+      .i_link_halves      (link_halves),
       .i_valid            (ev_valid),
       .i_event            (ev),
       .i_port_down        (port_down),
@@ -112,6 +113,19 @@ module tb_router;
   bit contract = 1'b0;  // inside the sensor contract, no overrun allowed
   int spacing = 4;  // cycles between serialized events
   bit serialize = 1'b1;
+
+  // halves with a live tag, else the half of the latest pass start
+  bit live_rule = 1'b0;
+
+  always_comb begin
+    link_halves = '0;
+    if (live_rule) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (shot_table[t].live) link_halves[shot_table[t].ctx.half] = 1'b1;
+      end
+    end
+    if (link_halves == '0) link_halves[acc_ctx.half] = 1'b1;
+  end
 
   // model
   int mstate[NP][PPP][NUM_TAGS];
@@ -386,7 +400,9 @@ module tb_router;
     // link errors
     for (int p = 0; p < NP; p++) begin
       if (link_err[p] && port_of(link_err_pixel[p]) == p) begin
-        mlink[acc_ctx.half][link_err_pixel[p]] = 1'b1;
+        for (int h = 0; h < 2; h++) begin
+          if (link_halves[h]) mlink[h][link_err_pixel[p]] = 1'b1;
+        end
       end
     end
 
@@ -879,10 +895,118 @@ module tb_router;
     expect_eq("half 0 pixel 10 held", discards[0][10], 5);
   endtask
 
-  // random multi-port traffic with stalls, port downs, orphans and late events
-  task automatic test_random();
+  // link flags with the tags of two passes live
+  task automatic pass_start_parity(bit half, bit parity);
+    @(negedge clk);
+    pass_start                 = 1'b1;
+    pass_start_info            = '0;
+    pass_start_info.ctx.half   = half;
+    pass_start_info.ctx.pass   = PASS_COARSE;
+    pass_start_info.ctx.parity = parity;
+    acc_ctx                    = pass_start_info.ctx;
+    @(negedge clk);
+    pass_start = 1'b0;
+  endtask
+
+  task automatic link_pulse(int pixel);
+    int port;
+    port = pixel / PPP;
+    @(negedge clk);
+    link_err[port]       = 1'b1;
+    link_err_pixel[port] = PIXEL_W'(pixel);
+    @(negedge clk);
+    link_err = '0;
+    idle(2);
+  endtask
+
+  task automatic expect_link(string what, int pixel, bit half0, bit half1);
+    expect_eq($sformatf("%s, half 0 link pixel %0d", what, pixel), pix_link[0][pixel], half0);
+    expect_eq($sformatf("%s, half 1 link pixel %0d", what, pixel), pix_link[1][pixel], half1);
+  endtask
+
+  task automatic test_interleave();
+    set_threshold(0, 63);
+    set_threshold(1, 63);
+
+    // C(r) in half 0, its tags alone
+    pass_start_parity(1'b0, 1'b0);
+    fire(0, 1'b0, 1'b0);
+    fire(1, 1'b0, 1'b0);
+    link_pulse(20);
+    expect_link("one pass live", 20, 1, 0);
+
+    // C(r+1) in half 1 while the tags of C(r) are live
+    pass_start_parity(1'b1, 1'b1);
+    fire(2, 1'b1, 1'b1);
+    fire(3, 1'b1, 1'b1);
+    send_pshot(1, 21, 0, 2);
+    send_pshot(1, 22, 2, 2);
+    drain_outputs();
+    link_pulse(21);
+    link_pulse(40);
+    expect_link("two passes live", 21, 1, 1);
+    expect_link("two passes live", 40, 1, 1);
+    expect_link("two passes live", 20, 1, 0);
+
+    // port down flags both halves
+    @(negedge clk);
+    port_down[3] = 1'b1;
+    idle(3);
+    port_down[3] = 1'b0;
+    idle(2);
+    for (int pix = 48; pix < 64; pix++) expect_link("port down", pix, 1, 1);
+
+    // C(r) retires, only half 1 is live
+    do_retire(0, 1'b1);
+    do_retire(1, 1'b1);
+    link_pulse(70);
+    expect_link("half 1 live", 70, 0, 1);
+
+    // F(r) starts in half 0 and clears half 0 only
+    pass_start_parity(1'b0, 1'b0);
+    idle(2);
+    expect_link("half 0 clear", 21, 0, 1);
+    expect_link("half 0 clear", 40, 0, 1);
+    expect_link("half 0 clear", 20, 0, 0);
+    expect_link("half 0 clear", 70, 0, 1);
+    for (int pix = 48; pix < 64; pix++) expect_link("half 0 clear", pix, 0, 1);
+
+    // a link error in the clear cycle of half 0 with both halves live
+    fire(4, 1'b0, 1'b0);
+    @(negedge clk);
+    pass_start                 = 1'b1;
+    pass_start_info            = '0;
+    pass_start_info.ctx.half   = 1'b0;
+    pass_start_info.ctx.parity = 1'b0;
+    link_err[5]                = 1'b1;
+    link_err_pixel[5]          = PIXEL_W'(85);
+    @(negedge clk);
+    pass_start = 1'b0;
+    link_err   = '0;
+    idle(2);
+    expect_link("set in the clear cycle", 85, 1, 1);
+
+    // C(r+1) retires, F(r+1) clears half 1
+    do_retire(2, 1'b1);
+    do_retire(3, 1'b1);
+    link_pulse(100);
+    expect_link("half 0 live", 100, 1, 0);
+    pass_start_parity(1'b1, 1'b1);
+    idle(2);
+    expect_link("half 1 clear", 21, 0, 0);
+    expect_link("half 1 clear", 85, 1, 0);
+    expect_link("half 1 clear", 100, 1, 0);
+    do_retire(4, 1'b1);
+    drain_outputs();
+  endtask
+
+  // random multi-port traffic with stalls, port downs, orphans and late events;
+  // with overlap the last shots of a pass retire after the next pass has
+  // started in the other half, as in an interleaved run
+  task automatic test_random(bit overlap);
     bit half;
     int next_tag;
+    int held[$];
     strict    = 1'b0;
     serialize = 1'b0;
     half      = 1'b0;
@@ -894,11 +1018,14 @@ module tb_router;
       do_pass_start(half);
       for (int batch = 0; batch < 6; batch++) begin
         int tags[$];
+        int pool[$];
         for (int k = 0; k < 3; k++) begin
           fire(next_tag, half, 1'(pass % 2));
           tags.push_back(next_tag);
           next_tag = (next_tag + 1) % NUM_TAGS;
         end
+        pool = tags;
+        if (overlap && batch == 0) pool = {tags, held};
         for (int p = 0; p < NP; p++) begin
           cevent_t pshots[$][$];
           int n;
@@ -908,14 +1035,15 @@ module tb_router;
             int tag;
             int len;
             cevent_t one[$];
-            tag = tags[$urandom_range(0, 2)];
+            tag = pool[$urandom_range(0, pool.size() - 1)];
             pix = p * PPP + $urandom_range(0, PPP - 1);
             if ($urandom_range(0, 30) == 0) pix = $urandom_range(0, NPIX - 1);
             len = $urandom_range(1, 12);
             for (int i = 0; i < len; i++) begin
               bit first;
               first = (i == 0) && ($urandom_range(0, 20) != 0);
-              one.push_back(make_event(pix, tag, first, half, 1'(pass % 2)));
+              one.push_back(make_event(pix, tag, first, shot_table[tag].ctx.half,
+                                       shot_table[tag].ctx.parity));
             end
             if ($urandom_range(0, 40) == 0) begin
               one.push_back(make_event(pix, (tags[2] + 3) % NUM_TAGS, 1'b1, half, 1'(pass % 2)));
@@ -951,7 +1079,12 @@ module tb_router;
         join
         bq_ready = '1;
         drain_outputs();
-        for (int k = 0; k < 3; k++) do_retire(tags[k], $urandom_range(0, 5) != 0);
+        if (overlap && batch == 0) begin
+          foreach (held[k]) do_retire(held[k], $urandom_range(0, 5) != 0);
+          held.delete();
+        end
+        if (overlap && batch == 5 && pass < 5) held = tags;
+        else for (int k = 0; k < 3; k++) do_retire(tags[k], $urandom_range(0, 5) != 0);
       end
       half = ~half;
     end
@@ -1022,7 +1155,15 @@ module tb_router;
       "burst":     test_burst();
       "overrun":   test_overrun();
       "two_pass":  test_two_pass();
-      "random":    test_random();
+      "random":    test_random(1'b0);
+      "random_il": begin
+        live_rule = 1'b1;
+        test_random(1'b1);
+      end
+      "interleave": begin
+        live_rule = 1'b1;
+        test_interleave();
+      end
       default:     $fatal(1, "no test selected, +test=NAME expected");
     endcase
 
