@@ -573,6 +573,7 @@ module tb_regs;
       "midrow": test_midrow();
       "irq":    test_irq();
       "stats":  test_stats();
+      "interleave": test_interleave();
       default:  $fatal(1, "no test selected, +test=NAME expected");
     endcase
     cycles(4);

@@ -885,3 +885,75 @@ task automatic test_stats();
   run_busy  = 1'b0;
   port_down = '0;
 endtask
+
+// ---------------------------------------------------------------------------
+// Interleave bit, status and pass wait statistic
+// ---------------------------------------------------------------------------
+int interleave_cycles[$];
+
+always @(negedge clk) begin
+  if (run_interleave) interleave_cycles.push_back(cyc);
+end
+
+task automatic ctrl_pulses(input logic [31:0] value, input logic [3:0] strb,
+                           input bit expect_start, input bit expect_interleave, input string what);
+  bit err;
+  foreach (pulse_cycles[i]) pulse_cycles[i].delete();
+  interleave_cycles.delete();
+  wr(A_CTRL, value, strb, err);
+  cycles(3);
+  check(!err, {what, ": CTRL write refused"});
+  check(pulse_cycles[0].size() == int'(expect_start)
+        && (!expect_start || pulse_cycles[0][0] == last_done + 1), {what, ": run start pulse"});
+  check(interleave_cycles.size() == int'(expect_interleave)
+        && (!expect_interleave || interleave_cycles[0] == last_done + 1),
+        {what, ": interleave pulse"});
+endtask
+
+task automatic test_interleave();
+  logic [31:0] data;
+  logic [31:0] value;
+  bit err;
+
+  // CTRL.INTERLEAVE acts only with RUN_START
+  ctrl_pulses(32'h11, 4'hF, 1, 1, "start interleaved");
+  ctrl_pulses(32'h10, 4'hF, 0, 0, "interleave alone");
+  ctrl_pulses(32'h01, 4'hF, 1, 0, "start not interleaved");
+  ctrl_pulses(32'h13, 4'hF, 1, 1, "start, stop and interleave");
+  ctrl_pulses(32'h1B, 4'h1, 1, 1, "interleave with the low strobe");
+  ctrl_pulses(32'h11, 4'hE, 0, 0, "interleave without the low strobe");
+  ctrl_pulses(32'hFFFF_FFEA, 4'hF, 0, 0, "every bit but start, commit and interleave");
+  rd_expect(A_CTRL, 32'h0, "CTRL reads zero");
+
+  // STATUS.RUN_INTERLEAVED follows its input
+  run_interleaved = 1'b1;
+  rd(A_STATUS, data, err);
+  check(!err && data[4], "run interleaved status bit");
+  value = data;
+  run_interleaved = 1'b0;
+  rd(A_STATUS, data, err);
+  check(!err && !data[4] && (data == (value & ~32'h10)), "run interleaved status bit clear");
+  run_busy        = 1'b1;
+  run_interleaved = 1'b1;
+  port_down       = NPORT'(1);
+  row_go(1'b0, 16'h1234);
+  rd_expect(A_STATUS, 32'h1234_0111, "status with interleaving");
+  run_busy        = 1'b0;
+  run_interleaved = 1'b0;
+  port_down       = '0;
+
+  // slot 78 and the empty slots above it
+  for (int n = 0; n < 4; n++) begin
+    value                 = $urandom;
+    stats[STAT_PASS_WAIT] = value;
+    rd_expect(A_STATS + 12'(4 * STAT_PASS_WAIT), value, "pass wait statistic");
+  end
+  for (int s = STAT_PASS_WAIT + 1; s < 96; s++) begin
+    stats[s] = 32'hFFFF_FFFF;
+    rd_expect(A_STATS + 12'(4 * s), 32'h0, $sformatf("empty statistics slot %0d", s));
+    wr(A_STATS + 12'(4 * s), 32'h0, 4'hF, err);
+    check(err, $sformatf("write of statistics slot %0d not refused", s));
+  end
+  wr(A_STATS + 12'(4 * STAT_PASS_WAIT), 32'h0, 4'hF, err);
+  check(err, "write of the pass wait statistic not refused");
+endtask
