@@ -9,6 +9,7 @@ module mlh_tb_laser
     input      logic                    i_rst_n,
     input      logic                    i_fire,
     input      logic  [TB_DITHER_W-1:0] i_fire_dither,
+    input      logic  [           15:0] i_fire_row,
     output     logic                    o_ref_valid,
     output     logic  [ TB_STAMP_W-1:0] o_ref_time,
     output     logic                    o_shot_valid,
@@ -68,6 +69,7 @@ module mlh_tb_laser
         s.index     = shot_count;
         s.tag       = shot_count % TB_TAGS;
         s.dither    = int'(i_fire_dither);
+        s.row       = int'(i_fire_row);
         r           = real'(ref_base) + ref_sigma * rng.gauss();
         s.ref_delay = (force_ref >= 0) ? force_ref : int'($floor(r + 0.5));
         if (s.ref_delay < 0) s.ref_delay = 0;

@@ -51,6 +51,7 @@ package mlh_tb_pkg;
     longint fire_cycle;
     longint strobe_cycle;
     bit     strobe_dropped;
+    int     row;
   } shot_t;
 
   typedef struct {
@@ -179,6 +180,7 @@ package mlh_tb_pkg;
     int           dead_steps;
     int           gate_steps;
     int           link_latency;
+    real          tot_gain;
 
     // burst of events at consecutive steps on one pixel
     int           burst_pixel;
@@ -204,10 +206,31 @@ package mlh_tb_pkg;
       dead_steps   = 160;
       gate_steps   = TB_STAMP_RANGE;
       link_latency = 4;
+      tot_gain     = 12.0;
       burst_pixel  = -1;
       burst_start  = 0;
       burst_events = 64;
       burst_every  = 1;
+    endfunction
+
+    function mlh_tb_scene copy();
+      mlh_tb_scene c;
+      c = new(num_pixels);
+      foreach (targets[p])
+      foreach (targets[p][k]) c.add_target(p, targets[p][k].time_steps, targets[p][k].signal);
+      c.ambient      = ambient;
+      c.cal          = cal;
+      c.pulse_sigma  = pulse_sigma;
+      c.spads        = spads;
+      c.dead_steps   = dead_steps;
+      c.gate_steps   = gate_steps;
+      c.link_latency = link_latency;
+      c.tot_gain     = tot_gain;
+      c.burst_pixel  = burst_pixel;
+      c.burst_start  = burst_start;
+      c.burst_events = burst_events;
+      c.burst_every  = burst_every;
+      return c;
     endfunction
 
     function void add_target(int pixel, real time_steps, real signal);
@@ -225,7 +248,7 @@ package mlh_tb_pkg;
       real amp;
       int  tot;
       amp = (kind == KIND_AMBIENT) ? 1.0 + 2.0 * rng.uniform() : 4.0 + 12.0 * rng.uniform();
-      tot = int'(12.0 * $ln(1.0 + amp));
+      tot = int'(tot_gain * $ln(1.0 + amp));
       return (tot > 63) ? 63 : tot;
     endfunction
 

@@ -25,6 +25,7 @@ module mlh_tb_sensor
   // ---------------------------------------------------------------------------
   longint             seed = 64'h5eed_5a11_0000_0001;
   mlh_tb_scene        scene = new(NUM_PIXELS);
+  mlh_tb_scene        row_scene                      [    int];
   mlh_tb_rng          rng = new(seed);
   bit                 enable = 1'b1;
   bit                 prbs_mode = 1'b0;
@@ -91,11 +92,18 @@ module mlh_tb_sensor
     queue_of[port].insert(pos, idx);
   endfunction
 
+  // a row without a scene of its own takes the common one
+  function automatic mlh_tb_scene scene_of(int row);
+    return row_scene.exists(row) ? row_scene[row] : scene;
+  endfunction
+
   function automatic void generate_shot(shot_t s);
-    int stamps[$];
-    int kinds [$];
+    int          stamps[$];
+    int          kinds [$];
+    mlh_tb_scene shot_scene;
+    shot_scene = scene_of(s.row);
     for (int p = 0; p < NUM_PIXELS; p++) begin
-      scene.shoot_pixel(rng, p, s.index, s.dither + s.ref_delay, stamps, kinds);
+      shot_scene.shoot_pixel(rng, p, s.index, s.dither + s.ref_delay, stamps, kinds);
       foreach (stamps[i]) begin
         event_t e;
         e.shot = s.index;
@@ -103,12 +111,12 @@ module mlh_tb_sensor
         e.pixel = p;
         e.port = p / TB_PIX_PER_PORT;
         e.stamp = stamps[i];
-        e.tot = scene.tot_of(rng, kinds[i]);
+        e.tot = shot_scene.tot_of(rng, kinds[i]);
         e.first = (i == 0) && !(p == strip_pixel && s.index >= strip_from
             && (s.index - strip_from) % strip_every == 0);
         e.kind = kinds[i];
         e.ready_cycle = s.fire_cycle + longint'($ceil(real'(stamps[i]) / STEPS_PER_CYCLE)) +
-            scene.link_latency;
+            shot_scene.link_latency;
         if (e.ready_cycle <= s.strobe_cycle) e.ready_cycle = s.strobe_cycle + 1;
         e.sent_cycle = -1;
         e.fault      = INJ_NONE;

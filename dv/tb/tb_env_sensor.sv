@@ -40,6 +40,7 @@ module tb_env_sensor;
       .i_rst_n      (rst_n),
       .i_fire       (fire),
       .i_fire_dither(dither),
+      .i_fire_row   (16'd0),
       .o_ref_valid  (ref_valid),
       .o_ref_time   (ref_time),
       .o_shot_valid (shot_valid),

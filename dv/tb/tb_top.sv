@@ -35,6 +35,7 @@ module tb_top;
   logic  [     TB_STAMP_W-1:0]                ref_time;
   logic                                       fire;
   logic  [    TB_DITHER_W-1:0]                fire_dither;
+  logic  [                15:0]                fire_row;
   logic                                       psel;
   logic                                       penable;
   logic                                       pwrite;
@@ -88,6 +89,7 @@ module tb_top;
       .i_ref_time   (ref_time),
       .o_fire       (fire),
       .o_fire_dither(fire_dither),
+      .o_fire_row   (fire_row),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -128,6 +130,7 @@ module tb_top;
       .i_rst_n      (rst_n),
       .i_fire       (fire),
       .i_fire_dither(fire_dither),
+      .i_fire_row   (fire_row),
       .o_ref_valid  (ref_valid),
       .o_ref_time   (ref_time),
       .o_shot_valid (shot_valid),
