@@ -58,11 +58,13 @@ package mlh_model_pkg;
   localparam int CTRL_RUN_STOP = 1;
   localparam int CTRL_COMMIT = 2;
   localparam int CTRL_STATS_CLEAR = 3;
+  localparam int CTRL_INTERLEAVE = 4;
 
   localparam int STATUS_RUN_BUSY = 0;
   localparam int STATUS_COMMIT_CHECKING = 1;
   localparam int STATUS_COMMIT_PENDING = 2;
   localparam int STATUS_COMMIT_REFUSED = 3;
+  localparam int STATUS_RUN_INTERLEAVED = 4;
 
   localparam int NUM_STAT_SLOTS = 96;
   localparam int STAT_P_SINGLE = 0;
@@ -87,6 +89,7 @@ package mlh_model_pkg;
   localparam int STAT_DMA_ERRORS = 75;
   localparam int STAT_INVALID_EVENTS = 76;
   localparam int STAT_ECHOES = 77;
+  localparam int STAT_PASS_WAIT = 78;
 
   localparam int IRQ_ROW_DONE = 0;
   localparam int IRQ_RUN_DONE = 1;
@@ -406,6 +409,7 @@ package mlh_model_pkg;
   typedef struct {
     longint cycle;
     int     dither;
+    int     row;
   } pin_fire_t;
 
   typedef struct {
@@ -437,7 +441,11 @@ package mlh_model_pkg;
     pin_burst_t  bursts   [$];
     longint      reset_end     = 0;
 
+    // trailer cycle of every packet, added by the testbench before scoring
+    longint      closes   [$];
+
     function void clear(longint cycle);
+      closes.delete();
       halves.delete();
       strobes.delete();
       fires.delete();
@@ -472,6 +480,7 @@ package mlh_model_pkg;
     longint cycle;
     int     port;
     int     half;
+    int     pass;
     int     parity;
     int     pixel;
   } overrun_first_t;
@@ -1069,6 +1078,7 @@ package mlh_model_pkg;
     int     dither;
     int     row;
     int     pass;
+    int     half;
     int     parity;
     int     retire;  // retire time, cycles
     int     timeout;
@@ -1103,6 +1113,7 @@ package mlh_model_pkg;
     longint                 first_fire  [ 2];
     longint                 last_fire   [ 2];
     int                     fired       [ 2];
+    int                     half        [ 2];
 
     // per pass and pixel
     int                     hist        [ ]  [LM_COARSE_BINS];
@@ -1151,6 +1162,7 @@ package mlh_model_pkg;
         valid[pass]      = 0;
         fired[pass]      = 0;
         pass_start[pass] = -1;
+        half[pass]       = pass;
         foreach (discards[pass][p]) begin
           discards[pass][p]  = 0;
           saturated[pass][p] = 1'b0;
@@ -1203,6 +1215,19 @@ package mlh_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Pass of a run, in fire order
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int     row;
+    int     pass;
+    int     half;
+    longint start;
+    longint first_fire;
+    longint last_fire;
+    int     fired;
+  } pass_rec_t;
+
+  // ---------------------------------------------------------------------------
   // Transaction model
   // ---------------------------------------------------------------------------
   // Works from the pin records after the run: receiver, shot table, time
@@ -1223,6 +1248,16 @@ package mlh_model_pkg;
     longint        notes_count;
     string         notes        [$             ];
     bit            port_down_end[];
+
+    // run mode and pass schedule
+    bit            interleaved;
+    longint        run_start_cycle;
+    longint        stop_cycle;
+    int            run_rows;
+    int            rows_expected;
+    longint        pass_wait;
+    pass_rec_t     passes         [$];
+    string         schedule_misses[$];
 
     function new(int num_pixels, int num_ports, int num_echoes);
       this.num_pixels = num_pixels;
@@ -1251,12 +1286,89 @@ package mlh_model_pkg;
     function void pass_at(longint c, output int row, output int pass);
       row  = -1;
       pass = 0;
-      foreach (rows[r])
-      for (int ps = 0; ps < 2; ps++)
-      if (rows[r].pass_start[ps] >= 0 && rows[r].pass_start[ps] <= c) begin
-        row  = r;
-        pass = ps;
+      foreach (passes[i])
+      if (passes[i].start <= c) begin
+        row  = passes[i].row;
+        pass = passes[i].pass;
       end
+    endfunction
+
+    // latest pass start of one half at or before cycle c
+    function void half_pass_at(int half, longint c, output int row, output int pass);
+      row  = -1;
+      pass = 0;
+      foreach (passes[i])
+      if (passes[i].half == half && passes[i].start <= c) begin
+        row  = passes[i].row;
+        pass = passes[i].pass;
+      end
+    endfunction
+
+    // Halves and parities with a live tag in cycle c, or those of the latest
+    // pass start when no tag is live. A pass start is taken as the cycle
+    // before its first fire, the latest cycle the schedule allows.
+    function void live_at(longint c, output bit [1:0] halves, output bit [1:0] parities);
+      int row;
+      int pass;
+      halves   = '0;
+      parities = '0;
+      foreach (shots[k])
+      if (shots[k].fire <= c && c <= shots[k].last_live()) begin
+        halves[shots[k].half]     = 1'b1;
+        parities[shots[k].parity] = 1'b1;
+      end
+      if (halves != 0) return;
+      pass_at(c, row, pass);
+      if (row < 0) begin
+        halves[0]   = 1'b1;
+        parities[0] = 1'b1;
+      end else begin
+        halves[rows[row].half[pass]] = 1'b1;
+        parities[rows[row].parity]   = 1'b1;
+      end
+    endfunction
+
+    // a fault near a change of the live set is noted, its owner is open
+    function void live_margin(longint c, string what);
+      bit [1:0] halves;
+      bit [1:0] parities;
+      bit [1:0] h;
+      bit [1:0] p;
+      live_at(c, halves, parities);
+      for (longint d = c - MARGIN; d <= c + MARGIN; d++) begin
+        live_at(d, h, p);
+        if (h != halves || p != parities) begin
+          note($sformatf("%s in cycle %0d within %0d cycles of a change of the live tags", what, c,
+                         MARGIN));
+          return;
+        end
+      end
+    endfunction
+
+    // port-down and relock events, one for each parity that owns the fault
+    function void raise_port_event(longint c, int code, int port);
+      int       row;
+      int       pass;
+      int       n;
+      bit [1:0] halves;
+      bit [1:0] parities;
+      if (!interleaved) begin
+        pass_at(c, row, pass);
+        raise(c, SRC_RX, code, (row < 0) ? 0 : rows[row].parity, port, 0);
+        return;
+      end
+      live_at(c, halves, parities);
+      live_margin(c, $sformatf("port %0d %s", port, (code == 1) ? "down" : "relock"));
+      n = 0;
+      for (int q = 0; q < 2; q++)
+      if (parities[q]) begin
+        raise(c + n, SRC_RX, code, q, port, 0);
+        n++;
+      end
+    endfunction
+
+    function void schedule_miss(string s);
+      schedule_misses.push_back(s);
     endfunction
 
     function int shot_of(int tag, longint c);
@@ -1304,13 +1416,13 @@ package mlh_model_pkg;
       key = at_router * 16 + port;
       if (!overrun_index.exists(key)) return 1'b0;
       overrun_matched[key] = 1'b1;
-      if (overrun_pins[overrun_index[key]].half != s.pass)
+      if (overrun_pins[overrun_index[key]].half != s.half)
         overrun_misses.push_back($sformatf(
                                  "overrun of pixel %0d shot %0d in half %0d, the shot's half is %0d",
                                  pixel,
                                  s.index,
                                  overrun_pins[overrun_index[key]].half,
-                                 s.pass
+                                 s.half
                                  ));
       stats[8*port+STAT_P_OVERRUN]++;
       rows[s.row].overrun[s.pass][pixel] = 1'b1;
@@ -1318,7 +1430,7 @@ package mlh_model_pkg;
       mark = (s.row * 2 + s.pass) * 16 + port;
       if (!overrun_first.exists(mark)) begin
         overrun_first[mark] = 1'b1;
-        overrun_candidates.push_back('{at_router + 1, port, s.pass, s.parity, pixel});
+        overrun_candidates.push_back('{at_router + 1, port, s.half, s.pass, s.parity, pixel});
       end
       return 1'b1;
     endfunction
@@ -1330,12 +1442,10 @@ package mlh_model_pkg;
       bit seen[int];
       foreach (overrun_flag_pins[i]) begin
         int row;
+        int pass;
         int h;
-        h   = overrun_flag_pins[i].half;
-        row = -1;
-        foreach (rows[r])
-        if (rows[r].pass_start[h] >= 0 && rows[r].pass_start[h] < overrun_flag_pins[i].cycle)
-          row = r;
+        h = overrun_flag_pins[i].half;
+        half_pass_at(h, overrun_flag_pins[i].cycle - 1, row, pass);
         if (row < 0) begin
           overrun_misses.push_back($sformatf(
                                    "pixel %0d overrun flag rose in half %0d before any pass, cycle %0d",
@@ -1345,8 +1455,8 @@ package mlh_model_pkg;
                                    ));
           continue;
         end
-        seen[(row*2+h)*128+overrun_flag_pins[i].pixel] = 1'b1;
-        if (!rows[row].overrun[h][overrun_flag_pins[i].pixel])
+        seen[(row*2+pass)*128+overrun_flag_pins[i].pixel] = 1'b1;
+        if (!rows[row].overrun[pass][overrun_flag_pins[i].pixel])
           overrun_misses.push_back($sformatf(
                                    "row %0d pixel %0d overrun flag rose in half %0d, no event of it lost",
                                    row,
@@ -1355,14 +1465,14 @@ package mlh_model_pkg;
                                    ));
       end
       foreach (rows[r])
-      for (int h = 0; h < 2; h++)
+      for (int pass = 0; pass < 2; pass++)
       for (int p = 0; p < num_pixels; p++)
-      if (rows[r].overrun[h][p] && !seen.exists((r*2+h)*128+p))
+      if (rows[r].overrun[pass][p] && !seen.exists((r*2+pass)*128+p))
         overrun_misses.push_back($sformatf(
                                  "row %0d pixel %0d lost an event in half %0d, its flag did not rise",
                                  r,
                                  p,
-                                 h
+                                 rows[r].half[pass]
                                  ));
     endfunction
 
@@ -1406,7 +1516,8 @@ package mlh_model_pkg;
           mlh_err_rec     e;
           overrun_first_t f;
           f = overrun_candidates[pending[best]];
-          e = new(now + 1, SRC_ROUTER, 1, f.parity, f.port, 32'(f.half * 3), 1'b1, f.pixel);
+          e = new(now + 1, SRC_ROUTER, 1, f.parity, f.port, 32'(f.half + 2 * f.pass), 1'b1,
+                  f.pixel);
           errs.push_back(e);
         end
         pending.delete(best);
@@ -1424,6 +1535,8 @@ package mlh_model_pkg;
       errs.delete();
       bursts.delete();
       notes.delete();
+      passes.delete();
+      schedule_misses.delete();
       regs.reset(log.apb);
 
       build_rows(log);
@@ -1434,6 +1547,7 @@ package mlh_model_pkg;
       predict_dumps();
       regs.advance(64'h7fff_ffff_ffff);
       stats[STAT_SHOTS]         = shots.size();
+      stats[STAT_PASS_WAIT]     = pass_wait;
       stats[STAT_INVALID_SHOTS] = 0;
       foreach (shots[i]) if (shots[i].invalid) stats[STAT_INVALID_SHOTS]++;
       if (regs.ambiguous > 0)
@@ -1441,50 +1555,215 @@ package mlh_model_pkg;
              "%0d commit decisions within %0d cycles of a row start", regs.ambiguous, MARGIN));
     endfunction
 
-    // shots, rows and their active sets
+    // run start, mode, row count and stop from the register writes seen
+    function void scan_run(mlh_pin_log log);
+      interleaved     = 1'b0;
+      run_start_cycle = -1;
+      stop_cycle      = -1;
+      run_rows        = 0;
+      foreach (log.apb[i]) begin
+        pin_apb_t t;
+        t = log.apb[i];
+        if (!t.write || t.slverr) continue;
+        if (t.addr == REG_GLB_ROWS && run_start_cycle < 0)
+          run_rows = int'(regs.merge(32'(run_rows), t.wdata, t.strb) & 32'hffff);
+        if (t.addr != REG_CTRL || !t.strb[0]) continue;
+        if (t.wdata[CTRL_RUN_START] && run_start_cycle < 0) begin
+          run_start_cycle = t.cycle + 1;
+          interleaved     = t.wdata[CTRL_INTERLEAVE];
+        end else if (t.wdata[CTRL_RUN_STOP] && run_start_cycle >= 0 && stop_cycle < 0)
+          stop_cycle = t.cycle + 1;
+      end
+    endfunction
+
+    // Row start of the row whose first fire is fire i. An interleaved row
+    // is chosen after the fire before it and waits for the row two before it
+    // to close, so its start lies between those and three cycles before its
+    // first fire.
+    function longint row_start_cycle(mlh_pin_log log, int i);
+      longint c;
+      longint latest;
+      int     r;
+      latest = log.fires[i].cycle - ROW_START_LEAD;
+      if (!interleaved || i == 0) return latest;
+      r = log.fires[i].row;
+      c = log.fires[i-1].cycle + 2;
+      if (r >= 2 && r - 2 < log.closes.size() && log.closes[r-2] + 2 > c) c = log.closes[r-2] + 2;
+      return (c < latest) ? c : latest;
+    endfunction
+
+    // Shots, rows and their active sets. The row of each shot is the fire
+    // row seen with it, and a row takes coarse_shots and then fine_shots.
     function void build_rows(mlh_pin_log log);
-      int first;
-      int r;
-      first = 0;
-      r     = 0;
-      while (first < log.fires.size()) begin
-        mlh_row_cfg c;
-        mlh_row     row;
-        longint     start;
-        start = log.fires[first].cycle - ROW_START_LEAD;
-        c     = regs.row_start(r, start);
-        row   = new(r, c, num_pixels, first);
-        rows.push_back(row);
-        for (
-            int k = 0; k < c.coarse_shots + c.fine_shots && first + k < log.fires.size(); k++
-        ) begin
-          mlh_shot s;
-          int      i;
-          i            = first + k;
-          s            = new();
-          s.index      = i;
-          s.tag        = i % TB_TAGS;
-          s.fire       = log.fires[i].cycle;
-          s.dither     = log.fires[i].dither;
-          s.row        = r;
-          s.pass       = (k < c.coarse_shots) ? 0 : 1;
-          s.parity     = r % 2;
-          s.retire     = (c.retire_time == 0) ? 1 : c.retire_time;
-          s.timeout    = (c.ref_timeout == 0) ? 1 : c.ref_timeout;
-          s.ref_limit  = c.ref_limit;
-          s.has_strobe = 1'b0;
-          s.invalid    = 1'b0;
-          s.reason     = -1;
-          shots.push_back(s);
-          if (row.pass_start[s.pass] < 0) begin
-            row.pass_start[s.pass] = s.fire - 1;
-            row.first_fire[s.pass] = s.fire;
-          end
-          row.last_fire[s.pass] = s.fire;
-          row.fired[s.pass]++;
+      int count[int];
+      scan_run(log);
+      pass_wait = 0;
+      foreach (log.fires[i]) begin
+        pin_fire_t f;
+        int        r;
+        int        k;
+        int        pass;
+        mlh_row    row;
+        mlh_shot   s;
+        f = log.fires[i];
+        r = f.row;
+        if (r < 0 || r > rows.size()) begin
+          schedule_miss($sformatf("fire %0d in cycle %0d names row %0d, row %0d is the next new row",
+                                  i, f.cycle, r, rows.size()));
+          r = rows.size();
         end
-        first += c.coarse_shots + c.fine_shots;
-        r++;
+        if (r == rows.size()) begin
+          mlh_row_cfg c;
+          c   = regs.row_start(r, row_start_cycle(log, i));
+          row = new(r, c, num_pixels, i);
+          rows.push_back(row);
+          count[r] = 0;
+        end
+        row = rows[r];
+        k   = count[r];
+        count[r]++;
+        pass = (k < row.cfg.coarse_shots) ? 0 : 1;
+        if (k == row.cfg.coarse_shots + row.cfg.fine_shots)
+          schedule_miss($sformatf("row %0d fires more than its %0d and %0d shots, cycle %0d", r,
+                                  row.cfg.coarse_shots, row.cfg.fine_shots, f.cycle));
+
+        // a new pass, its half and the laser idle time before it
+        if (passes.size() == 0 || passes[$].row != r || passes[$].pass != pass) begin
+          pass_rec_t n;
+          if (row.pass_start[pass] >= 0)
+            schedule_miss($sformatf("%s pass of row %0d fires again in cycle %0d",
+                                    pass ? "fine" : "coarse", r, f.cycle));
+          n.row        = r;
+          n.pass       = pass;
+          n.half       = interleaved ? passes.size() % 2 : pass;
+          n.start      = f.cycle - 1;
+          n.first_fire = f.cycle;
+          n.last_fire  = f.cycle;
+          n.fired      = 0;
+          if (interleaved && passes.size() > 0) begin
+            longint gap;
+            int     period;
+            period = (row.cfg.shot_period == 0) ? 1 : row.cfg.shot_period;
+            gap    = f.cycle - log.fires[i-1].cycle;
+            if (gap > period) pass_wait += gap - period;
+          end
+          passes.push_back(n);
+          if (row.pass_start[pass] < 0) begin
+            row.pass_start[pass] = n.start;
+            row.first_fire[pass] = f.cycle;
+            row.half[pass]       = n.half;
+          end
+        end
+        passes[$].last_fire = f.cycle;
+        passes[$].fired++;
+        row.last_fire[pass] = f.cycle;
+        row.fired[pass]++;
+
+        s            = new();
+        s.index      = i;
+        s.tag        = i % TB_TAGS;
+        s.fire       = f.cycle;
+        s.dither     = f.dither;
+        s.row        = r;
+        s.pass       = pass;
+        s.half       = passes[$].half;
+        s.parity     = r % 2;
+        s.retire     = (row.cfg.retire_time == 0) ? 1 : row.cfg.retire_time;
+        s.timeout    = (row.cfg.ref_timeout == 0) ? 1 : row.cfg.ref_timeout;
+        s.ref_limit  = row.cfg.ref_limit;
+        s.has_strobe = 1'b0;
+        s.invalid    = 1'b0;
+        s.reason     = -1;
+        shots.push_back(s);
+      end
+      check_schedule();
+    endfunction
+
+    // Whether a row is left to start at a decision between cycles lo and
+    // hi: 0 no, 1 yes, 2 open because the stop lands within MARGIN.
+    function int row_left(int next, longint lo, longint hi);
+      if (run_rows != 0 && next >= run_rows) return 0;
+      if (stop_cycle < 0 || stop_cycle > hi + MARGIN) return 1;
+      if (stop_cycle < lo - MARGIN) return 0;
+      return 2;
+    endfunction
+
+    // the decision on row n against the rows that fired
+    function void decide(int n, longint lo, longint hi);
+      int left;
+      bit fired;
+      left  = row_left(n, lo, hi);
+      fired = n < rows.size();
+      if (left == 2) begin
+        note($sformatf("stop in cycle %0d within %0d cycles of the start decision of row %0d",
+                       stop_cycle, MARGIN, n));
+      end else if (left != fired) begin
+        schedule_miss($sformatf("row %0d %s, %s expected (decision in cycles %0d to %0d, stop %0d)",
+                                n, fired ? "started" : "never started",
+                                left ? "a start" : "no start", lo, hi, stop_cycle));
+      end
+      if ((left == 1 || fired) && rows_expected < n + 1) rows_expected = n + 1;
+    endfunction
+
+    // Pass order of the run by the schedule rules, against the passes that
+    // fired, and the shot count of each pass.
+    function void check_schedule();
+      int order[$];
+      int r;
+      rows_expected = (rows.size() > 0) ? 1 : 0;
+      r             = 0;
+      while (r < rows.size()) begin
+        mlh_row row;
+        row = rows[r];
+        order.push_back(2 * r);
+        if (!interleaved || row.cfg.dump_coarse) begin
+          // the next row waits for this row's fine pass end
+          order.push_back(2 * r + 1);
+          decide(r + 1, row.last_fire[1] + 1, (r + 1 < rows.size()) ? rows[r+1].first_fire[0] -
+                 ROW_START_LEAD : row.last_fire[1] + row.cfg.retire_time + 16);
+          r++;
+          continue;
+        end
+
+        // the partner row is chosen after the coarse pass of the first row
+        decide(r + 1, row.last_fire[0] + 1, row.last_fire[0] + 2);
+        if (r + 1 >= rows.size()) begin
+          order.push_back(2 * r + 1);
+          r++;
+          continue;
+        end
+        if (!rows[r+1].cfg.dump_coarse) begin
+          order.push_back(2 * r + 2);
+          order.push_back(2 * r + 1);
+        end else begin
+          order.push_back(2 * r + 1);
+          order.push_back(2 * r + 2);
+        end
+        order.push_back(2 * r + 3);
+        if (rows[r+1].cfg.dump_coarse)
+          decide(r + 2, rows[r+1].last_fire[1] + 1, (r + 2 < rows.size()) ?
+                 rows[r+2].first_fire[0] - ROW_START_LEAD :
+                 rows[r+1].last_fire[1] + rows[r+1].cfg.retire_time + 16);
+        else decide(r + 2, rows[r+1].last_fire[1] + 1, rows[r+1].last_fire[1] + 2);
+        r += 2;
+      end
+
+      for (int i = 0; i < order.size() || i < passes.size(); i++) begin
+        string expected;
+        string seen;
+        expected = (i < order.size()) ? $sformatf(
+            "%s pass of row %0d", (order[i] % 2) ? "fine" : "coarse", order[i] / 2) : "no pass";
+        seen = (i < passes.size()) ? $sformatf(
+            "%s pass of row %0d", passes[i].pass ? "fine" : "coarse", passes[i].row) : "no pass";
+        if (expected != seen)
+          schedule_miss($sformatf("pass %0d of the run: %s expected, %s fired", i, expected, seen));
+        if (i < passes.size()) begin
+          int n;
+          n = passes[i].pass ? rows[passes[i].row].cfg.fine_shots
+              : rows[passes[i].row].cfg.coarse_shots;
+          if (passes[i].fired != n)
+            schedule_miss($sformatf("%s: %0d shots fired, %0d set", seen, passes[i].fired, n));
+        end
       end
     endfunction
 
@@ -1499,8 +1778,6 @@ package mlh_model_pkg;
       end
       port_down_end = new[num_ports];
       foreach (rx[p]) begin
-        int row;
-        int pass;
         stats[8*p+STAT_P_SINGLE]      = rx[p].single;
         stats[8*p+STAT_P_MULTI]       = rx[p].multi;
         stats[8*p+STAT_P_SLIP]        = rx[p].slip;
@@ -1509,14 +1786,10 @@ package mlh_model_pkg;
         stats[8*p+STAT_P_PRBS_MULTI]  = rx[p].prbs_multi;
         port_down_end[p]              = !rx[p].up;
         foreach (rx[p].down_at[k]) begin
-          pass_at(rx[p].down_at[k] + DOWN_DELAY, row, pass);
-          raise(rx[p].down_at[k] + DOWN_DELAY, SRC_RX, 1, (row < 0) ? 0 : rows[row].parity, p, 0);
+          raise_port_event(rx[p].down_at[k] + DOWN_DELAY, 1, p);
           regs.irq_set[IRQ_PORT_DOWN].push_back(rx[p].down_at[k] + DOWN_DELAY);
         end
-        foreach (rx[p].up_at[k]) begin
-          pass_at(rx[p].up_at[k] + DOWN_DELAY, row, pass);
-          raise(rx[p].up_at[k] + DOWN_DELAY, SRC_RX, 2, (row < 0) ? 0 : rows[row].parity, p, 0);
-        end
+        foreach (rx[p].up_at[k]) raise_port_event(rx[p].up_at[k] + DOWN_DELAY, 2, p);
       end
     endfunction
 
@@ -1743,12 +2016,27 @@ package mlh_model_pkg;
         end
       end
 
-      // receiver link pulses into the accumulating pass
+      // receiver link pulses into the accumulating pass, interleaved into
+      // every half with a live tag
       foreach (pulses[i]) begin
-        int row;
-        int pass;
-        pass_at(pulses[i].cycle + DOWN_DELAY, row, pass);
-        if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
+        int       row;
+        int       pass;
+        longint   c;
+        bit [1:0] halves;
+        bit [1:0] parities;
+        c = pulses[i].cycle + DOWN_DELAY;
+        if (!interleaved) begin
+          pass_at(c, row, pass);
+          if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
+          continue;
+        end
+        live_at(c, halves, parities);
+        live_margin(c, $sformatf("link error of pixel %0d", pulses[i].pixel));
+        for (int h = 0; h < 2; h++)
+        if (halves[h]) begin
+          half_pass_at(h, c, row, pass);
+          if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
+        end
       end
 
       overrun_end();

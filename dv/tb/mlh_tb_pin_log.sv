@@ -18,6 +18,7 @@ module mlh_tb_pin_log
     input logic [     TB_STAMP_W-1:0]                i_ref_time,
     input logic                                      i_fire,
     input logic [    TB_DITHER_W-1:0]                i_fire_dither,
+    input logic [               15:0]                i_fire_row,
     input logic                                      i_psel,
     input logic                                      i_penable,
     input logic                                      i_pwrite,
@@ -46,7 +47,7 @@ module mlh_tb_pin_log
       if (i_ev_valid[p])
         log.halves.push_back('{cycle, p, i_ev_seg[p], i_ev_data[p], i_ev_parity[p]});
       if (i_ref_valid) log.strobes.push_back('{cycle, int'(i_ref_time)});
-      if (i_fire) log.fires.push_back('{cycle, int'(i_fire_dither)});
+      if (i_fire) log.fires.push_back('{cycle, int'(i_fire_dither), int'(i_fire_row)});
       if (i_psel && i_penable && i_pready)
         log.apb.push_back('{cycle, i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pslverr, i_prdata});
     end

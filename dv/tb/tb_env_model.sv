@@ -78,7 +78,7 @@ module tb_env_model;
     model = new(NUM_PIXELS, 2, NUM_ECHOES);
 
     // one shot, dither 10, reference 40, default row of 2 ns coarse bins
-    log.fires.push_back('{100, 10});
+    log.fires.push_back('{100, 10, 0});
     log.strobes.push_back('{105, 40});
 
     // corrected time 250 is bin 7, -5 is out of window
@@ -121,7 +121,7 @@ module tb_env_model;
     end
 
     // a second shot with no strobe is invalid by timeout
-    log.fires.push_back('{3000, 20});
+    log.fires.push_back('{3000, 20, 0});
     model.run(log);
     check(model.stats[STAT_INVALID_SHOTS] == 1 && model.rows[0].valid[0] == 1, "timed-out shot");
   endtask

@@ -259,6 +259,7 @@ module tb_top;
       .i_ref_time   (ref_time),
       .i_fire       (fire),
       .i_fire_dither(fire_dither),
+      .i_fire_row   (fire_row),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -284,6 +285,7 @@ module tb_top;
   bit            expect_clean = 1'b1;
   bit            check_dumps = 1'b1;
   string         test_name = "top";
+  bit            interleave_mode = 1'b0;
   string         test_selected;
   longint        fire_cycles         [$];
   int            fire_dithers        [$];
@@ -418,7 +420,7 @@ module tb_top;
     u_apb.write(REG_GLB_ROWS, 32'(count));
     program_set(cfg);
     commit();
-    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START));
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
   endtask
 
   task automatic wait_packets(int count);
@@ -606,12 +608,17 @@ module tb_top;
     int          rows_expected;
 
     read_results(irq_status, status, commit_row_seen, commit_rules_seen);
+    u_pins.log.closes.delete();
+    for (int r = 0; r < u_sink.packets; r++)
+      u_pins.log.closes.push_back(u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
     model.run(u_pins.log);
     check_dither();
     check_dma();
 
     // packets
     rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
+    if (model.stop_cycle >= 0) rows_expected = model.rows_expected;
+    foreach (model.schedule_misses[i]) board.miss(-1, -1, model.schedule_misses[i], 0, 1);
     check(u_sink.packets == rows_expected && model.rows.size() == rows_expected, $sformatf(
           "%0d packets on the stream and %0d rows fired, %0d rows run",
           u_sink.packets,
@@ -630,7 +637,7 @@ module tb_top;
     for (int r = 0; r < u_sink.packets; r++)
       model.regs.irq_set[IRQ_ROW_DONE].push_back(
           u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
-    if (model.regs.row_count != 0 && u_sink.packets == model.regs.row_count)
+    if (u_sink.packets == rows_expected && (model.regs.row_count != 0 || model.stop_cycle >= 0))
       model.regs.irq_set[IRQ_RUN_DONE].push_back(u_sink.beat_cycle[u_sink.beats.size()-1]);
     if (lost_total > 0) model.regs.irq_set[IRQ_ERR_OVERFLOW].push_back(0);
     for (int b = 0; b < 8; b++) begin
@@ -652,6 +659,7 @@ module tb_top;
     board.field(-1, -1, "STATUS COMMIT_PENDING", model.regs.pending, status[STATUS_COMMIT_PENDING]);
     board.field(-1, -1, "STATUS COMMIT_REFUSED", model.regs.commit_refused,
                 status[STATUS_COMMIT_REFUSED]);
+    board.field(-1, -1, "STATUS RUN_INTERLEAVED", model.interleaved, status[STATUS_RUN_INTERLEAVED]);
     for (int p = 0; p < NUM_PORTS; p++)
       board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
                   status[8+p]);
@@ -2288,6 +2296,7 @@ module tb_top;
     wait (cfg != null);
 
     if (!$value$plusargs("test=%s", test_selected)) $fatal(1, "no test named, +test=NAME expected");
+    interleave_mode = $test$plusargs("interleave");
     case (test_selected)
       "row":           test_row();
       "rows_overlap":  test_rows_overlap();
