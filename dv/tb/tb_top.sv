@@ -618,7 +618,10 @@ module tb_top;
     // packets
     rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
     if (model.stop_cycle >= 0) rows_expected = model.rows_expected;
-    foreach (model.schedule_misses[i]) board.miss(-1, -1, model.schedule_misses[i], 0, 1);
+    foreach (model.schedule_misses[i]) begin
+      board.mismatches++;
+      $error("schedule: %s", model.schedule_misses[i]);
+    end
     check(u_sink.packets == rows_expected && model.rows.size() == rows_expected, $sformatf(
           "%0d packets on the stream and %0d rows fired, %0d rows run",
           u_sink.packets,
@@ -1331,6 +1334,7 @@ module tb_top;
   `include "dv/tb/tb_top_cover_tests.svh"
   `include "dv/tb/tb_top_overrun_tests.svh"
   `include "dv/tb/tb_top_admit_tests.svh"
+  `include "dv/tb/tb_top_interleave_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -1991,6 +1995,13 @@ module tb_top;
     if (!$value$plusargs("rand_seed=%d", draw_seed)) $fatal(1, "test random needs +rand_seed=N");
     test_name = $sformatf("top_rand_%0d", draw_seed);
     rand_rng  = new(64'h7a3d_5eed_0000_0000 + draw_seed);
+    // the mode comes from a generator of its own, so a seed draws every
+    // other setting as it did before the mode existed
+    if (!interleave_mode) begin
+      mlh_tb_rng mode_rng;
+      mode_rng        = new(64'h1ea7_3d00_0000_0000 + draw_seed);
+      interleave_mode = mode_rng.range(0, 1);
+    end
     u_sensor.reseed(64'h5eed_5a11_0000_0000 + draw_seed);
     expect_clean = 1'b0;
     u_monitor.check_contract = 1'b0;
@@ -2340,6 +2351,7 @@ module tb_top;
       "cover_rows":    cover_row_ends();
       "overrun":       test_overrun();
       "admit":         admit_test();
+      "il":            interleave_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
