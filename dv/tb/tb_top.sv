@@ -35,6 +35,7 @@ module tb_top;
   logic  [     TB_STAMP_W-1:0]                ref_time;
   logic                                       fire;
   logic  [    TB_DITHER_W-1:0]                fire_dither;
+  logic  [                15:0]                fire_row;
   logic                                       psel;
   logic                                       penable;
   logic                                       pwrite;
@@ -88,6 +89,7 @@ module tb_top;
       .i_ref_time   (ref_time),
       .o_fire       (fire),
       .o_fire_dither(fire_dither),
+      .o_fire_row   (fire_row),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -128,6 +130,7 @@ module tb_top;
       .i_rst_n      (rst_n),
       .i_fire       (fire),
       .i_fire_dither(fire_dither),
+      .i_fire_row   (fire_row),
       .o_ref_valid  (ref_valid),
       .o_ref_time   (ref_time),
       .o_shot_valid (shot_valid),
@@ -256,6 +259,7 @@ module tb_top;
       .i_ref_time   (ref_time),
       .i_fire       (fire),
       .i_fire_dither(fire_dither),
+      .i_fire_row   (fire_row),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -281,6 +285,7 @@ module tb_top;
   bit            expect_clean = 1'b1;
   bit            check_dumps = 1'b1;
   string         test_name = "top";
+  bit            interleave_mode = 1'b0;
   string         test_selected;
   longint        fire_cycles         [$];
   int            fire_dithers        [$];
@@ -415,7 +420,7 @@ module tb_top;
     u_apb.write(REG_GLB_ROWS, 32'(count));
     program_set(cfg);
     commit();
-    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START));
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
   endtask
 
   task automatic wait_packets(int count);
@@ -603,12 +608,20 @@ module tb_top;
     int          rows_expected;
 
     read_results(irq_status, status, commit_row_seen, commit_rules_seen);
+    u_pins.log.closes.delete();
+    for (int r = 0; r < u_sink.packets; r++)
+      u_pins.log.closes.push_back(u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
     model.run(u_pins.log);
     check_dither();
     check_dma();
 
     // packets
     rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
+    if (model.stop_cycle >= 0) rows_expected = model.rows_expected;
+    foreach (model.schedule_misses[i]) begin
+      board.mismatches++;
+      $error("schedule: %s", model.schedule_misses[i]);
+    end
     check(u_sink.packets == rows_expected && model.rows.size() == rows_expected, $sformatf(
           "%0d packets on the stream and %0d rows fired, %0d rows run",
           u_sink.packets,
@@ -627,7 +640,7 @@ module tb_top;
     for (int r = 0; r < u_sink.packets; r++)
       model.regs.irq_set[IRQ_ROW_DONE].push_back(
           u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
-    if (model.regs.row_count != 0 && u_sink.packets == model.regs.row_count)
+    if (u_sink.packets == rows_expected && (model.regs.row_count != 0 || model.stop_cycle >= 0))
       model.regs.irq_set[IRQ_RUN_DONE].push_back(u_sink.beat_cycle[u_sink.beats.size()-1]);
     if (lost_total > 0) model.regs.irq_set[IRQ_ERR_OVERFLOW].push_back(0);
     for (int b = 0; b < 8; b++) begin
@@ -649,6 +662,7 @@ module tb_top;
     board.field(-1, -1, "STATUS COMMIT_PENDING", model.regs.pending, status[STATUS_COMMIT_PENDING]);
     board.field(-1, -1, "STATUS COMMIT_REFUSED", model.regs.commit_refused,
                 status[STATUS_COMMIT_REFUSED]);
+    board.field(-1, -1, "STATUS RUN_INTERLEAVED", model.interleaved, status[STATUS_RUN_INTERLEAVED]);
     for (int p = 0; p < NUM_PORTS; p++)
       board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
                   status[8+p]);
@@ -1320,6 +1334,7 @@ module tb_top;
   `include "dv/tb/tb_top_cover_tests.svh"
   `include "dv/tb/tb_top_overrun_tests.svh"
   `include "dv/tb/tb_top_admit_tests.svh"
+  `include "dv/tb/tb_top_interleave_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -1980,6 +1995,13 @@ module tb_top;
     if (!$value$plusargs("rand_seed=%d", draw_seed)) $fatal(1, "test random needs +rand_seed=N");
     test_name = $sformatf("top_rand_%0d", draw_seed);
     rand_rng  = new(64'h7a3d_5eed_0000_0000 + draw_seed);
+    // the mode comes from a generator of its own, so a seed draws every
+    // other setting as it did before the mode existed
+    if (!interleave_mode) begin
+      mlh_tb_rng mode_rng;
+      mode_rng        = new(64'h1ea7_3d00_0000_0000 + draw_seed);
+      interleave_mode = mode_rng.range(0, 1);
+    end
     u_sensor.reseed(64'h5eed_5a11_0000_0000 + draw_seed);
     expect_clean = 1'b0;
     u_monitor.check_contract = 1'b0;
@@ -2285,6 +2307,7 @@ module tb_top;
     wait (cfg != null);
 
     if (!$value$plusargs("test=%s", test_selected)) $fatal(1, "no test named, +test=NAME expected");
+    interleave_mode = $test$plusargs("interleave");
     case (test_selected)
       "row":           test_row();
       "rows_overlap":  test_rows_overlap();
@@ -2328,6 +2351,7 @@ module tb_top;
       "cover_rows":    cover_row_ends();
       "overrun":       test_overrun();
       "admit":         admit_test();
+      "il":            interleave_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
