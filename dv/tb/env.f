@@ -12,3 +12,4 @@ dv/tb/mlh_tb_stream_sink.sv
 dv/tb/mlh_tb_axi_slave.sv
 dv/tb/mlh_tb_watchdog.sv
 dv/tb/mlh_tb_pin_log.sv
+dv/tb/mlh_tb_fire_monitor.sv
