@@ -267,6 +267,20 @@ module tb_top;
       .i_pslverr    (pslverr)
   );
 
+  mlh_tb_fire_monitor u_fire (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_fire    (fire),
+      .i_fire_row(dut.o_fire_row),
+      .i_psel    (psel),
+      .i_penable (penable),
+      .i_pwrite  (pwrite),
+      .i_paddr   (paddr),
+      .i_pwdata  (pwdata),
+      .i_pready  (pready),
+      .i_pslverr (pslverr)
+  );
+
   // ===========================================================================
   // Test state
   // ===========================================================================
@@ -284,6 +298,9 @@ module tb_top;
   string         test_selected;
   longint        fire_cycles         [$];
   int            fire_dithers        [$];
+  bit            interleave_mode;
+
+  initial interleave_mode = $test$plusargs("interleave");
 
   initial begin
     cfg   = new(NUM_PIXELS, NUM_ECHOES);
@@ -415,7 +432,8 @@ module tb_top;
     u_apb.write(REG_GLB_ROWS, 32'(count));
     program_set(cfg);
     commit();
-    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START));
+    // CTRL.INTERLEAVE is bit 4
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | (32'(interleave_mode) << 4));
   endtask
 
   task automatic wait_packets(int count);
@@ -2144,6 +2162,18 @@ module tb_top;
     return fallback;
   endfunction
 
+`ifndef MLH_GLS
+  // An interleaved run fires the next row's coarse pass during the zoom
+  // decision, so the decision is taken at the sequencer's zoom-done input,
+  // which pulses once for every coarse readout in row order.
+  longint zoom_done_cycles[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) zoom_done_cycles.delete();
+    else if (dut.u_shot_seq.i_zoom_done) zoom_done_cycles.push_back(u_watchdog.cycle);
+  end
+`endif
+
   task automatic test_meas();
     // throughput, zoom and row latency and accuracy over one or more rows
     begin
@@ -2171,6 +2201,7 @@ module tb_top;
       if (fine_bin_width != bin_width) test_name = $sformatf("%s_f%0d", test_name, fine_bin_width);
       if (period != 1125) test_name = $sformatf("%s_p%0d", test_name, period);
       test_name = $sformatf("%s_s%0d", test_name, shot_count);
+      if (interleave_mode) test_name = {"top_meas_il_", test_name.substr(9, test_name.len() - 1)};
       quick_cfg(bin_count, bin_width, shot_count);
       cfg.fine_bins = 64;
       cfg.fine_width = fine_bin_width;
@@ -2215,6 +2246,10 @@ module tb_top;
       // both passes of every row, their readout and the register setup
       u_watchdog.limit = longint'(rows_run) *
           (longint'(cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 40_000) + 60_000;
+      u_fire.shot_period      = cfg.shot_period;
+      u_fire.coarse_shots     = cfg.coarse_shots;
+      u_fire.fine_shots       = cfg.fine_shots;
+      u_fire.check_boundaries = interleave_mode;
       apply_reset(8);
       run_rows(rows_run);
 
@@ -2229,11 +2264,33 @@ module tb_top;
         zoom_us = real'(model.rows[r].first_fire[1] - model.rows[r].last_fire[0]) * CLK_PERIOD_NS /
             1000.0;
         row_us = real'(u_sink.beat_cycle[last] - model.rows[r].last_fire[1]) * CLK_PERIOD_NS / 1000.0;
+`ifndef MLH_GLS
+        // interleaved: from the last coarse fire to the zoom-done pulse of
+        // the row, and from the last fine fire to the trailer, by o_fire_row
+        begin
+          longint last_coarse;
+          longint last_fine;
+          last_coarse = u_fire.last_fire(r, 1'b0);
+          last_fine   = u_fire.last_fire(r, 1'b1);
+          $display("%s row %0d: last coarse fire %0d, zoom done %0d, first fine fire %0d, last fine fire %0d, trailer %0d",
+                   test_name, r, last_coarse,
+                   (r < zoom_done_cycles.size()) ? zoom_done_cycles[r] : -1,
+                   model.rows[r].first_fire[1], last_fine, u_sink.beat_cycle[last]);
+          if (interleave_mode) begin
+            check(r < zoom_done_cycles.size() && last_coarse >= 0 && last_fine >= 0, $sformatf(
+                  "row %0d: no zoom decision or no fire of the row to measure from", r));
+            if (r < zoom_done_cycles.size())
+              zoom_us = real'(zoom_done_cycles[r] - last_coarse) * CLK_PERIOD_NS / 1000.0;
+            row_us = real'(u_sink.beat_cycle[last] - last_fine) * CLK_PERIOD_NS / 1000.0;
+          end
+        end
+`endif
         if (zoom_us > zoom_worst) zoom_worst = zoom_us;
         if (row_us > row_worst) row_worst = row_us;
       end
       measure($sformatf("%s_zoom_latency", test_name), zoom_worst, "us", 12.0, 1'b1);
       measure($sformatf("%s_row_latency", test_name), row_worst, "us", 15.0, 1'b1);
+      u_fire.report(test_name, 2 * rows_run - 1);
 
       // each row is compared on its own, the run summary adds the rows up
       measure_name = test_name;
@@ -2273,6 +2330,9 @@ module tb_top;
         dropped += value;
       end
       measure($sformatf("%s_events_dropped", test_name), real'(dropped), "events", 0.0, 1'b1);
+      // slot 78, PASS_WAIT
+      read_stat(78, value);
+      u_fire.check_pass_wait(longint'(unsigned'(value)));
       $display("%s: %0d events sent in %0d shots", test_name, received, u_laser.shots.size());
     end
   endtask
@@ -2331,7 +2391,7 @@ module tb_top;
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
-    errors += u_apb.failures + u_sink.protocol_errors + u_axi.protocol_errors;
+    errors += u_apb.failures + u_sink.protocol_errors + u_axi.protocol_errors + u_fire.errors;
     if (u_monitor.check_contract) errors += u_monitor.contract_errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
