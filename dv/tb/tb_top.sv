@@ -298,9 +298,7 @@ module tb_top;
   string         test_selected;
   longint        fire_cycles         [$];
   int            fire_dithers        [$];
-  bit            interleave_mode;
-
-  initial interleave_mode = $test$plusargs("interleave");
+  bit            interleave_mode = $test$plusargs("interleave");
 
   initial begin
     cfg   = new(NUM_PIXELS, NUM_ECHOES);
@@ -322,6 +320,13 @@ module tb_top;
   // sink and the AXI slave also take them
   bit reset_edge_seen = 1'b0;
 
+  // An interleaved run fires the next row's coarse pass during the zoom
+  // decision, so the measurement takes the decision at the sequencer's
+  // zoom-done input, which pulses once for every coarse readout in row order.
+  // It is recorded here and not in a process of its own, which would move the
+  // random seeds of the test thread.
+  longint zoom_done_cycles[$];
+
   always @(posedge clk) begin
     if (fire) begin
       fire_cycles.push_back(u_watchdog.cycle);
@@ -329,6 +334,10 @@ module tb_top;
         check(0, $sformatf("o_fire high in reset, cycle %0d", u_watchdog.cycle));
     end
     reset_edge_seen = (rst_n !== 1'b1);
+`ifndef MLH_GLS
+    if (rst_n !== 1'b1) zoom_done_cycles.delete();
+    else if (dut.u_shot_seq.i_zoom_done) zoom_done_cycles.push_back(u_watchdog.cycle);
+`endif
   end
 
 
@@ -2161,18 +2170,6 @@ module tb_top;
     if (fallback < 0) $fatal(1, "test meas needs +%s=N", name);
     return fallback;
   endfunction
-
-`ifndef MLH_GLS
-  // An interleaved run fires the next row's coarse pass during the zoom
-  // decision, so the decision is taken at the sequencer's zoom-done input,
-  // which pulses once for every coarse readout in row order.
-  longint zoom_done_cycles[$];
-
-  always @(posedge clk) begin
-    if (!rst_n) zoom_done_cycles.delete();
-    else if (dut.u_shot_seq.i_zoom_done) zoom_done_cycles.push_back(u_watchdog.cycle);
-  end
-`endif
 
   task automatic test_meas();
     // throughput, zoom and row latency and accuracy over one or more rows
