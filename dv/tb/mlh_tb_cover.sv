@@ -30,7 +30,16 @@ module mlh_tb_cover
     input logic                             i_seq_fine,
     input logic       [NUM_BANKS-1:0]       i_meas_valid,
     input logic       [NUM_BANKS-1:0]       i_meas_ready,
-    input echo_meas_t [NUM_BANKS-1:0]       i_meas
+    input echo_meas_t [NUM_BANKS-1:0]       i_meas,
+    input logic                             i_fire,
+    input logic       [         15:0]       i_fire_row,
+    input logic       [         31:0]       i_prdata,
+    input logic       [        127:0]       i_tdata,
+    input logic                             i_tlast,
+    input logic                             i_awvalid,
+    input logic                             i_awready,
+    input logic       [          3:0]       i_awid,
+    input int                               i_retire_cycles
 );
 
   timeunit 1ns; timeprecision 1ps;
@@ -243,6 +252,220 @@ module mlh_tb_cover
   echo_cg echo_cover = new();
 
   // ===========================================================================
+  // Interleaved runs on the pins
+  // ===========================================================================
+  localparam logic [11:0] CTRL_ADDR = 12'h008;
+  localparam logic [11:0] ROWS_ADDR = 12'h024;
+  localparam logic [11:0] STATS_ADDR = 12'h600;
+  localparam int PASS_WAIT_SLOT = 78;
+  localparam bit SMALL_BUILD = NUM_PORTS < 8;
+
+  typedef enum int {
+    MODE_RELEASE,
+    MODE_INTERLEAVED
+  } run_mode_e;
+
+  typedef enum int {
+    KIND_C_TO_C,
+    KIND_C_TO_F,
+    KIND_F_TO_F,
+    KIND_F_TO_C
+  } pass_kind_e;
+
+  typedef enum int {
+    LONE_ODD_COUNT,
+    LONE_STOP,
+    LONE_COARSE_DUMP
+  } lone_reason_e;
+
+  typedef enum int {
+    TWO_PARITIES_DOWN,
+    TWO_PARITIES_RELOCK
+  } two_parities_e;
+
+  covergroup run_mode_cg with function sample (int mode, bit small_build);
+    cp_started: coverpoint mode {bins started = {-1};}
+    cp_mode: coverpoint {mode[0], small_build} iff (mode >= 0) {
+      bins release_large = {2'b00};
+      bins release_small = {2'b01};
+      bins interleaved_large = {2'b10};
+      bins interleaved_small = {2'b11};
+    }
+  endgroup
+
+  covergroup boundary_cg with function sample (int kind, bit other_live);
+    cp_started: coverpoint kind {bins started = {-1};}
+    cp_kind: coverpoint kind {
+      bins c_to_c = {KIND_C_TO_C};
+      bins c_to_f = {KIND_C_TO_F};
+      bins f_to_f = {KIND_F_TO_F};
+      bins f_to_c = {KIND_F_TO_C};
+    }
+    cp_other_live: coverpoint other_live iff (kind >= 0) {
+      bins retired = {1'b0}; bins live = {1'b1};
+    }
+  endgroup
+
+  covergroup lone_row_cg with function sample (int reason);
+    cp_started: coverpoint reason {bins started = {-1};}
+    cp_reason: coverpoint reason {
+      bins odd_count = {LONE_ODD_COUNT};
+      bins stop = {LONE_STOP};
+      bins coarse_dump = {LONE_COARSE_DUMP};
+    }
+  endgroup
+
+  covergroup two_parities_cg with function sample (int kind);
+    cp_started: coverpoint kind {bins started = {-1};}
+    cp_kind: coverpoint kind {
+      bins port_down = {TWO_PARITIES_DOWN};
+      bins relock = {TWO_PARITIES_RELOCK};
+    }
+  endgroup
+
+  covergroup pass_wait_cg with function sample (int mark, bit nonzero);
+    cp_started: coverpoint mark {bins started = {-1};}
+    cp_pass_wait: coverpoint nonzero iff (mark >= 0) {
+      bins zero = {1'b0}; bins nonzero = {1'b1};
+    }
+  endgroup
+
+  run_mode_cg     run_mode_cover = new();
+  boundary_cg     boundary_cover = new();
+  lone_row_cg     lone_row_cover = new();
+  two_parities_cg two_parities_cover = new();
+  pass_wait_cg    pass_wait_cover = new();
+
+  // run state from the APB writes
+  bit             run_interleaved = 1'b0;
+  bit             run_stopped = 1'b0;
+  int             rows_to_run = 0;
+  int             rows_written = 0;
+  bit             stats_cleared = 1'b0;
+
+  // fire blocks of each row, one a pass in a paired row, one in all for a
+  // lone row
+  int             fire_blocks[int];
+  bit             any_fire = 1'b0;
+  int             previous_row;
+  longint         previous_fire;
+  longint         cycle = 0;
+  bit             coarse_dumped[4];
+  bit             dump_neighbour[int];
+
+  // receiver records of each port since reset
+  int             down_records[NUM_PORTS];
+  int             relock_records[NUM_PORTS];
+
+  function automatic bit apb_done(bit write);
+    return i_rst_n && i_psel && i_penable && i_pready && !i_pslverr && (i_pwrite == write);
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [3:0] beat_type;
+    cycle <= cycle + 1;
+    beat_type = i_tdata[127:124];
+
+    if (!i_rst_n) begin
+      run_interleaved = 1'b0;
+      run_stopped     = 1'b0;
+      stats_cleared   = 1'b0;
+      any_fire        = 1'b0;
+      fire_blocks.delete();
+      dump_neighbour.delete();
+      coarse_dumped   = '{default: 1'b0};
+      down_records    = '{default: 0};
+      relock_records  = '{default: 0};
+    end else begin
+      // run start, stop and row count
+      if (apb_done(1'b1) && i_paddr == ROWS_ADDR) rows_written = int'(i_pwdata[15:0]);
+      if (apb_done(1'b1) && i_paddr == CTRL_ADDR) begin
+        if (i_pwdata[0]) begin
+          run_interleaved = i_pwdata[4];
+          run_stopped     = 1'b0;
+          rows_to_run     = rows_written;
+          any_fire        = 1'b0;
+          fire_blocks.delete();
+          dump_neighbour.delete();
+          run_mode_cover.sample(i_pwdata[4] ? MODE_INTERLEAVED : MODE_RELEASE, SMALL_BUILD);
+        end
+        if (i_pwdata[1]) run_stopped = 1'b1;
+        if (i_pwdata[3]) stats_cleared = 1'b1;
+      end
+
+      // pass boundaries of an interleaved run, seen as a change of o_fire_row
+      if (i_fire) begin
+        int row;
+        row = int'(i_fire_row);
+        if (!fire_blocks.exists(row)) begin
+          fire_blocks[row]       = 0;
+          coarse_dumped[row % 4] = 1'b0;
+        end
+        if (any_fire && row != previous_row && run_interleaved) begin
+          bit from_fine;
+          bit to_fine;
+          from_fine = fire_blocks[previous_row] > 1;
+          to_fine   = fire_blocks[row] > 0;
+          boundary_cover.sample(
+              from_fine ? (to_fine ? KIND_F_TO_F : KIND_F_TO_C) : (to_fine ? KIND_C_TO_F : KIND_C_TO_C),
+              cycle - previous_fire < longint'((i_retire_cycles == 0) ? 1 : i_retire_cycles));
+        end
+        if (!any_fire || row != previous_row) fire_blocks[row]++;
+        any_fire      = 1'b1;
+        previous_row  = row;
+        previous_fire = cycle;
+      end
+
+      // coarse dumps by row slot; a lone row before a coarse dump row learns
+      // its reason only at that row's dump
+      if (i_awvalid && i_awready && !i_awid[1]) begin
+        int slot;
+        int waiting[$];
+        slot = int'({i_awid[2], i_awid[0]});
+        coarse_dumped[slot] = 1'b1;
+        foreach (dump_neighbour[row]) if ((row + 1) % 4 == slot) waiting.push_back(row);
+        foreach (waiting[i]) begin
+          lone_row_cover.sample(LONE_COARSE_DUMP);
+          dump_neighbour.delete(waiting[i]);
+        end
+      end
+
+      // lone rows and receiver records on the stream
+      if (i_tvalid && i_tready) begin
+        if (beat_type == 4'hF && run_interleaved) begin
+          int row;
+          row = int'(i_tdata[123:108]);
+          if (fire_blocks.exists(row) && fire_blocks[row] == 1) begin
+            if (coarse_dumped[row % 4]
+                || (fire_blocks.exists(row + 1) && coarse_dumped[(row + 1) % 4]))
+              lone_row_cover.sample(LONE_COARSE_DUMP);
+            else if (run_stopped) lone_row_cover.sample(LONE_STOP);
+            else if (rows_to_run > 0 && row == rows_to_run - 1) lone_row_cover.sample(LONE_ODD_COUNT);
+            else dump_neighbour[row] = 1'b1;
+          end
+        end
+        if (beat_type == 4'hE && i_tdata[123:120] == 4'd1 && int'(i_tdata[103:96]) < NUM_PORTS) begin
+          if (i_tdata[119:112] == 8'd1) down_records[i_tdata[103:96]]++;
+          if (i_tdata[119:112] == 8'd2) relock_records[i_tdata[103:96]]++;
+        end
+      end
+
+      // A port's down or relock records beyond its port-down count show an
+      // event raised for two parities, since a port relocks at most once for
+      // each time it went down. Lost records only lower the counts.
+      if (apb_done(1'b0) && i_paddr >= STATS_ADDR) begin
+        int slot;
+        slot = int'(i_paddr - STATS_ADDR) / 4;
+        if (slot == PASS_WAIT_SLOT) pass_wait_cover.sample(0, i_prdata != 0);
+        if (slot < 8 * NUM_PORTS && slot % 8 == STAT_P_DOWN && !stats_cleared) begin
+          if (down_records[slot/8] > int'(i_prdata)) two_parities_cover.sample(TWO_PARITIES_DOWN);
+          if (relock_records[slot/8] > int'(i_prdata)) two_parities_cover.sample(TWO_PARITIES_RELOCK);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Start marks
   // ===========================================================================
   // A covergroup that is never sampled reports stale counts in Verilator, so
@@ -255,6 +478,11 @@ module mlh_tb_cover
     row_cfg_cover.sample('0, -1);
     commit_cover.sample(-1, 1'b0);
     echo_cover.sample(-1, 1'b0);
+    run_mode_cover.sample(-1, 1'b0);
+    boundary_cover.sample(-1, 1'b0);
+    lone_row_cover.sample(-1);
+    two_parities_cover.sample(-1);
+    pass_wait_cover.sample(-1, 1'b0);
   end
 
   always @(posedge i_clk) begin

@@ -239,7 +239,16 @@ module tb_top;
       .i_seq_fine  (dut.u_shot_seq.ctx_r.pass),
       .i_meas_valid(dut.meas_valid),
       .i_meas_ready(dut.meas_ready),
-      .i_meas      (dut.meas)
+      .i_meas      (dut.meas),
+      .i_fire      (fire),
+      .i_fire_row  (dut.o_fire_row),
+      .i_prdata    (prdata),
+      .i_tdata     (tdata),
+      .i_tlast     (tlast),
+      .i_awvalid   (awvalid),
+      .i_awready   (awready),
+      .i_awid      (awid),
+      .i_retire_cycles(u_monitor.retire_cycles)
   );
 `endif
 
