@@ -51,6 +51,10 @@ below.
                                                         stages with the level of its bank queue, the
                                                         threshold and its outcome, and checks the
                                                         levels against the bank queue heads
+   Fire monitor             ``mlh_tb_fire_monitor``     records every ``o_fire`` with ``o_fire_row``,
+                                                        finds the pass boundaries and checks the fire
+                                                        interval across each and the ``PASS_WAIT``
+                                                        statistic, from the pins only
    =======================  ==========================  ==================================================
 
 Photon draws use a xorshift generator of their own with a fixed seed, so a
@@ -486,7 +490,11 @@ every scored row into ``row_cg``, with the row set it ran and the conditions
 the model saw. Every admission decision of the admission tests is sampled
 into ``admit_cg``. The groups are listed below. The groups of
 ``mlh_tb_cover`` sample link faults, error classes, stalls, row sets, commit
-phases and echo positions on the pins.
+phases and echo positions on the pins. Its groups of interleaved runs use
+only the block's ports: the APB writes of ``CTRL`` and ``GLB_ROWS``, ``o_fire``
+with ``o_fire_row``, the burst IDs of the dump, the stream's trailers and
+receiver error records, and the statistics as read. They are listed in the
+second table below.
 
 .. table:: Cover points
 
@@ -516,6 +524,39 @@ phases and echo positions on the pins.
    ``cp_dma_error``,
    ``cp_invalid_shot``
    =====================  ==============================================================
+
+A pass boundary of an interleaved run is seen as a change of ``o_fire_row``
+between two fires. The new pass is fine when its row has fired before in the
+run, and the pass before it was fine when its row had fired in an earlier
+block. A row is lone when all its fires came in one block. Its reason is
+taken at its trailer: a coarse dump burst of its own row slot or of the next
+row's, a stop written during the run, or else its being the last row of the
+run. The groups of interleaved runs are listed below.
+
+.. table:: Cover points of interleaved runs
+
+   ================================  ========================================================
+   Point                             Bins
+   ================================  ========================================================
+   ``run_mode_cg.cp_mode``           release or interleaved at every run start, in the large
+                                     and the small build
+   ``boundary_cg.cp_kind``           pass kinds at each boundary of an interleaved run:
+                                     coarse to coarse, coarse to fine, fine to fine, fine to
+                                     coarse
+   ``boundary_cg.cp_other_live``     the first fire of the new pass comes while the last tag
+                                     of the pass before it is live (fewer than the retire
+                                     time cycles after its fire), so the pass started with
+                                     the other half's tags live, or after they retired
+   ``lone_row_cg.cp_reason``         a lone row of an interleaved run, by odd row count, stop
+                                     or coarse dump
+   ``two_parities_cg.cp_kind``       a port-down and a relock event raised for both
+                                     parities, seen when a port's down or relock records in
+                                     the stream exceed its ``P_DOWN`` statistic as read (a
+                                     port relocks at most once for each time it went down,
+                                     and a lost record only lowers the count); not sampled
+                                     after a statistics clear
+   ``pass_wait_cg.cp_pass_wait``     ``PASS_WAIT`` read as zero and as non-zero
+   ================================  ========================================================
 
 Coverage goal
 -------------
@@ -568,6 +609,10 @@ cannot measure does. The figures are taken from the ports as follows.
    Throughput       orphans, discards, late events and port overruns, read      0 events
                     from the statistics after the row
    Accuracy         share of echoes within a quarter fine bin of the model      99%
+   Fire interval    interval between consecutive ``o_fire`` pulses across       shot period
+                    every pass boundary of an interleaved run, the worst one
+                    printed
+   Boundaries       pass boundaries seen, two a row less one                    all seen
    ===============  ==========================================================  ==========
 
 The measurement points run from ``dv/tests/measure/measure.list`` by ``make
@@ -577,6 +622,22 @@ bins of 2 ns with 125 ps, 246 bins of 8 ns with 500 ps, and 128 bins of
 targets a pixel, a 64-event burst on one pixel and the stream stalled 25% of
 cycles. The 16-shot points also run in ``make test``. The watchdog of each
 point is sized to its shot count.
+
+The same ten points run again in interleaved mode (``top_meas_il_*``, with
+``+interleave``). The points of 512 bins of 1 ns with 62.5 ps at 400 kHz and
+of 128 bins at 1 MHz run four rows, the others two. In an interleaved run
+the first fine fire of a row follows the coarse pass of the next row, so the
+zoom latency is taken from the row's last coarse ``o_fire`` to the pulse of
+the shot sequencer's ``i_zoom_done`` input that belongs to the row, the
+pulses coming one for each coarse readout in row order. In release runs that
+pulse comes three cycles before the first fine ``o_fire``. Both passes of a
+row are found by ``o_fire_row`` and the shot counts. The fire monitor fails
+the test on any boundary interval other than the shot period and on a
+boundary count other than two a row less one. Every test that runs
+``meas`` also reads ``PASS_WAIT``, which the monitor checks against the sum,
+over the first fire of every pass but the run's first, of the cycles by
+which the interval from the previous fire exceeds the shot period, counted
+in interleaved runs only.
 
 Not predicted
 -------------
