@@ -38,5 +38,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 // accumulator: the word-pair swap reads the two low bits of the local pixel
 lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"
 
-// interface step: removed when the units take the interleaved rules
-lint_off -rule UNUSEDSIGNAL -file "*rtl/event/mlh_event_rx.sv" -match "*i_err_parities*"
