@@ -225,10 +225,10 @@ the next pass accumulates into the other half. Coarse updates leave the sums
 alone. The peak detector reads the sums of the half of the readout item.
 It reads them until the last item of the fine readout has left the lanes, so
 a pass of that half must not start before then. The sequencer's start
-conditions meet this in both modes. Without interleaving the next pass of
-the half is the fine pass of the next row, which waits for that row's zoom
-decision, and in an interleaved run it is the coarse pass of row r+2, which
-waits for row r to close.
+conditions meet this in both modes, because the next pass of that half after
+the fine pass of row r waits either for row r to close or for the zoom
+decision of a later row, whose coarse readout follows the fine readout of
+row r through the lanes.
 
 The bank's outputs toward the pass control are listed below.
 
