@@ -54,7 +54,9 @@ beat at the top of its block or after beat 1 of the last word of a pixel or
 window, so a burst has an even length of 2 to 16 beats and never crosses a
 4 KB boundary. The ID carries the row the burst belongs to, as shown below.
 An item belongs to the latest row of its parity started by ``i_row_start``,
-whose number comes with it on ``i_row_number``. The two low bits of the row
+whose number comes with it on ``i_row_number``. In an interleaved run row r+1
+starts before the fine pass of row r is read out, and the parity keeps the
+two rows apart. The two low bits of the row
 number form the slot of the burst.
 
 .. table:: Write ID

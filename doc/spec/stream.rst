@@ -149,7 +149,10 @@ the valid shot count of the latest coarse pass end of each row parity. At a
 fine pass end (``i_pass_end`` with ``ctx.pass`` = 1) it queues the row number
 (``pass_end_info.row``), the parity, that coarse count and the fine count. At
 most two rows are queued, which the row schedule guarantees because the coarse
-pass of row r+2 waits for row r to close.
+pass of row r+2 waits for row r to close. In an interleaved run the coarse
+pass ends of rows r and r+1 both come before the fine pass end of row r, and
+the fine pass ends of the pair may come in consecutive cycles, which is why
+the coarse count is kept per parity.
 
 The header of a row is loaded once its fine pass end is queued and the
 previous trailer has been accepted. It can be accepted in the cycle after the

@@ -20,6 +20,8 @@ module tb_hist_dma;
   localparam int SC_ERR_LATE = 4;
   localparam int SC_RESET = 5;
   localparam int SC_ERR_NEXT = 6;
+  localparam int SC_INTERLEAVE = 7;
+  localparam int SC_IL_ERR = 8;
 
   int         scenario;
   logic [1:0] err_resp;
@@ -116,7 +118,7 @@ module tb_hist_dma;
 
   // the error response defaults to SLVERR
   initial begin
-    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_DUMP : SC_ERR_NEXT]}))
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_DUMP : SC_IL_ERR]}))
       $fatal(1, "no scenario, +scenario=N expected");
     if (!$value$plusargs("err_resp=%d", err_resp)) err_resp = 2'b10;
     ready_pct      = 70;
@@ -146,6 +148,10 @@ module tb_hist_dma;
       end
       SC_ERR_NEXT: begin
         err_burst = 335;  // last burst of the first row's fine pass
+      end
+      SC_IL_ERR: begin
+        err_burst = 215;  // in the coarse pass of row 1, before row 0's fine pass
+        err_hold  = 1'b1;
       end
       default: begin
       end
@@ -273,6 +279,20 @@ module tb_hist_dma;
         if (awlen > 8'd15) begin
           $error("burst of %0d beats", int'(awlen) + 1);
           errors++;
+        end
+        // the ID names the row and pass of the dump that the address lies in
+        begin
+          int owner;
+          owner = int'((awaddr - 32'h1000_0000) >> 20);
+          if (owner < 0 || owner >= passes.size()) begin
+            $error("burst at %h lies in no dump", awaddr);
+            errors++;
+          end else if (awid != {1'b0, 1'(passes[owner].row >> 1),
+                                passes[owner].pass == PASS_FINE, passes[owner].parity}) begin
+            $error("burst at %h of row %0d pass %0d has ID %h", awaddr, passes[owner].row,
+                   passes[owner].pass, awid);
+            errors++;
+          end
         end
         burst.id    = awid;
         burst.addr  = awaddr;
@@ -650,6 +670,34 @@ module tb_hist_dma;
             passes.push_back(make_pass(1, PASS_FINE, 16, 2, 1'b1, 3));
             passes.push_back(make_pass(2, PASS_COARSE, 129, 1, 1'b1, 4));
             passes.push_back(make_pass(2, PASS_FINE, 17, 3, 1'b1, 5));
+          end
+          SC_INTERLEAVE: begin
+            // pairs as in an interleaved run, row r + 1 started before row r's fine
+            // pass dumps, and a last row alone
+            passes.push_back(make_pass(0, PASS_COARSE, 200, 1, 1'b1, 0));
+            passes.push_back(make_pass(1, PASS_COARSE, 150, 1, 1'b1, 1));
+            passes.push_back(make_pass(0, PASS_FINE, 32, 4, 1'b1, 2));
+            passes.push_back(make_pass(1, PASS_FINE, 64, 2, 1'b1, 3));
+            passes.push_back(make_pass(2, PASS_COARSE, 129, 1, 1'b0, 4));
+            passes.push_back(make_pass(3, PASS_COARSE, 255, 1, 1'b1, 5));
+            passes.push_back(make_pass(2, PASS_FINE, 17, 3, 1'b1, 6));
+            passes.push_back(make_pass(3, PASS_FINE, 40, 4, 1'b0, 7));
+            passes.push_back(make_pass(4, PASS_COARSE, 128, 1, 1'b1, 8));
+            passes.push_back(make_pass(4, PASS_FINE, 64, 1, 1'b1, 9));
+          end
+          SC_IL_ERR: begin
+            // an error in row 1's coarse dump stops row 1 only, while row 0's
+            // fine pass and row 2 dump in full
+            passes.push_back(make_pass(0, PASS_COARSE, 200, 1, 1'b1, 0));
+            passes.push_back(make_pass(1, PASS_COARSE, 150, 1, 1'b1, 1));
+            passes.push_back(make_pass(0, PASS_FINE, 32, 4, 1'b1, 2));
+            passes.push_back(make_pass(1, PASS_FINE, 64, 2, 1'b1, 3));
+            passes.push_back(make_pass(2, PASS_COARSE, 129, 1, 1'b1, 4));
+            passes.push_back(make_pass(3, PASS_COARSE, 130, 1, 1'b1, 5));
+            passes.push_back(make_pass(2, PASS_FINE, 17, 3, 1'b1, 6));
+            passes.push_back(make_pass(3, PASS_FINE, 20, 2, 1'b1, 7));
+            passes[1].expect_stop = 1'b1;
+            passes[3].expect_stop = 1'b1;
           end
           SC_ERR_LATE: begin
             passes.push_back(make_pass(0, PASS_COARSE, 200, 1, 1'b1, 0));

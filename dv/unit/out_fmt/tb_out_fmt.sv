@@ -29,6 +29,8 @@ module tb_out_fmt;
   localparam int SC_BACK2BACK = 6;
   localparam int SC_TRUNCATE = 7;
   localparam int SC_RESET = 8;
+  localparam int SC_INTERLEAVE = 9;
+  localparam int SC_IL_STALL = 10;
 
   int scenario;
 
@@ -100,9 +102,10 @@ module tb_out_fmt;
   int pass_gap;
   bit err_other_parity;
   bit check_gaps;
+  bit interleave;
 
   initial begin
-    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_RESET]}))
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_IL_STALL]}))
       $fatal(1, "no scenario, +scenario=N expected");
     num_rows         = 4;
     stall_pct        = 0;
@@ -114,6 +117,7 @@ module tb_out_fmt;
     pass_gap         = 50;
     err_other_parity = 1'b0;
     check_gaps       = 1'b0;
+    interleave       = 1'b0;
     case (scenario)
       SC_NO_ECHO: begin
         found_pct = 0;
@@ -154,6 +158,19 @@ module tb_out_fmt;
         found_pct = 90;
         max_items = NUM_ECHOES + 3;
       end
+      SC_INTERLEAVE: begin
+        interleave   = 1'b1;
+        num_rows     = 7;
+        pass_gap     = 20;
+        err_permille = 3;
+      end
+      SC_IL_STALL: begin
+        interleave     = 1'b1;
+        num_rows       = 6;
+        stall_pct      = 25;
+        long_stall_pct = 1;
+        err_permille   = 4;
+      end
       default: begin
       end
     endcase
@@ -166,6 +183,7 @@ module tb_out_fmt;
   int                                   truncated_pixels = 0;
   int                                   cycle = 0;
   int                                   rows_closed = 0;
+  int                                   interleaved_pairs = 0;
   int                                   fine_end_cycle       [int];
   logic       [       1:0][SHOTS_W-1:0] coarse_shots_q;
   logic       [AXIS_W-1:0]              exp_header           [int];
@@ -265,7 +283,59 @@ module tb_out_fmt;
     row_items[row] = list;
   endtask
 
-  // pass ends, one row at a time, two rows queued at most
+  // pass ends of one row
+  logic [SHOTS_W-1:0] row_coarse[int];
+  logic [SHOTS_W-1:0] row_fine  [int];
+
+  task automatic start_row(input int row);
+    wait (rows_closed >= row - 1);
+    @(posedge clk);
+    row_cfg[row%2] <= random_cfg();
+    build_row(row);
+  endtask
+
+  task automatic coarse_end(input int row, input bit half);
+    row_coarse[row]           = SHOTS_W'($urandom_range(0, 1024));
+    row_fine[row]             = SHOTS_W'($urandom_range(0, 1024));
+    pass_end                  <= 1'b1;
+    pass_end_info.row         <= 16'(row);
+    pass_end_info.valid_shots <= row_coarse[row];
+    pass_end_info.ctx         <= '{half: half, pass: PASS_COARSE, parity: 1'(row)};
+    @(posedge clk);
+    pass_end <= 1'b0;
+  endtask
+
+  task automatic fine_end(input int row, input bit half);
+    logic [SHOTS_W-1:0] fine;
+    fine                      = row_fine[row];
+    pass_end                  <= 1'b1;
+    pass_end_info.row         <= 16'(row);
+    pass_end_info.valid_shots <= fine;
+    pass_end_info.ctx         <= '{half: half, pass: PASS_FINE, parity: 1'(row)};
+    @(posedge clk);
+    pass_end <= 1'b0;
+    fine_end_cycle[row] = cycle;
+    fine_ready[row] = 1'b1;
+    exp_header[row] = {
+      4'hA,
+      16'(row),
+      1'(row),
+      row_coarse[row],
+      fine,
+      row_cfg[row%2].coarse_bins,
+      row_cfg[row%2].coarse_width,
+      row_cfg[row%2].fine_bins,
+      row_cfg[row%2].fine_width,
+      8'(NUM_PIXELS - 1),
+      3'(NUM_ECHOES),
+      row_cfg[row%2].interp_parabola,
+      52'd0
+    };
+  endtask
+
+  // Pass ends, two rows queued at most. Without interleaving one row at a
+  // time; interleaved, rows in pairs with both coarse pass ends ahead of both
+  // fine pass ends, and now and then a row alone.
   initial begin
     pass_end      = 1'b0;
     pass_end_info = '0;
@@ -275,46 +345,28 @@ module tb_out_fmt;
       wait (rst_n === 1'b1);
       fork
         begin
-          for (int row = 0; row < num_rows; row++) begin
-            logic [SHOTS_W-1:0] coarse;
-            logic [SHOTS_W-1:0] fine;
-            wait (rows_closed >= row - 1);
-            @(posedge clk);
-            row_cfg[row%2] <= random_cfg();
-            build_row(row);
+          int row;
+          row = 0;
+          while (row < num_rows) begin
+            bit pair;
+            pair = interleave && (row + 1 < num_rows) && ($urandom_range(0, 4) != 0);
+            start_row(row);
             repeat ($urandom_range(1, pass_gap)) @(posedge clk);
-            coarse = SHOTS_W'($urandom_range(0, 1024));
-            fine   = SHOTS_W'($urandom_range(0, 1024));
-            pass_end                  <= 1'b1;
-            pass_end_info.row         <= 16'(row);
-            pass_end_info.valid_shots <= coarse;
-            pass_end_info.ctx         <= '{half: 1'b0, pass: PASS_COARSE, parity: 1'(row)};
-            @(posedge clk);
-            pass_end <= 1'b0;
+            coarse_end(row, interleave ? 1'(row) : 1'b0);
+            if (pair) begin
+              start_row(row + 1);
+              repeat ($urandom_range(0, pass_gap)) @(posedge clk);
+              coarse_end(row + 1, 1'(row + 1));
+            end
             repeat ($urandom_range(0, pass_gap)) @(posedge clk);
-            pass_end                  <= 1'b1;
-            pass_end_info.row         <= 16'(row);
-            pass_end_info.valid_shots <= fine;
-            pass_end_info.ctx         <= '{half: 1'b1, pass: PASS_FINE, parity: 1'(row)};
-            @(posedge clk);
-            pass_end <= 1'b0;
-            fine_end_cycle[row] = cycle;
-            fine_ready[row] = 1'b1;
-            exp_header[row] = {
-              4'hA,
-              16'(row),
-              1'(row),
-              coarse,
-              fine,
-              row_cfg[row%2].coarse_bins,
-              row_cfg[row%2].coarse_width,
-              row_cfg[row%2].fine_bins,
-              row_cfg[row%2].fine_width,
-              8'(NUM_PIXELS - 1),
-              3'(NUM_ECHOES),
-              row_cfg[row%2].interp_parabola,
-              52'd0
-            };
+            fine_end(row, interleave ? 1'(row) : 1'b1);
+            if (pair) begin
+              // the fine pass ends of a pair may come in consecutive cycles
+              if ($urandom_range(0, 1) == 0) repeat ($urandom_range(1, pass_gap)) @(posedge clk);
+              fine_end(row + 1, 1'(row + 1));
+              interleaved_pairs++;
+            end
+            row += pair ? 2 : 1;
           end
         end
         @(negedge rst_n);
@@ -646,6 +698,10 @@ module tb_out_fmt;
     end
     if (scenario == SC_TRUNCATE && truncated_pixels == 0) begin
       $error("no pixel had more echoes than its record holds");
+      errors++;
+    end
+    if (interleave && interleaved_pairs == 0) begin
+      $error("no interleaved pair was run");
       errors++;
     end
     if (scenario == SC_NEXT_ROW && packet_errors_seen == 0) begin
