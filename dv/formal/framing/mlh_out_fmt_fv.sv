@@ -111,12 +111,17 @@ module mlh_out_fmt_fv
   logic [  ROWCNT_W-1:0]       closed_r;
   logic [           1:0][15:0] end_row_r;
   logic [           1:0]       end_parity_r;
+  logic [           1:0][SHOTS_W-1:0] coarse_seen_r;
+  logic [           1:0][SHOTS_W-1:0] end_coarse_r;
+  logic [           1:0][SHOTS_W-1:0] end_fine_r;
+  logic                        coarse_end;
   logic                        item_pixel_ok;
   logic                        item_order_ok;
   logic                        pass_end_ok;
 
-  assign item_take = i_valid && o_ready;
-  assign fine_end  = i_pass_end && (i_pass_end_info.ctx.pass == PASS_FINE);
+  assign item_take  = i_valid && o_ready;
+  assign fine_end   = i_pass_end && (i_pass_end_info.ctx.pass == PASS_FINE);
+  assign coarse_end = i_pass_end && (i_pass_end_info.ctx.pass == PASS_COARSE);
 
   // input contract of one item and one pass end
   always_comb begin
@@ -139,13 +144,16 @@ module mlh_out_fmt_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pix_open_r   <= '0;
-      pix_done_r   <= '0;
-      in_rows_r    <= '0;
-      fine_ends_r  <= '0;
-      closed_r     <= '0;
-      end_row_r    <= '0;
-      end_parity_r <= '0;
+      pix_open_r    <= '0;
+      pix_done_r    <= '0;
+      in_rows_r     <= '0;
+      fine_ends_r   <= '0;
+      closed_r      <= '0;
+      end_row_r     <= '0;
+      end_parity_r  <= '0;
+      coarse_seen_r <= '0;
+      end_coarse_r  <= '0;
+      end_fine_r    <= '0;
     end else begin
       if (pix_done_nxt == '1) begin
         pix_open_r <= '0;
@@ -157,10 +165,17 @@ module mlh_out_fmt_fv
           pix_open_r[i_echo.pixel] <= !i_echo.pix_last;
         end
       end
+      // the header takes the latest coarse pass end of the row's parity, so
+      // the coarse ends of both rows of an interleaved pair may come first
+      if (coarse_end) begin
+        coarse_seen_r[i_pass_end_info.ctx.parity] <= i_pass_end_info.valid_shots;
+      end
       if (fine_end) begin
         fine_ends_r                  <= fine_ends_r + 1'b1;
         end_row_r[fine_ends_r[0]]    <= i_pass_end_info.row;
         end_parity_r[fine_ends_r[0]] <= i_pass_end_info.ctx.parity;
+        end_coarse_r[fine_ends_r[0]] <= coarse_seen_r[i_pass_end_info.ctx.parity];
+        end_fine_r[fine_ends_r[0]]   <= i_pass_end_info.valid_shots;
       end
       if (o_row_closed) begin
         closed_r <= closed_r + 1'b1;
@@ -251,7 +266,9 @@ module mlh_out_fmt_fv
 
   assign header_ok = (beat_type == BEAT_HEADER) && !o_tlast
                      && (o_tdata[123:108] == end_row_r[out_rows_r[0]])
-                     && (o_tdata[107] == end_parity_r[out_rows_r[0]]);
+                     && (o_tdata[107] == end_parity_r[out_rows_r[0]])
+                     && (o_tdata[106:96] == end_coarse_r[out_rows_r[0]])
+                     && (o_tdata[95:85] == end_fine_r[out_rows_r[0]]);
   assign pixel_ok = !o_tlast && (o_tdata[117:110] == pkt_row_r[7:0] || !beat_r[0])
                     && (o_tdata[127:121] == beat_pixel || !beat_r[0]);
   assign tail_ok = ((beat_type == BEAT_ERROR) && !o_tlast && (pkt_errors_r < exp_errors_r))
@@ -483,6 +500,7 @@ module mlh_out_fmt_fv
   logic       [LEVEL_W-1:0]                 fmt_err_sent;
   logic       [       15:0]                 fmt_row;
   logic                                     fmt_parity;
+  logic       [        1:0][   SHOTS_W-1:0] fmt_coarse;
   logic       [        1:0][ROW_INFO_W-1:0] row_mem;
   logic                                     row_rd;
   logic                                     row_wr;
@@ -499,6 +517,7 @@ module mlh_out_fmt_fv
   assign fmt_err_sent = u_out_fmt.err_sent_r;
   assign fmt_row      = u_out_fmt.cur_row_r;
   assign fmt_parity   = u_out_fmt.cur_parity_r;
+  assign fmt_coarse   = u_out_fmt.coarse_shots_r;
   assign row_mem      = u_out_fmt.u_row_fifo.mem_r;
   assign row_rd       = u_out_fmt.u_row_fifo.rd_ptr_r;
   assign row_wr       = u_out_fmt.u_row_fifo.wr_ptr_r;
@@ -551,7 +570,9 @@ module mlh_out_fmt_fv
         if (o_tvalid) begin
           if (beat != 2 * int'(fmt_emit)) inv_beat = 1'b0;
           if ((fmt_emit == '0) && ((beat_type != BEAT_HEADER) || (o_tdata[123:108] != fmt_row)
-                                   || (o_tdata[107] != fmt_parity))) begin
+                                   || (o_tdata[107] != fmt_parity)
+                                   || (o_tdata[106:96] != end_coarse_r[out_rows_r[0]])
+                                   || (o_tdata[95:85] != end_fine_r[out_rows_r[0]]))) begin
             inv_beat = 1'b0;
           end
         end else if (beat != 2 * int'(fmt_emit) + 1) begin
@@ -604,7 +625,8 @@ module mlh_out_fmt_fv
     inv_rows = (int'(owed) <= 2) && (int'(row_level) <= 2)
                && (owed == ROWCNT_W'(row_level) + ROWCNT_W'(in_packet))
                && (row_wr == (row_rd ^ row_level[0]))
-               && (out_rows_r == ROWCNT_W'(closed_r + ROWCNT_W'(o_row_closed)));
+               && (out_rows_r == ROWCNT_W'(closed_r + ROWCNT_W'(o_row_closed)))
+               && (fmt_coarse == coarse_seen_r);
     if (in_packet && ((fmt_row != end_row_r[out_rows_r[0]])
                       || (fmt_parity != end_parity_r[out_rows_r[0]]))) begin
       inv_rows = 1'b0;
@@ -613,7 +635,9 @@ module mlh_out_fmt_fv
       index = out_rows_r + ROWCNT_W'(in_packet) + ROWCNT_W'(entry);
       if ((entry < int'(row_level))
           && ((row_mem[row_rd^entry[0]][ROW_INFO_W-1-:16] != end_row_r[index[0]])
-              || (row_mem[row_rd^entry[0]][ROW_INFO_W-17] != end_parity_r[index[0]]))) begin
+              || (row_mem[row_rd^entry[0]][ROW_INFO_W-17] != end_parity_r[index[0]])
+              || (row_mem[row_rd^entry[0]][2*SHOTS_W-1:SHOTS_W] != end_coarse_r[index[0]])
+              || (row_mem[row_rd^entry[0]][SHOTS_W-1:0] != end_fine_r[index[0]]))) begin
         inv_rows = 1'b0;
       end
     end
@@ -699,10 +723,51 @@ module mlh_out_fmt_fv
     end
   end
 
+  // reach of the interleaved order: coarse pass ends of both parities, then
+  // the fine pass ends of both in consecutive cycles, and both packets sent
+  logic [2:0] il_step_r;
+  logic       il_parity_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      il_step_r   <= '0;
+      il_parity_r <= 1'b0;
+    end else begin
+      unique case (il_step_r)
+        3'd0: begin
+          if (coarse_end && (fine_ends_r == closed_r)) begin
+            il_step_r   <= 3'd1;
+            il_parity_r <= i_pass_end_info.ctx.parity;
+          end
+        end
+        3'd1: begin
+          if (coarse_end && (i_pass_end_info.ctx.parity != il_parity_r)) il_step_r <= 3'd2;
+        end
+        3'd2: begin
+          if (fine_end) begin
+            il_step_r <= (i_pass_end_info.ctx.parity == il_parity_r) ? 3'd3 : 3'd0;
+          end
+        end
+        3'd3: begin
+          il_step_r <= (fine_end && (i_pass_end_info.ctx.parity != il_parity_r)) ? 3'd4 : 3'd0;
+        end
+        3'd4: begin
+          if (beat_take && is_trailer) il_step_r <= 3'd5;
+        end
+        3'd5: begin
+          if (beat_take && is_trailer) il_step_r <= 3'd6;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (past_valid_r && i_rst_n) begin
       c_one_row : cover (cover_rows_r == 2'd1);
       c_two_rows : cover (cover_rows_r == 2'd2);
+      c_interleaved : cover (il_step_r == 3'd6);
     end
   end
 

@@ -13,10 +13,11 @@ module mlh_out_fmt_rows_fv
   input logic i_clk,
   input logic i_rst_n,
 
-  // pass ends, two row bits
+  // pass ends, two row bits and two shot bits
   input logic            i_pass_end,
   input logic      [1:0] i_row,
   input pass_ctx_t       i_ctx,
+  input logic      [1:0] i_shots,
 
   // range items, two payload bits a field
   input logic                          i_valid,
@@ -55,8 +56,9 @@ module mlh_out_fmt_rows_fv
   always_comb begin
     row_cfg           = '0;
     pass_end_info     = '0;
-    pass_end_info.row = 16'(i_row);
-    pass_end_info.ctx = i_ctx;
+    pass_end_info.row         = 16'(i_row);
+    pass_end_info.ctx         = i_ctx;
+    pass_end_info.valid_shots = SHOTS_W'(i_shots);
     item              = '0;
     item.pixel        = PIXEL_W'(i_pixel);
     item.pix_last     = i_pix_last;

@@ -148,32 +148,98 @@ module tb_framing;
   // ===========================================================================
   // Fine and coarse pass ends, at most two rows open
   // ===========================================================================
+  // With +interleave the rows come in pairs as in an interleaved run: the
+  // coarse pass ends of rows r and r + 1, then their fine pass ends, often in
+  // consecutive cycles, and now and then a row alone. Each step waits for the
+  // rows that its pass needs closed.
+  typedef struct {
+    int         need_closed;
+    int         gap;
+    pass_info_t info;
+  } step_t;
+
+  step_t steps[$];
+  int    il_pairs = 0;
+
+  function automatic pass_info_t step_info(input int row, input bit fine);
+    pass_info_t info;
+    info            = pass_info_t'({$urandom, $urandom});
+    info.row        = 16'(row);
+    info.ctx.pass   = fine ? PASS_FINE : PASS_COARSE;
+    info.ctx.half   = 1'(row);
+    info.ctx.parity = 1'(row);
+    return info;
+  endfunction
+
+  task automatic plan_interleaved();
+    int row;
+    row = 0;
+    while (row < ROWS) begin
+      bit pair;
+      pair = (row + 1 < ROWS) && (($urandom % 5) != 0);
+      steps.push_back('{row - 1, $urandom % 40, step_info(row, 1'b0)});
+      if (pair) steps.push_back('{row, $urandom % 40, step_info(row + 1, 1'b0)});
+      steps.push_back('{row - 1, $urandom % 40, step_info(row, 1'b1)});
+      if (pair) begin
+        steps.push_back('{row, (($urandom % 2) == 0) ? 0 : $urandom % 40, step_info(row + 1, 1'b1)});
+        il_pairs++;
+      end
+      row += pair ? 2 : 1;
+    end
+  endtask
+
   initial begin
     pass_end      = 1'b0;
     pass_end_info = '0;
     wait (rst_n);
     // One nonblocking write of each signal an edge: with two, Verilator 5.052
     // may keep the first.
-    while (fine_ends < ROWS) begin
-      logic       end_now;
-      pass_info_t info;
-      @(posedge clk);
-      end_now = 1'b0;
-      info    = pass_info_t'({$urandom, $urandom});
-      if ((fine_ends - closed < 2) && (($urandom % 20) == 0)) begin
-        end_now         = 1'b1;
-        info.row        = 16'(fine_ends);
-        info.ctx.pass   = PASS_FINE;
-        info.ctx.half   = 1'b1;
-        info.ctx.parity = 1'(fine_ends);
-        fine_ends      <= fine_ends + 1;
-      end else if (($urandom % 30) == 0) begin
-        end_now       = 1'b1;
-        info.ctx.pass = PASS_COARSE;
-        info.ctx.half = 1'b0;
+    if ($test$plusargs("interleave")) begin
+      int wait_left;
+      plan_interleaved();
+      wait_left = steps[0].gap;
+      while (steps.size() > 0) begin
+        logic       end_now;
+        pass_info_t info;
+        @(posedge clk);
+        end_now = 1'b0;
+        info    = pass_info_t'({$urandom, $urandom});
+        if (closed >= steps[0].need_closed) begin
+          if (wait_left > 0) begin
+            wait_left--;
+          end else begin
+            end_now = 1'b1;
+            info    = steps[0].info;
+            if (info.ctx.pass == PASS_FINE) fine_ends <= fine_ends + 1;
+            void'(steps.pop_front());
+            if (steps.size() > 0) wait_left = steps[0].gap;
+          end
+        end
+        pass_end      <= end_now;
+        pass_end_info <= info;
       end
-      pass_end      <= end_now;
-      pass_end_info <= info;
+    end else begin
+      while (fine_ends < ROWS) begin
+        logic       end_now;
+        pass_info_t info;
+        @(posedge clk);
+        end_now = 1'b0;
+        info    = pass_info_t'({$urandom, $urandom});
+        if ((fine_ends - closed < 2) && (($urandom % 20) == 0)) begin
+          end_now         = 1'b1;
+          info.row        = 16'(fine_ends);
+          info.ctx.pass   = PASS_FINE;
+          info.ctx.half   = 1'b1;
+          info.ctx.parity = 1'(fine_ends);
+          fine_ends      <= fine_ends + 1;
+        end else if (($urandom % 30) == 0) begin
+          end_now       = 1'b1;
+          info.ctx.pass = PASS_COARSE;
+          info.ctx.half = 1'b0;
+        end
+        pass_end      <= end_now;
+        pass_end_info <= info;
+      end
     end
     @(posedge clk);
     pass_end <= 1'b0;
@@ -281,6 +347,10 @@ module tb_framing;
     end
     if (errors_checked[0] + errors_checked[1] + errors_checked[2] + errors_checked[3] < 4) begin
       $error("too few error events checked");
+      fails++;
+    end
+    if ($test$plusargs("interleave") && il_pairs == 0) begin
+      $error("no interleaved pair was run");
       fails++;
     end
     if (fails == 0) $display("TEST PASSED");
