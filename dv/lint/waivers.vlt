@@ -32,12 +32,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*ECHO_REC_W*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mlh_sp_ram.sv" -match "*tile_rdata*"
 
 // top: status outputs that no register reads yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*acc_active*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*readout_busy*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 
 // accumulator: the word-pair swap reads the two low bits of the local pixel
 lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"
 
-// interface step: removed when the units take the interleaved rules
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mlh_top.sv" -match "*o_acc_*"

@@ -35,6 +35,7 @@ module tb_top;
   logic  [     TB_STAMP_W-1:0]                ref_time;
   logic                                       fire;
   logic  [    TB_DITHER_W-1:0]                fire_dither;
+  logic  [                15:0]                fire_row;
   logic                                       psel;
   logic                                       penable;
   logic                                       pwrite;
@@ -88,6 +89,7 @@ module tb_top;
       .i_ref_time   (ref_time),
       .o_fire       (fire),
       .o_fire_dither(fire_dither),
+      .o_fire_row   (fire_row),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -128,6 +130,7 @@ module tb_top;
       .i_rst_n      (rst_n),
       .i_fire       (fire),
       .i_fire_dither(fire_dither),
+      .i_fire_row   (fire_row),
       .o_ref_valid  (ref_valid),
       .o_ref_time   (ref_time),
       .o_shot_valid (shot_valid),
@@ -239,7 +242,16 @@ module tb_top;
       .i_seq_fine  (dut.u_shot_seq.ctx_r.pass),
       .i_meas_valid(dut.meas_valid),
       .i_meas_ready(dut.meas_ready),
-      .i_meas      (dut.meas)
+      .i_meas      (dut.meas),
+      .i_fire      (fire),
+      .i_fire_row  (dut.o_fire_row),
+      .i_prdata    (prdata),
+      .i_tdata     (tdata),
+      .i_tlast     (tlast),
+      .i_awvalid   (awvalid),
+      .i_awready   (awready),
+      .i_awid      (awid),
+      .i_retire_cycles(u_monitor.retire_cycles)
   );
 `endif
 
@@ -256,6 +268,7 @@ module tb_top;
       .i_ref_time   (ref_time),
       .i_fire       (fire),
       .i_fire_dither(fire_dither),
+      .i_fire_row   (fire_row),
       .i_psel       (psel),
       .i_penable    (penable),
       .i_pwrite     (pwrite),
@@ -265,6 +278,20 @@ module tb_top;
       .i_prdata     (prdata),
       .i_pready     (pready),
       .i_pslverr    (pslverr)
+  );
+
+  mlh_tb_fire_monitor u_fire (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_fire    (fire),
+      .i_fire_row(dut.o_fire_row),
+      .i_psel    (psel),
+      .i_penable (penable),
+      .i_pwrite  (pwrite),
+      .i_paddr   (paddr),
+      .i_pwdata  (pwdata),
+      .i_pready  (pready),
+      .i_pslverr (pslverr)
   );
 
   // ===========================================================================
@@ -284,6 +311,7 @@ module tb_top;
   string         test_selected;
   longint        fire_cycles         [$];
   int            fire_dithers        [$];
+  bit            interleave_mode = $test$plusargs("interleave");
 
   initial begin
     cfg   = new(NUM_PIXELS, NUM_ECHOES);
@@ -305,6 +333,13 @@ module tb_top;
   // sink and the AXI slave also take them
   bit reset_edge_seen = 1'b0;
 
+  // An interleaved run fires the next row's coarse pass during the zoom
+  // decision, so the measurement takes the decision at the sequencer's
+  // zoom-done input, which pulses once for every coarse readout in row order.
+  // It is recorded here and not in a process of its own, which would move the
+  // random seeds of the test thread.
+  longint zoom_done_cycles[$];
+
   always @(posedge clk) begin
     if (fire) begin
       fire_cycles.push_back(u_watchdog.cycle);
@@ -312,6 +347,10 @@ module tb_top;
         check(0, $sformatf("o_fire high in reset, cycle %0d", u_watchdog.cycle));
     end
     reset_edge_seen = (rst_n !== 1'b1);
+`ifndef MLH_GLS
+    if (rst_n !== 1'b1) zoom_done_cycles.delete();
+    else if (dut.u_shot_seq.i_zoom_done) zoom_done_cycles.push_back(u_watchdog.cycle);
+`endif
   end
 
 
@@ -415,7 +454,7 @@ module tb_top;
     u_apb.write(REG_GLB_ROWS, 32'(count));
     program_set(cfg);
     commit();
-    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START));
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
   endtask
 
   task automatic wait_packets(int count);
@@ -603,12 +642,20 @@ module tb_top;
     int          rows_expected;
 
     read_results(irq_status, status, commit_row_seen, commit_rules_seen);
+    u_pins.log.closes.delete();
+    for (int r = 0; r < u_sink.packets; r++)
+      u_pins.log.closes.push_back(u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
     model.run(u_pins.log);
     check_dither();
     check_dma();
 
     // packets
     rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
+    if (model.stop_cycle >= 0) rows_expected = model.rows_expected;
+    foreach (model.schedule_misses[i]) begin
+      board.mismatches++;
+      $error("schedule: %s", model.schedule_misses[i]);
+    end
     check(u_sink.packets == rows_expected && model.rows.size() == rows_expected, $sformatf(
           "%0d packets on the stream and %0d rows fired, %0d rows run",
           u_sink.packets,
@@ -627,7 +674,7 @@ module tb_top;
     for (int r = 0; r < u_sink.packets; r++)
       model.regs.irq_set[IRQ_ROW_DONE].push_back(
           u_sink.beat_cycle[u_sink.packet_start[r]+packet_beats(r)-1]);
-    if (model.regs.row_count != 0 && u_sink.packets == model.regs.row_count)
+    if (u_sink.packets == rows_expected && (model.regs.row_count != 0 || model.stop_cycle >= 0))
       model.regs.irq_set[IRQ_RUN_DONE].push_back(u_sink.beat_cycle[u_sink.beats.size()-1]);
     if (lost_total > 0) model.regs.irq_set[IRQ_ERR_OVERFLOW].push_back(0);
     for (int b = 0; b < 8; b++) begin
@@ -649,6 +696,7 @@ module tb_top;
     board.field(-1, -1, "STATUS COMMIT_PENDING", model.regs.pending, status[STATUS_COMMIT_PENDING]);
     board.field(-1, -1, "STATUS COMMIT_REFUSED", model.regs.commit_refused,
                 status[STATUS_COMMIT_REFUSED]);
+    board.field(-1, -1, "STATUS RUN_INTERLEAVED", model.interleaved, status[STATUS_RUN_INTERLEAVED]);
     for (int p = 0; p < NUM_PORTS; p++)
       board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
                   status[8+p]);
@@ -1320,6 +1368,7 @@ module tb_top;
   `include "dv/tb/tb_top_cover_tests.svh"
   `include "dv/tb/tb_top_overrun_tests.svh"
   `include "dv/tb/tb_top_admit_tests.svh"
+  `include "dv/tb/tb_top_interleave_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -1980,6 +2029,13 @@ module tb_top;
     if (!$value$plusargs("rand_seed=%d", draw_seed)) $fatal(1, "test random needs +rand_seed=N");
     test_name = $sformatf("top_rand_%0d", draw_seed);
     rand_rng  = new(64'h7a3d_5eed_0000_0000 + draw_seed);
+    // the mode comes from a generator of its own, so a seed draws every
+    // other setting as it did before the mode existed
+    if (!interleave_mode) begin
+      mlh_tb_rng mode_rng;
+      mode_rng        = new(64'h1ea7_3d00_0000_0000 + draw_seed);
+      interleave_mode = mode_rng.range(0, 1);
+    end
     u_sensor.reseed(64'h5eed_5a11_0000_0000 + draw_seed);
     expect_clean = 1'b0;
     u_monitor.check_contract = 1'b0;
@@ -2171,6 +2227,7 @@ module tb_top;
       if (fine_bin_width != bin_width) test_name = $sformatf("%s_f%0d", test_name, fine_bin_width);
       if (period != 1125) test_name = $sformatf("%s_p%0d", test_name, period);
       test_name = $sformatf("%s_s%0d", test_name, shot_count);
+      if (interleave_mode) test_name = {"top_meas_il_", test_name.substr(9, test_name.len() - 1)};
       quick_cfg(bin_count, bin_width, shot_count);
       cfg.fine_bins = 64;
       cfg.fine_width = fine_bin_width;
@@ -2215,6 +2272,10 @@ module tb_top;
       // both passes of every row, their readout and the register setup
       u_watchdog.limit = longint'(rows_run) *
           (longint'(cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 40_000) + 60_000;
+      u_fire.shot_period      = cfg.shot_period;
+      u_fire.coarse_shots     = cfg.coarse_shots;
+      u_fire.fine_shots       = cfg.fine_shots;
+      u_fire.check_boundaries = interleave_mode;
       apply_reset(8);
       run_rows(rows_run);
 
@@ -2229,11 +2290,33 @@ module tb_top;
         zoom_us = real'(model.rows[r].first_fire[1] - model.rows[r].last_fire[0]) * CLK_PERIOD_NS /
             1000.0;
         row_us = real'(u_sink.beat_cycle[last] - model.rows[r].last_fire[1]) * CLK_PERIOD_NS / 1000.0;
+`ifndef MLH_GLS
+        // interleaved: from the last coarse fire to the zoom-done pulse of
+        // the row, and from the last fine fire to the trailer, by o_fire_row
+        begin
+          longint last_coarse;
+          longint last_fine;
+          last_coarse = u_fire.last_fire(r, 1'b0);
+          last_fine   = u_fire.last_fire(r, 1'b1);
+          $display("%s row %0d: last coarse fire %0d, zoom done %0d, first fine fire %0d, last fine fire %0d, trailer %0d",
+                   test_name, r, last_coarse,
+                   (r < zoom_done_cycles.size()) ? zoom_done_cycles[r] : -1,
+                   model.rows[r].first_fire[1], last_fine, u_sink.beat_cycle[last]);
+          if (interleave_mode) begin
+            check(r < zoom_done_cycles.size() && last_coarse >= 0 && last_fine >= 0, $sformatf(
+                  "row %0d: no zoom decision or no fire of the row to measure from", r));
+            if (r < zoom_done_cycles.size())
+              zoom_us = real'(zoom_done_cycles[r] - last_coarse) * CLK_PERIOD_NS / 1000.0;
+            row_us = real'(u_sink.beat_cycle[last] - last_fine) * CLK_PERIOD_NS / 1000.0;
+          end
+        end
+`endif
         if (zoom_us > zoom_worst) zoom_worst = zoom_us;
         if (row_us > row_worst) row_worst = row_us;
       end
       measure($sformatf("%s_zoom_latency", test_name), zoom_worst, "us", 12.0, 1'b1);
       measure($sformatf("%s_row_latency", test_name), row_worst, "us", 15.0, 1'b1);
+      u_fire.report(test_name, 2 * rows_run - 1);
 
       // each row is compared on its own, the run summary adds the rows up
       measure_name = test_name;
@@ -2273,6 +2356,9 @@ module tb_top;
         dropped += value;
       end
       measure($sformatf("%s_events_dropped", test_name), real'(dropped), "events", 0.0, 1'b1);
+      // slot 78, PASS_WAIT
+      read_stat(78, value);
+      u_fire.check_pass_wait(longint'(unsigned'(value)));
       $display("%s: %0d events sent in %0d shots", test_name, received, u_laser.shots.size());
     end
   endtask
@@ -2328,10 +2414,11 @@ module tb_top;
       "cover_rows":    cover_row_ends();
       "overrun":       test_overrun();
       "admit":         admit_test();
+      "il":            interleave_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
-    errors += u_apb.failures + u_sink.protocol_errors + u_axi.protocol_errors;
+    errors += u_apb.failures + u_sink.protocol_errors + u_axi.protocol_errors + u_fire.errors;
     if (u_monitor.check_contract) errors += u_monitor.contract_errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
