@@ -1089,9 +1089,12 @@ package mlh_model_pkg;
     bit     invalid;
     longint invalid_at;
     int     reason;
+    longint live_end;
 
+    // Tags retire in fire order, one a cycle, so a tag that comes due
+    // before the one fired ahead of it stays live one cycle past that one.
     function longint last_live();
-      return fire + retire - 1;
+      return live_end;
     endfunction
 
     function bit valid();
@@ -1577,19 +1580,28 @@ package mlh_model_pkg;
     endfunction
 
     // Row start of the row whose first fire is fire i. An interleaved row
-    // is chosen after the fire before it and waits for the row two before it
-    // to close, so its start lies between those and three cycles before its
-    // first fire.
+    // is chosen in the cycle after the fire before it, or after the run
+    // start for the first row, and pulses in the cycle after no row of its
+    // parity is open. It does not wait for its half, so it may lead its first
+    // fire by more than three cycles.
     function longint row_start_cycle(mlh_pin_log log, int i);
       longint c;
       longint latest;
-      int     r;
       latest = log.fires[i].cycle - ROW_START_LEAD;
-      if (!interleaved || i == 0) return latest;
-      r = log.fires[i].row;
-      c = log.fires[i-1].cycle + 2;
-      if (r >= 2 && r - 2 < log.closes.size() && log.closes[r-2] + 2 > c) c = log.closes[r-2] + 2;
+      if (!interleaved) return latest;
+      if (i == 0) c = (run_start_cycle >= 0) ? run_start_cycle + 2 : latest;
+      else c = interleaved_start(log.fires[i].row, log.fires[i-1].cycle);
       return (c < latest) ? c : latest;
+    endfunction
+
+    // row start of interleaved row n chosen after the fire in cycle last
+    longint closes[$];
+
+    function longint interleaved_start(int n, longint last);
+      longint c;
+      c = last + 2;
+      if (n >= 2 && n - 2 < closes.size() && closes[n-2] + 2 > c) c = closes[n-2] + 2;
+      return c;
     endfunction
 
     // Shots, rows and their active sets. The row of each shot is the fire
@@ -1597,6 +1609,7 @@ package mlh_model_pkg;
     function void build_rows(mlh_pin_log log);
       int count[int];
       scan_run(log);
+      closes = log.closes;
       pass_wait = 0;
       foreach (log.fires[i]) begin
         pin_fire_t f;
@@ -1674,13 +1687,42 @@ package mlh_model_pkg;
         s.has_strobe = 1'b0;
         s.invalid    = 1'b0;
         s.reason     = -1;
+        s.live_end   = s.fire + s.retire - 1;
+        if (shots.size() > 0 && shots[$].live_end >= s.live_end) s.live_end = shots[$].live_end + 1;
         shots.push_back(s);
       end
+      check_fire_rules();
       check_schedule();
     endfunction
 
-    // Whether a row is left to start at a decision between cycles lo and
-    // hi: 0 no, 1 yes, 2 open because the stop lands within MARGIN.
+    // shot period within a pass, or across the run when interleaved, and no
+    // tag fired again while it is live
+    function void check_fire_rules();
+      int bad;
+      bad = 0;
+      for (int i = 1; i < shots.size() && bad < 5; i++) begin
+        mlh_shot s;
+        mlh_shot p;
+        int      period;
+        s      = shots[i];
+        p      = shots[i-1];
+        period = (rows[s.row].cfg.shot_period == 0) ? 1 : rows[s.row].cfg.shot_period;
+        if ((interleaved || (p.row == s.row && p.pass == s.pass)) && s.fire - p.fire < period) begin
+          schedule_miss($sformatf("shot %0d fired %0d cycles after the one before, shot period %0d",
+                                  i, s.fire - p.fire, period));
+          bad++;
+        end
+        if (i >= TB_TAGS && s.fire <= shots[i-TB_TAGS].last_live()) begin
+          schedule_miss($sformatf("shot %0d fired tag %0d in cycle %0d, live until cycle %0d", i,
+                                  s.tag, s.fire, shots[i-TB_TAGS].last_live()));
+          bad++;
+        end
+      end
+    endfunction
+
+    // Whether a row is left to start at a row start that falls between
+    // cycles lo and hi: 0 no, 1 yes, 2 open because the stop lands within
+    // MARGIN of that span.
     function int row_left(int next, longint lo, longint hi);
       if (run_rows != 0 && next >= run_rows) return 0;
       if (stop_cycle < 0 || stop_cycle > hi + MARGIN) return 1;
@@ -1726,7 +1768,8 @@ package mlh_model_pkg;
         end
 
         // the partner row is chosen after the coarse pass of the first row
-        decide(r + 1, row.last_fire[0] + 1, row.last_fire[0] + 2);
+        decide(r + 1, interleaved_start(r + 1, row.last_fire[0]),
+               interleaved_start(r + 1, row.last_fire[0]));
         if (r + 1 >= rows.size()) begin
           order.push_back(2 * r + 1);
           r++;
@@ -1744,7 +1787,9 @@ package mlh_model_pkg;
           decide(r + 2, rows[r+1].last_fire[1] + 1, (r + 2 < rows.size()) ?
                  rows[r+2].first_fire[0] - ROW_START_LEAD :
                  rows[r+1].last_fire[1] + rows[r+1].cfg.retire_time + 16);
-        else decide(r + 2, rows[r+1].last_fire[1] + 1, rows[r+1].last_fire[1] + 2);
+        else
+          decide(r + 2, interleaved_start(r + 2, rows[r+1].last_fire[1]),
+                 interleaved_start(r + 2, rows[r+1].last_fire[1]));
         r += 2;
       end
 
