@@ -17,8 +17,12 @@ export VERILOG_FILES       = $(UNIT_NETLIST)
 # constraints; the reset's delays join at the clock tree stage
 export SDC_FILE            = $(SYN_DIR)constraints.sdc
 export PRE_CTS_TCL         = $(SYN_DIR)reset.sdc
-export POST_CTS_TCL        = $(SYN_DIR)hold_repair.tcl
+export POST_CTS_TCL        = $(SYN_DIR)cts_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
+
+# The repair of the clock tree stage runs in cts_repair.tcl, after the launch
+# latency of the inputs has been taken from the tree.
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # slow corner for optimization, fast corner for hold
 export CORNER              = WC

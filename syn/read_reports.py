@@ -20,7 +20,9 @@ STAT_TOTAL = re.compile(r'^\s+(\d+)\s+([\d.]+) cells$')
 STAT_CELL = re.compile(r'^\s+(\d+)\s+([\d.]+)\s+(\S+)$')
 STAT_INST = re.compile(r'^\s+(\d+)\s+-\s+(\S+)$')
 STAT_AREA = re.compile(r"^\s+(Chip area for (top )?module '\\\S+': [\d.]+|of which used for sequential elements: .*)$")
-SIGNOFF = re.compile(r'^(setup|hold) (\w+) (-?[\d.]+)$|^(routed_nets|unrouted_nets) (\d+)$')
+SIGNOFF = re.compile(r'^(setup|hold) (\w+) (-?[\d.]+)$|^(routed_nets|unrouted_nets|hold_buffers) (\d+)$'
+                     r'|^(clock_earliest|launch_latency) (-?[\d.]+)$')
+LAUNCH = re.compile(r'^launch_latency (-?[\d.]+)$')
 CLOCK_NOTE = re.compile(r'\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); '
                         r'the clock of (\d+) ps is (met with|missed by) (\d+) ps')
 CORNERS = ('WC', 'BC')
@@ -189,12 +191,20 @@ def read_unit(folder):
             raise ReportError(f'{base}/signoff.rpt:{number}: not understood: {line!r}')
         if found.group(1):
             figures[(found.group(1), found.group(2))] = float(found.group(3))
-        else:
+        elif found.group(4):
             figures[found.group(4)] = int(found.group(5))
+        else:
+            figures[found.group(6)] = float(found.group(7))
     for key in [(kind, corner) for kind in ('setup', 'hold') for corner in CORNERS] + \
-               ['routed_nets', 'unrouted_nets']:
+               ['routed_nets', 'unrouted_nets', 'hold_buffers', 'clock_earliest', 'launch_latency']:
         if key not in figures:
             raise ReportError(f'{base}/signoff.rpt: no line for {key}')
+
+    # launch latency of the inputs, set at the clock tree stage
+    launch = [LAUNCH.match(line) for line in read_lines(f'{base}/launch_latency.rpt')]
+    if len(launch) != 1 or not launch[0]:
+        raise ReportError(f'{base}/launch_latency.rpt: not understood')
+    figures['stage_latency'] = float(launch[0].group(1))
 
     # router violations, one line per violation after its type
     drc = 0
@@ -252,7 +262,8 @@ class open_json:
 
 def read_pnr(folders):
     failed = False
-    print(f'{"unit":18s} {"synth":>7s} {"placed":>7s} {"setup WC":>9s} {"setup BC":>9s} {"hold WC":>8s} '
+    print(f'{"unit":18s} {"synth":>7s} {"placed":>7s} {"hold buf":>8s} {"launch":>13s} '
+          f'{"setup WC":>9s} {"setup BC":>9s} {"hold WC":>8s} '
           f'{"hold BC":>8s} {"unrouted":>8s} {"drc":>5s} {"equiv":>6s} {"layout":>7s} {"equiv":>6s}')
     for folder in folders:
         try:
@@ -265,7 +276,8 @@ def read_pnr(folders):
         good = (min(fig[(kind, corner)] for kind in ('setup', 'hold') for corner in CORNERS) >= 0
                 and fig['unrouted_nets'] == 0 and unit['drc'] == 0 and unit['equiv'] == 0)
         failed |= not good
-        print(f'{unit["unit"]:18s} {unit["synth_cells"]:7d} {unit["cells"]:7d} {fig[("setup", "WC")]:9.1f} {fig[("setup", "BC")]:9.1f} '
+        print(f'{unit["unit"]:18s} {unit["synth_cells"]:7d} {unit["cells"]:7d} {fig["hold_buffers"]:8d} '
+              f'{fig["stage_latency"]:6.1f} {fig["launch_latency"]:6.1f} {fig[("setup", "WC")]:9.1f} {fig[("setup", "BC")]:9.1f} '
               f'{fig[("hold", "WC")]:8.1f} {fig[("hold", "BC")]:8.1f} {fig["unrouted_nets"]:8d} '
               f'{unit["drc"]:5d} {"pass" if unit["equiv"] == 0 else "exit " + str(unit["equiv"]):>6s} '
               f'{unit["layout_min"]:6.1f}m {unit["equiv_min"]:5.1f}m {"" if good else "FAIL"}')

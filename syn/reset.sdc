@@ -9,5 +9,5 @@ set reset_min 50
 
 if {[llength [get_ports -quiet i_rst_n]] > 0} {
   set_input_delay -max $reset_max -clock clk [get_ports i_rst_n]
-  set_input_delay -min $reset_min -clock clk [get_ports i_rst_n]
+  set_input_delay -min $reset_min -clock clk_launch -add_delay [get_ports i_rst_n]
 }
