@@ -83,8 +83,8 @@ package mlh_pkg;
     PASS_FINE   = 1'b1
   } pass_e;
 
-  // Coarse passes accumulate in half 0 and fine passes in half 1. The half
-  // still travels with every item so that row interleaving needs no new path.
+  // Without interleaving coarse passes accumulate in half 0 and fine passes
+  // in half 1. An interleaved run alternates the halves pass by pass.
   typedef struct packed {
     logic  half;
     pass_e pass;
@@ -240,8 +240,9 @@ package mlh_pkg;
     logic [31:0]        info;
   } err_event_t;
 
-  // error events a unit lost before the queues, per row parity and cycle
-  localparam int ERR_LOST_W = 4;
+  // Error events lost before the queues, per row parity and cycle. The
+  // sequencer loses up to nine in a cycle and each receiver one more.
+  localparam int ERR_LOST_W = 5;
 
 
 
@@ -410,6 +411,7 @@ package mlh_pkg;
   localparam int STAT_DMA_ERRORS    = 75;
   localparam int STAT_INVALID_EVENTS = 76;
   localparam int STAT_ECHOES        = 77;
+  localparam int STAT_PASS_WAIT     = 78;
   localparam int STATS_W            = 32;
 
   // counters of one event port
@@ -440,6 +442,7 @@ package mlh_pkg;
     logic [STATS_W-1:0] dma_errors;
     logic [STATS_W-1:0] invalid_events;
     logic [STATS_W-1:0] echoes;
+    logic [STATS_W-1:0] pass_wait;
   } block_stats_t;
 
   // port counters in slot order
