@@ -648,6 +648,8 @@ module mlh_shot_seq
   // still without one, and without interleaving to any fine pass.
   logic [1:0] zoom_queue_r;
   logic [1:0] zoom_waiting_r;
+  logic [1:0] queue_shift;
+  logic [1:0] waiting_shift;
   logic       zoom_push;
   logic       zoom_pop;
   logic [1:0] credit_set;
@@ -669,6 +671,16 @@ module mlh_shot_seq
     if (run_begin) credit_clear = 2'b11;
   end
 
+  // two-entry queue of ended coarse passes, entry 0 the oldest
+  always_comb begin
+    queue_shift   = zoom_queue_r;
+    waiting_shift = zoom_waiting_r;
+    if (zoom_pop) begin
+      queue_shift[0] = zoom_queue_r[1];
+      waiting_shift  = {1'b0, zoom_waiting_r[1]};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_clean_r   <= '0;
@@ -687,26 +699,17 @@ module mlh_shot_seq
         else if (credit_set[p]) zoom_credit_r[p] <= 1'b1;
       end
 
-      // two-entry queue of ended coarse passes, entry 0 the oldest
       if (run_begin) begin
         zoom_waiting_r <= '0;
-      end else if (zoom_push && !zoom_pop) begin
-        if (!zoom_waiting_r[0]) begin
+      end else begin
+        zoom_waiting_r <= waiting_shift;
+        zoom_queue_r   <= queue_shift;
+        if (zoom_push && !waiting_shift[0]) begin
           zoom_waiting_r[0] <= 1'b1;
           zoom_queue_r[0]   <= rec_ctx_r[end_half_r].parity;
-        end else begin
+        end else if (zoom_push) begin
           zoom_waiting_r[1] <= 1'b1;
           zoom_queue_r[1]   <= rec_ctx_r[end_half_r].parity;
-        end
-      end else if (zoom_pop && !zoom_push) begin
-        zoom_waiting_r <= {1'b0, zoom_waiting_r[1]};
-        zoom_queue_r[0] <= zoom_queue_r[1];
-      end else if (zoom_pop && zoom_push) begin
-        if (zoom_waiting_r[1]) begin
-          zoom_queue_r[0] <= zoom_queue_r[1];
-          zoom_queue_r[1] <= rec_ctx_r[end_half_r].parity;
-        end else begin
-          zoom_queue_r[0] <= rec_ctx_r[end_half_r].parity;
         end
       end
 
@@ -889,8 +892,7 @@ module mlh_shot_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tag_halves & ~open_r) == '0);
 
   a_zoom_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    zoom_push |-> !zoom_waiting_r[1] || zoom_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zoom_push |-> !waiting_shift[1]);
 `endif
 
 endmodule

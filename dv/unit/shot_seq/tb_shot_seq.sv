@@ -41,6 +41,8 @@ module tb_shot_seq;
     int readout;    // cycles of one readout
     int zoom;       // cycles from a coarse readout to its zoom done
     int zoom_hold;  // zoom dones of a pair held back to come back to back
+    int zoom_meet;  // zoom done of a first row in the cycle its partner's coarse pass ends
+    int stop_wait;  // stop while the second row of the pair of rows 2 and 3 waits to start
   } case_t;
 
   case_t settings;
@@ -133,12 +135,21 @@ module tb_shot_seq;
           c.close   = 700;
         end
         "il_zoom": c.zoom_hold = 1;
+        "il_zoom_meet": begin
+          c.zoom_meet = 1;
+          c.events    = 0;
+        end
+        // row 3 waits for row 1 to close, and the stop comes meanwhile
+        "il_stop_wait": begin
+          c.rows      = 0;
+          c.stop_wait = 1;
+        end
         "il_reset": c.rows = 4;
         default: c.shots = 0;
       endcase
     end
     c.run_rows = (c.stop_row >= 0) ? c.stop_row + 1 : c.rows;
-    if (c.stop_pass >= 0) c.run_rows = (c.stop_pass == 0) ? 3 : 4;
+    if (c.stop_pass >= 0 || c.stop_wait != 0) c.run_rows = (c.stop_pass == 0 || c.stop_wait != 0) ? 3 : 4;
     return c;
   endfunction
 
@@ -393,6 +404,8 @@ module tb_shot_seq;
   logic          clear_cal            [2] [int];
   logic          zoom_cal             [int];
   int            seen_stray_parity    [2] = '{0, 0};
+  int            last_zoom = 0;
+  logic          zoom_held = 1'b0;
   int            deferred_retires = 0;
   int            ref_cal_time         [int];
   event_t        ev_cal               [NUM_PORTS] [int];
@@ -612,6 +625,13 @@ module tb_shot_seq;
         tag_ctx[tag]        = acc_ctx;
         passes[$].fired++;
         passes[$].last_fire = cyc;
+
+        // a held zoom done goes in the cycle in which this pass will end
+        if (zoom_held && passes[$].ctx.pass == PASS_COARSE && passes[$].fired == passes[$].shots) begin
+          last_zoom = shots[$].retire_at + 7;
+          zoom_cal[last_zoom] = 1'b1;
+          zoom_held = 1'b0;
+        end
       end
       lfsr_model = {
         lfsr_model[14:0], lfsr_model[15] ^ lfsr_model[13] ^ lfsr_model[12] ^ lfsr_model[10]
@@ -895,7 +915,6 @@ module tb_shot_seq;
   int         end_next = 0;
   int         expect_end = -1;
   int         readout_free = 0;
-  int         last_zoom = 0;
   int         last_close = 0;
   int         exp_pass_wait = 0;
   int         last_fire_run = -1;
@@ -903,6 +922,8 @@ module tb_shot_seq;
   int         dec_prev           [2] = '{0, 0};
   int         net_count          [2] = '{0, 0};
   int         zoom_pairs = 0;
+  int         zoom_meets = 0;
+  logic       zoom_earlier = 1'b0;
   logic       zoom_prev = 1'b0;
   int         exp_stray_parity   [2] = '{0, 0};
   int         order_errors = 0;
@@ -1036,7 +1057,8 @@ module tb_shot_seq;
         end
         if (zoom_prev) zoom_pairs++;
       end
-      zoom_prev = zoom_done;
+      zoom_earlier = zoom_prev;
+      zoom_prev    = zoom_done;
 
       // row starts, at the cycle the spec gives
       if (row_start) begin
@@ -1131,6 +1153,7 @@ module tb_shot_seq;
                    q.valid);
             errors++;
           end
+          if (q.ctx.pass == PASS_COARSE && zoom_earlier) zoom_meets++;
           passes[end_next].ended = cyc;
           end_next++;
           if (end_next == passes.size()) all_ended_at = cyc;
@@ -1146,10 +1169,18 @@ module tb_shot_seq;
             z = finish + settings.zoom;
             if (settings.zoom_hold != 0 && q.row % 2 == 0) z += 2 * settings.readout + 60;
             z = max(z, last_zoom + 1);
-            last_zoom = z;
-            zoom_cal[z] = 1'b1;
+            // held until the partner's coarse pass is known to end
+            if (settings.zoom_meet != 0 && q.row % 2 == 0) begin
+              zoom_held = 1'b1;
+            end else begin
+              last_zoom = z;
+              zoom_cal[z] = 1'b1;
+            end
           end else begin
-            last_close = max(finish + settings.close, last_close + 1);
+            // odd rows close late in il_stop_wait, so row 3 waits for row 1
+            last_close = max(finish + settings.close
+                             + ((settings.stop_wait != 0 && q.row % 2 == 1) ? 1500 : 0),
+                             last_close + 1);
             close_at.push_back(last_close);
             close_parity.push_back(q.ctx.parity);
           end
@@ -1301,6 +1332,19 @@ module tb_shot_seq;
       run_stop <= 1'b0;
     end
 
+    // a stop after the last shot of C(2), while row 3 waits for row 1
+    if (settings.stop_wait != 0) begin
+      wait (passes.size() >= 5 && passes[4].fired == passes[4].shots);
+      repeat (20) @(posedge clk);
+      if (rows_started != 3) begin
+        $error("row 3 did not wait for row 1 to close");
+        errors++;
+      end
+      run_stop <= 1'b1;
+      @(posedge clk);
+      run_stop <= 1'b0;
+    end
+
     // a stop in the coarse pass of a row lets that row finish
     if (settings.stop_row >= 0) begin
       wait (rows_started == settings.stop_row + 1);
@@ -1354,6 +1398,7 @@ module tb_shot_seq;
       errors++;
     end
     if ((test_name == "il_wait" && exp_pass_wait == 0) || (test_name == "il_zoom" && zoom_pairs == 0)
+        || (test_name == "il_zoom_meet" && zoom_meets == 0)
         || (test_name == "il_vary" && deferred_retires == 0)) begin
       $error("case not reached: pass wait %0d, back-to-back zoom dones %0d, late retires %0d",
              exp_pass_wait, zoom_pairs, deferred_retires);
@@ -1371,8 +1416,8 @@ module tb_shot_seq;
     $display("shots %0d invalid %0d stray %0d forwarded %0d late %0d refused %0d waits %0d",
              stat_shots, stat_invalid, stat_stray, seen_forward, seen_late, seen_refused,
              waited_fires);
-    $display("passes %0d pass wait %0d late retires %0d back-to-back zoom dones %0d", passes.size(),
-             exp_pass_wait, deferred_retires, zoom_pairs);
+    $display("passes %0d pass wait %0d late retires %0d back-to-back zoom dones %0d, at a pass end %0d",
+             passes.size(), exp_pass_wait, deferred_retires, zoom_pairs, zoom_meets);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;
