@@ -485,6 +485,18 @@ package mlh_model_pkg;
     int     pixel;
   } overrun_first_t;
 
+  // Pass starts as the router takes them, from the interleaved tests' tap.
+  // The pins do not show when an interleaved pass starts, and the parity of
+  // a stray strobe and the owner of a tagless fault depend on it.
+  typedef struct {
+    longint cycle;
+    int     row;
+    int     pass;
+    int     half;
+  } pin_pass_start_t;
+
+  pin_pass_start_t pass_start_pins[$];
+
   // ---------------------------------------------------------------------------
   // Admission decisions seen at the router
   // ---------------------------------------------------------------------------
@@ -1693,6 +1705,40 @@ package mlh_model_pkg;
       end
       check_fire_rules();
       check_schedule();
+      if (interleaved) take_pass_starts();
+    endfunction
+
+    // Interleaved pass starts from the tap where there is one, each with the
+    // half the schedule gives it. Without a tap the start stays the cycle
+    // before the first fire.
+    function void take_pass_starts();
+      int next;
+      if (pass_start_pins.size() == 0) return;
+      next = 0;
+      foreach (passes[i]) begin
+        pin_pass_start_t t;
+        string           name;
+        name = $sformatf("%s pass of row %0d", passes[i].pass ? "fine" : "coarse", passes[i].row);
+        if (next >= pass_start_pins.size()) begin
+          schedule_miss($sformatf("%s fired, no pass start seen", name));
+          continue;
+        end
+        t = pass_start_pins[next];
+        next++;
+        if (t.row != passes[i].row || t.pass != passes[i].pass || t.half != passes[i].half) begin
+          schedule_miss($sformatf("%s in half %0d: pass start of %s pass of row %0d in half %0d seen",
+                                  name, passes[i].half, t.pass ? "fine" : "coarse", t.row,
+                                  t.half));
+          continue;
+        end
+        if (t.cycle >= passes[i].first_fire) begin
+          schedule_miss($sformatf("%s: pass start in cycle %0d, first fire in cycle %0d", name,
+                                  t.cycle, passes[i].first_fire));
+          continue;
+        end
+        passes[i].start = t.cycle;
+        rows[passes[i].row].pass_start[passes[i].pass] = t.cycle;
+      end
     endfunction
 
     // shot period within a pass, or across the run when interleaved, and no
@@ -1863,6 +1909,11 @@ package mlh_model_pkg;
           stats[STAT_STRAY_STROBES]++;
           pass_at(st.cycle, row, pass);
           raise(st.cycle + 1, SRC_SEQ, 2, (row < 0) ? 0 : rows[row].parity, 0, 0);
+          if (interleaved)
+            foreach (passes[k])
+            if (passes[k].start >= st.cycle - MARGIN && passes[k].start <= st.cycle + MARGIN)
+              note($sformatf("stray strobe in cycle %0d within %0d cycles of a pass start",
+                             st.cycle, MARGIN));
         end
       end
 

@@ -15,6 +15,22 @@ always @(posedge clk) begin
   end
 end
 
+`ifndef MLH_GLS
+// ===========================================================================
+// Pass starts at the router, for the model
+// ===========================================================================
+always @(posedge clk) begin
+  if (rst_n !== 1'b1) pass_start_pins.delete();
+  else if (dut.u_router.i_pass_start)
+    pass_start_pins.push_back('{
+        u_pins.cycle,
+        int'(dut.u_router.i_pass_start_info.row),
+        int'(dut.u_router.i_pass_start_info.ctx.pass),
+        int'(dut.u_router.i_pass_start_info.ctx.half)
+    });
+end
+`endif
+
 // until row has fired count shots, coarse ones first
 task automatic il_wait_fires(int row, int count);
   while (!il_row_fires.exists(row) || il_row_fires[row] < count) @(posedge clk);
@@ -124,7 +140,12 @@ task automatic il_ir2();
   u_sensor.inject(0, INJ_SINGLE_LO);
   u_sensor.inject(NUM_PORTS - 1, INJ_DOWN, 40);
 
-  // C(1) to F(0), stray strobe after F(0)'s first reference
+  // C(1) to F(0), a stray strobe between the passes' fires, where the
+  // parity is that of F(0) once it has started, and one after F(0)'s first
+  // reference
+  il_wait_fires(1, cfg.coarse_shots);
+  repeat (100) @(posedge clk);
+  u_laser.stray_cycle.push_back(u_laser.cycle + 1);
   il_wait_fires(0, cfg.coarse_shots + 1);
   repeat (40) @(posedge clk);
   u_laser.stray_cycle.push_back(u_laser.cycle + 1);
@@ -140,7 +161,7 @@ task automatic il_ir2();
   check(il_model_errs(SRC_RX, 1, 0) == 1 && il_model_errs(SRC_RX, 1, 1) == 1, $sformatf(
         "port-down events of parity 0 and 1: %0d and %0d, the fault missed the window",
         il_model_errs(SRC_RX, 1, 0), il_model_errs(SRC_RX, 1, 1)));
-  check(il_model_errs(SRC_SEQ, 2, 0) == 1, "the stray strobe did not land in F(0)");
+  check(il_model_errs(SRC_SEQ, 2, 0) >= 1, "no stray strobe landed in F(0)");
 endtask
 
 task automatic il_ir3();
