@@ -351,6 +351,7 @@ module tb_top;
     if (rst_n !== 1'b1) zoom_done_cycles.delete();
     else if (dut.u_shot_seq.i_zoom_done) zoom_done_cycles.push_back(u_watchdog.cycle);
 `endif
+    il_sample();
   end
 
 

@@ -3,33 +3,33 @@
 // =============================================================================
 
 // ===========================================================================
-// Fires of each row
+// Fires of each row and pass starts at the router
 // ===========================================================================
+// Sampled from the fire process of tb_top, since a process of its own would
+// move the random seeds of the test thread. The pass starts are for the
+// model, which cannot see them at the pins.
 int il_row_fires[int];
 
-always @(posedge clk) begin
-  if (rst_n !== 1'b1) il_row_fires.delete();
-  else if (fire) begin
+function automatic void il_sample();
+  if (rst_n !== 1'b1) begin
+    il_row_fires.delete();
+    pass_start_pins.delete();
+    return;
+  end
+  if (fire) begin
     if (!il_row_fires.exists(int'(fire_row))) il_row_fires[int'(fire_row)] = 0;
     il_row_fires[int'(fire_row)]++;
   end
-end
-
 `ifndef MLH_GLS
-// ===========================================================================
-// Pass starts at the router, for the model
-// ===========================================================================
-always @(posedge clk) begin
-  if (rst_n !== 1'b1) pass_start_pins.delete();
-  else if (dut.u_router.i_pass_start)
+  if (dut.u_router.i_pass_start)
     pass_start_pins.push_back('{
         u_pins.cycle,
         int'(dut.u_router.i_pass_start_info.row),
         int'(dut.u_router.i_pass_start_info.ctx.pass),
         int'(dut.u_router.i_pass_start_info.ctx.half)
     });
-end
 `endif
+endfunction
 
 // until row has fired count shots, coarse ones first
 task automatic il_wait_fires(int row, int count);
