@@ -14,7 +14,7 @@ the faults they could show. A second reading of the plan against the
 requirements gave six more cases, and integration of the units found ten
 more. The accumulator specification for four sub-banks per half had a review
 of its own, by a reviewer who had only the requirements and that section,
-and so had the plan of row interleaving, which is not built yet. Each fault
+and so had the plan of row interleaving. Each fault
 is listed below with its fix and the tests or runs that cover it. Test names
 are those of the lists in ``dv/tests/``, and every listed test passes unless
 the row says otherwise.
@@ -476,8 +476,11 @@ the feature is built.
        near-zero mean ToT.
      - ToT sums per half, written by the event's half, cleared only at a
        pass start of their own half and read by the readout item's half.
-     - not built. Planned: two interleaved rows with different ToT
-       distributions and a steep walk table
+     - ``top_il_ir1_large``, ``top_il_ir1_small`` (two interleaved rows
+       with different scenes and ToT distributions and a steep walk table,
+       ranges against the model), ``acc_interleave``,
+       ``acc_interleave_small`` (sums of each half kept while the other
+       accumulates), ``pk_`` tests (sums read by the item's half)
    * - IR-2
      - medium
      - Events and faults without a shot tag are credited to the latest
@@ -488,7 +491,10 @@ the feature is built.
        pixel in every half with a live tag, port-down and relock events are
        raised once for each parity with a live tag, and a stray strobe takes
        the parity of the pass that is firing.
-     - not built. Planned: faults in the retire window of a pass boundary
+     - ``top_il_ir2_large``, ``top_il_ir2_small`` (parity error, port
+       down and stray strobes in the retire window of a pass boundary, flags
+       and error records of both rows against the model), ``rx_parities``,
+       ``rt_interleave``, ``rt_random_il``, ``seq_il_invalid``
    * - IR-3
      - medium
      - A coarse dump slows one coarse readout to about 18 us, so the other
@@ -496,5 +502,6 @@ the feature is built.
        second row delays the first row's fine readout past 15 us.
      - A row whose active set enables a coarse dump runs unpaired. Fine
        dumps keep the pairing.
-     - not built. Planned: a coarse dump on a middle row of an interleaved
-       run
+     - ``top_il_ir3_large``, ``top_il_ir3_small`` (a coarse dump on a
+       middle row of an interleaved run), ``seq_il_dump_first``,
+       ``seq_il_dump_second``
