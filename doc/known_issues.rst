@@ -110,6 +110,17 @@ The weaknesses below were found by tests, probes or reasoning.
   a retire time below the sequencer's minimum, which a commit refuses.
 - The range estimator's saturation flag cannot be reached with legal
   settings, so no test sets it.
+- The top-level model takes the start cycle of each interleaved pass from
+  the router's pass start input, because the pins do not show it. A pass
+  start at the wrong cycle between the fires is therefore not caught at the
+  top level, only a wrong row, pass or half. The sequencer's own tests
+  check the start conditions. The netlist build has no such tap and takes
+  the cycle before the first fire.
+- The row start of an interleaved row is estimated from the fires and
+  trailers (two cycles after the last fire of the pass before it, or after
+  the trailer of the row two before it), so a commit that becomes pending
+  within a few cycles of a row start is noted by the model and not decided.
+  No test in the lists prints such a note.
 - The formatter assumes at most two fine pass ends are queued, which the
   sequencer's row-close wait provides. An assertion checks it.
 - The random top-level rows draw 16 to 20 shots a pass, to keep ``make

@@ -19,7 +19,9 @@ pixels, two ports and two echoes, and its absence the large build of 128
 pixels, eight ports and four echoes. The test is chosen at run time, so every
 test of one build runs on the same compiled testbench. The plusarg
 ``+test=NAME`` selects the test, and the measurement settings (``+meas_*``)
-and the random row seed (``+rand_seed``) are plusargs too. A missing or
+and the random row seed (``+rand_seed``) are plusargs too. The plusarg
+``+interleave`` sets ``interleave_mode``, and every run start then writes
+``CTRL`` with ``INTERLEAVE`` beside ``RUN_START``. A missing or
 unknown test name ends the run with a fatal error. The models are listed
 below.
 
@@ -41,8 +43,9 @@ below.
    AXI4 write slave         ``mlh_tb_axi_slave``        byte memory, random ready, SLVERR and DECERR by
                                                         burst, protocol checks
    Watchdog                 ``mlh_tb_watchdog``         ends a run with an error past its cycle limit
-   Pin log                  ``mlh_tb_pin_log``          records every event half, strobe, fire and
-                                                        completed APB transfer after the last reset
+   Pin log                  ``mlh_tb_pin_log``          records every event half, strobe, fire with
+                                                        its dither and row, and completed APB transfer
+                                                        after the last reset
    Overrun monitor          ``mlh_tb_overrun_monitor``  bound into the router, records every port
                                                         overrun pulse with its port, half and the cycle
                                                         of the lost event, and every rise of a per-half
@@ -78,6 +81,14 @@ cycle after its shot's strobe. Each port sends the events of its own 16 pixels
 in the order they become ready, so the events of a pixel-shot stay in stamp
 order and the first is flagged. The link monitor checks every rule on the
 pins. A test that injects faults switches the contract check off.
+
+Each shot takes its scene from ``o_fire_row``, which the laser model passes
+on with the shot. A row with a scene of its own in ``row_scene`` uses it,
+and every other row uses the common scene, so tests that set no row scene
+run as before. A scene also sets the gain of the time-over-threshold
+(``tot_gain``, 12 by default), so two rows can have different ToT
+distributions. An event that the block bins in the wrong row therefore
+changes that row's records.
 
 The sensor can also withhold the ``first`` flag of one pixel's pixel-shots
 from a given shot on (``strip_pixel``), so that the router discards them as
@@ -204,6 +215,56 @@ shot on every port in turn and checks that nothing is lost, and
 ``top_port_overrun`` sends a load beyond the contract that overruns every
 port in both halves.
 
+Interleaved runs
+----------------
+
+The model reads the run mode, the row count and the first stop from the
+``CTRL`` and ``GLB_ROWS`` writes seen on the APB pins. Each fire belongs to
+the row that ``o_fire_row`` names, and a row counts ``coarse_shots`` fires
+for its coarse pass and then ``fine_shots`` for its fine pass. Runs of fires
+of one row and pass form the passes of the run, in fire order. In an
+interleaved run the first pass takes half 0 and every later pass the other
+half, and without interleaving coarse passes take half 0 and fine passes
+half 1. Everything the model keeps per pass (histograms, discards, flags,
+denominators, ToT sums, the coarse record that seeds the fine pass) is
+kept per row, which is what the state per half and per parity of the
+specification gives when it works.
+
+The order of the passes is predicted from the rules of the section Shot
+Sequencer, Interleaved runs: pairs C(r), C(r+1), F(r), F(r+1), a lone row
+at an odd count or after a stop, and a row whose active set enables the
+coarse dump run alone after every earlier pass. A row is started when a
+row is left by the row count and no stop was taken before its row start.
+An interleaved row start comes two cycles after the last fire of the pass
+before it, or later if a row of its parity is still open, and a row that
+follows a lone coarse-dump row, or any row without interleaving, waits for
+the fine pass end before it. The predicted order, the shot count of every
+pass, the shot period between fires (across the whole run when
+interleaved) and the rule that no tag fires again while live are all
+checked against the fires seen.
+
+Faults that carry no tag take the live tags of the shot table as the model
+has them. A tag is live from its fire for the ``retire_time`` of its pass,
+and one cycle past the tag fired before it where that one retires later,
+because tags retire in fire order. A receiver link pulse flags its pixel
+in the pass of every half with a live tag, and a port-down or relock event
+is raised once for each parity with a live tag, parity 0 first. With no tag live, and for a stray strobe, the
+latest pass start decides. ``PASS_WAIT`` is the sum, over the first fire of
+every pass but the run's first, of the interval from the fire before it
+less the pass's shot period, where positive.
+
+The pins do not show when a pass or an interleaved row starts. In an
+interleaved run the model takes each pass start from a tap on the router's
+``i_pass_start`` and ``i_pass_start_info`` (row, pass and half, which must
+be those of the schedule), because the next pass may start long before its
+first fire. Without the tap (the netlist build) and without interleaving it
+takes a pass start as the cycle before its first fire. It takes the row start of
+an interleaved row as two cycles after the fire before it, or two cycles
+after the trailer of the row two before it if that is later, and no later
+than three cycles before its first fire. It prints a note for every fault
+within four cycles of a change of the live tags and for every stop within
+four cycles of a start decision.
+
 Scoreboard
 ==========
 
@@ -234,6 +295,9 @@ below.
                         not depend on the datapath (identifier, build, control, global
                         settings, interrupt enable, row registers and table entries)
    Fire                 the dither of every ``o_fire`` against the LFSR and the row's mask
+   Schedule             the row of every ``o_fire``, the pass order, the shots of every pass,
+                        the shot period and tag reuse, the rows started after a stop,
+                        ``PASS_WAIT`` and ``STATUS.RUN_INTERLEAVED``
    ===================  =========================================================================
 
 Three relaxations follow from the specification and are applied only where it
@@ -415,13 +479,54 @@ review row they cover.
                                                                                                   DR-11
    ============================  ===============================================================  ================
 
+Interleaved rows
+----------------
+
+The interleaved tests run in both builds, as ``top_il_<name>_large`` and
+``top_il_<name>_small``, with short passes of 16 shots and no coarse dump
+unless stated. They are listed below.
+
+.. table:: Interleaved top-level tests
+
+   ===================  ===============================================================  ================
+   Name                 Stimulus                                                         Covers
+   ===================  ===============================================================  ================
+   ``ir1``              two rows with scenes of their own, targets near and far and ToT  IR-1, fire row
+                        gains of 4 and 18, a walk table from -1,600 to 1,550 steps
+   ``ir2``              a lower-half parity error and a port down 20 cycles after the    IR-2
+                        first fire of C(1), stray strobes 100 cycles after the last
+                        fire of C(1) and 40 cycles after the first fire of F(0), a
+                        parity error 20 cycles into F(1); the faults must reach both
+                        rows in the model
+   ``ir3``              four rows, row 1 takes a set with the coarse dump by commit      IR-3
+                        and row 2 the first set again
+   ``odd``              three rows, the last alone                                       odd count
+   ``stop``             four runs with no row count, stopped in the fifth shot of C(0),  stop in each
+                        C(1), F(0) and F(1)                                              pass
+   ``commit``           four rows; while rows 0 and 1 are open a commit refused by a     commits with two
+                        rule, a commit taken by row 2 and a commit request refused while rows open
+                        one is pending; while rows 2 and 3 are open a commit left
+                        pending at the run end
+   ``stall``            four rows, the stream stalled 10% and for 40,000 cycles from     long output
+                        the first fire of F(1), so row 2 waits for row 0 to close        stall
+   ``dma_error``        four rows, fine dumps, SLVERR on row 0's second burst and        DMA error
+                        DECERR on a burst of row 1
+   ``reset``            reset three shots into F(0) of a four-row run, ID read in the    reset in a pair
+                        first cycle after it, then a two-row run
+   ===================  ===============================================================  ================
+
 Random rows
 -----------
 
-The random rows (``top_rand_large_1`` to ``_10`` and ``top_rand_small_11`` to
-``_20``) each take a fixed seed from their list line (``+rand_seed``),
-which draws everything below, and a different initial state of the block. A
-row set is drawn as follows, always legal:
+The random rows (``top_rand_large_1`` to ``_10``, ``_22`` and ``_25``, and
+``top_rand_small_11`` to ``_20``, ``_27`` and ``_28``) each take a fixed
+seed from their list line (``+rand_seed``), which draws everything below,
+and a different initial state of the block. The run mode is drawn from a
+generator of its own, seeded from the same seed, so a seed draws every
+other setting as it did before the mode was drawn. Seeds 1, 3, 4, 6, 9, 11,
+12, 14, 17, 19, 20, 22, 25, 27 and 28 run interleaved, which gives each
+build more than three interleaved random rows. A row set is drawn as
+follows, always legal:
 
 * coarse bins from 128 to the largest that the range rule allows (at most
   512), at 1, 2, 4 or 8 ns,
@@ -649,9 +754,13 @@ The items below are not predicted, or are predicted only in part.
 * Which of a group of zero-denominator records a full error queue keeps, and
   their order inside a packet (their number and content are compared).
 * Error events that a source loses before the queues (an invalid shot whose
-  tag's previous event still waits, a stray strobe beyond 15 of its parity).
+  tag's previous event still waits, a stray strobe beyond 15 of its parity,
+  a receiver change whose parity's place still waits).
   The model counts every such event as written to the queue. No test reaches
   these losses.
+* The cycle of a pass start and of an interleaved row start, which the pins
+  do not show. The model takes the estimates given in section Interleaved
+  runs of the model, which matter only for a fault or commit close to them.
 * The random rows draw 16 to 20 shots a pass, so the upper end of the
   shot-count range is reached only by ``top_dr13_intensity`` and the
   measurement tests at 1,024 shots.
