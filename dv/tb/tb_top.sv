@@ -749,8 +749,9 @@ module tb_top;
           model.rows[r].cfg.dump_fine
       );
     $display(
-        "%s: %0d shots, %0d rows, %0d packets, %0d beats, %0d dump bursts, %0d echoes, %0d fields compared, %0d mismatches",
-        test_name, model.shots.size(), model.rows.size(), u_sink.packets, u_sink.beats.size(),
+        "%s: %s run, %0d shots, %0d rows, %0d packets, %0d beats, %0d dump bursts, %0d echoes, %0d fields compared, %0d mismatches",
+        test_name, model.interleaved ? "interleaved" : "release", model.shots.size(),
+        model.rows.size(), u_sink.packets, u_sink.beats.size(),
         u_axi.bursts.size(), model.stats[STAT_ECHOES], board.compared, board.mismatches);
     check(board.mismatches == 0, $sformatf("%0d mismatches against the model", board.mismatches));
   endtask
