@@ -421,6 +421,8 @@ module mlh_tb_cover
       if (i_awvalid && i_awready && !i_awid[1]) begin
         int slot;
         int waiting[$];
+        // block variables are static, so the queue is emptied first
+        waiting.delete();
         slot = int'({i_awid[2], i_awid[0]});
         coarse_dumped[slot] = 1'b1;
         foreach (dump_neighbour[row]) if ((row + 1) % 4 == slot) waiting.push_back(row);
