@@ -2412,6 +2412,7 @@ module tb_top;
       "cover_bursts":  cover_port_bursts();
       "cover_dma":     cover_dma_same_slot();
       "cover_rows":    cover_row_ends();
+      "cover_relock":  cover_relock_parities();
       "overrun":       test_overrun();
       "admit":         admit_test();
       "il":            interleave_test();

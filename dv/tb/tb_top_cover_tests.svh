@@ -429,3 +429,36 @@ task automatic cover_row_ends();
           $sformatf("row %0d does not run its own set", k));
   end
 endtask
+
+// ===========================================================================
+// Port down and relock while tags of both parities are live
+// ===========================================================================
+// The retire time of six shot periods keeps the last tags of C(0) live well
+// into C(1). The port goes down on its first event after the first fire of
+// C(1) and relocks on the rest of that shot's events, both inside that window.
+task automatic cover_relock_parities();
+  test_name = "top_cover_relock_parities";
+  quick_cfg(128, 0, 16);
+  cfg.dump_coarse = 1'b0;
+  cfg.retire_time = 6 * cfg.shot_period;
+  default_scene(0.0004, 6.0);
+  expect_clean             = 1'b0;
+  u_monitor.check_contract = 1'b0;
+  interleave_mode          = 1'b1;
+  apply_reset(8);
+  num_rows = 2;
+  start_run(2);
+
+  il_wait_fires(1, 1);
+  repeat (2) @(posedge clk);
+  u_sensor.inject(NUM_PORTS - 1, INJ_DOWN, 40);
+
+  wait_packets(2);
+  check_rows();
+  check(il_model_errs(SRC_RX, 1, 0) == 1 && il_model_errs(SRC_RX, 1, 1) == 1, $sformatf(
+        "port-down events of parity 0 and 1: %0d and %0d, one each expected",
+        il_model_errs(SRC_RX, 1, 0), il_model_errs(SRC_RX, 1, 1)));
+  check(il_model_errs(SRC_RX, 2, 0) == 1 && il_model_errs(SRC_RX, 2, 1) == 1, $sformatf(
+        "relock events of parity 0 and 1: %0d and %0d, one each expected",
+        il_model_errs(SRC_RX, 2, 0), il_model_errs(SRC_RX, 2, 1)));
+endtask
