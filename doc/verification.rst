@@ -385,6 +385,10 @@ review row they cover.
                                  SPADS and interpolation at both ends, thresholds 0 and 63,
                                  64 coarse shots, with a parity fault, a port down, SLVERR and
                                  a missing strobe in the run
+   ``top_cover_two_parities``    small build, two interleaved rows, a retire time of six shot     two-parity
+                                 periods, a port down of 40 cycles from the first fire of C(1),   relock
+                                 so that the down and the relock each raise one event for both
+                                 parities, checked in the model's error events
    ``top_port_overrun``          two rows, about 51 events a shot at one return time on pixel     port overrun
                                  16 x port of every port (all in bank 0), 16 SPADs with a dead
                                  time of 16 steps, one shot every 1,500 cycles so that every

@@ -437,7 +437,7 @@ endtask
 // into C(1). The port goes down on its first event after the first fire of
 // C(1) and relocks on the rest of that shot's events, both inside that window.
 task automatic cover_relock_parities();
-  test_name = "top_cover_relock_parities";
+  test_name = "top_cover_two_parities";
   quick_cfg(128, 0, 16);
   cfg.dump_coarse = 1'b0;
   cfg.retire_time = 6 * cfg.shot_period;
