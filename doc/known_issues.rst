@@ -55,10 +55,11 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
-- The later work of the requirements is not built: row interleaving,
-  neighbour-pixel coincidence filtering, retroreflector ghost rejection, ECC
-  on the histogram SRAM and compressed histogram export. In release 1.0 the
-  laser idles during the zoom decision of each row.
+- Of the later work of the requirements, row interleaving is built. The
+  rest is not: neighbour-pixel coincidence filtering, retroreflector ghost
+  rejection, ECC on the histogram SRAM and compressed histogram export.
+  Without the interleaved mode the laser idles during the zoom decision of
+  each row, as in release 1.0.
 - Admission at queue thresholds of 1 to 47 is predicted only in the
   ``top_admit_*`` tests, from the decisions that the admission monitor sees
   at the router's admission stages. The other top-level tests have no
