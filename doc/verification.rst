@@ -517,6 +517,10 @@ unless stated. They are listed below.
                         DECERR on a burst of row 1
    ``reset``            reset three shots into F(0) of a four-row run, ID read in the    reset in a pair
                         first cycle after it, then a two-row run
+   ``short``            four rows of 512 coarse bins and 64 fine bins at a shot period   readouts queued,
+                        of 140 cycles, so passes are shorter than the readouts they      PASS_WAIT
+                        overlap, and the stream stalled for 20,000 cycles from the
+                        first fire of F(0); ``PASS_WAIT`` must be above zero
    ===================  ===============================================================  ================
 
 Random rows

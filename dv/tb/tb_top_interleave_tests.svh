@@ -324,6 +324,34 @@ task automatic il_reset();
   run_rows(2);
 endtask
 
+task automatic il_short();
+  // Passes shorter than the readouts they overlap: a fine pass ends while the
+  // fine readout before it still runs, and later passes wait for their half.
+  int wait_cycles;
+  test_name = "top_il_short";
+  quick_cfg(512, 0, 16);
+  cfg.dump_coarse = 1'b0;
+  cfg.dump_fine   = 1'b1;
+  cfg.fine_bins   = 64;
+  cfg.shot_period = 140;
+  default_scene(0.0001, 1.5);
+  interleave_mode = 1'b1;
+  apply_reset(8);
+  u_watchdog.limit = u_watchdog.cycle + 600_000;
+  num_rows = 4;
+  start_run(4);
+
+  // the small build's readouts are shorter than any pass, so an output
+  // stall through R(0) holds the readouts there
+  il_wait_fires(0, cfg.coarse_shots + 1);
+  u_sink.long_left = 20_000;
+  wait_packets(4);
+  check_rows();
+  read_stat(STAT_PASS_WAIT, wait_cycles);
+  $display("%s: shot period %0d cycles, PASS_WAIT %0d", test_name, cfg.shot_period, wait_cycles);
+  check(wait_cycles > 0, "no pass waited for its start condition");
+endtask
+
 task automatic interleave_test();
   string which;
   if (!$value$plusargs("il=%s", which)) $fatal(1, "test il needs +il=NAME");
@@ -337,6 +365,7 @@ task automatic interleave_test();
     "stall":  il_stall();
     "dma":    il_dma();
     "reset":  il_reset();
+    "short":  il_short();
     default:  $fatal(1, "unknown interleaved test '%s'", which);
   endcase
 endtask
