@@ -121,6 +121,18 @@ The weaknesses below were found by tests, probes or reasoning.
   the trailer of the row two before it), so a commit that becomes pending
   within a few cycles of a row start is noted by the model and not decided.
   No test in the lists prints such a note.
+- The zoom latency of an interleaved run is taken at the shot sequencer's
+  zoom-done input, not at the pins, because the next row's coarse pass fires
+  during the decision. In release runs that input pulses three cycles before
+  the first fine fire.
+- The fire monitor checks ``PASS_WAIT`` in the measurement test only, which
+  keeps one shot period for every row and reads zero in every point. Other
+  tests compare slot 78 with the transaction model alone. The monitor takes
+  every ``RUN_START`` write as a run start, although the block ignores one
+  while a run is busy, so only the measurement test arms its boundary check.
+- The 1,024-shot measurement points, release and interleaved, run one seed
+  each, and the two-parity relock bin is reached by one directed test
+  (``top_cover_two_parities``) only.
 - The formatter assumes at most two fine pass ends are queued, which the
   sequencer's row-close wait provides. An assertion checks it.
 - The random top-level rows draw 16 to 20 shots a pass, to keep ``make
