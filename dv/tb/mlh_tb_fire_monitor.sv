@@ -34,14 +34,12 @@ module mlh_tb_fire_monitor
   // coarse-to-fine boundary of a lone row is then not seen.
   int     shot_period = 0;
   int     coarse_shots = 0;
-  int     fine_shots = 0;
   bit     check_boundaries = 1'b0;
 
   // ===========================================================================
   // Record
   // ===========================================================================
   typedef struct {
-    longint first_fire[2];
     longint last_fire[2];
     int     fires[2];
     int     blocks;
@@ -125,7 +123,6 @@ module mlh_tb_fire_monitor
       end
       if (!rows.exists(row)) begin
         row_fires_t blank;
-        blank.first_fire = '{-1, -1};
         blank.last_fire  = '{-1, -1};
         blank.fires      = '{0, 0};
         blank.blocks     = 0;
@@ -158,7 +155,6 @@ module mlh_tb_fire_monitor
         end
       end
 
-      if (rows[row].fires[fine] == 0) rows[row].first_fire[fine] = cycle;
       rows[row].last_fire[fine] = cycle;
       rows[row].fires[fine]++;
       any_fire       = 1'b1;
@@ -177,10 +173,6 @@ module mlh_tb_fire_monitor
   // ===========================================================================
   function automatic longint last_fire(int row, bit fine);
     return rows.exists(row) ? rows[row].last_fire[fine] : -1;
-  endfunction
-
-  function automatic int fires(int row, bit fine);
-    return rows.exists(row) ? rows[row].fires[fine] : 0;
   endfunction
 
   // Prints the boundary count and the worst interval. Only an interleaved run

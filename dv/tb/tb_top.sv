@@ -2276,7 +2276,6 @@ module tb_top;
           (longint'(cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 40_000) + 60_000;
       u_fire.shot_period      = cfg.shot_period;
       u_fire.coarse_shots     = cfg.coarse_shots;
-      u_fire.fine_shots       = cfg.fine_shots;
       u_fire.check_boundaries = interleave_mode;
       apply_reset(8);
       run_rows(rows_run);
