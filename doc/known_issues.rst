@@ -38,12 +38,12 @@ target that measured it.
        glue of ``mlh_top`` (848 cells in the large build, no registers) is
        in no unit. The zoom controller, the crossbar, the readout sequencer
        and the router are laid out at reduced sizes. The peak detector
-       (121,987 placed cells), the pile-up lane, the registers, the range
+       (121,076 placed cells), the pile-up lane, the registers, the range
        estimator and the formatter are laid out whole, above the
        40,000-cell unit size. Of the peak detector's modules laid out as
        units of their own, the filter and the collector fit that size, and
-       the ambient and threshold stage (46,784) and the measurement stage
-       (47,999) do not.
+       the ambient and threshold stage (42,860) and the measurement stage
+       (46,656) do not.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
@@ -150,26 +150,28 @@ The weaknesses below were found by tests, probes or reasoning.
   Every group of the test plan has a started bin.
 - The minimum input delays of a unit layout count from a launching clock
   whose latency is the earliest register clock arrival of the unit's own
-  tree at the fast corner. One latency serves both corners, so at the slow
-  corner, where the tree is later, the inputs are still padded for the
-  difference. In the routed range estimator a timing probe found the
-  earliest register clock arrival at 86 ps at the fast corner and at 142 ps
-  at the slow one. The latency is taken from the
-  placement estimate of the tree, which routing lowers by up to 13 ps, so
-  sign-off counts the inputs from the routed tree's earliest arrival and
-  their hold slack there can be up to that much under the repair margin.
+  tree at the fast corner. One latency serves both corners, because the
+  SDC has no latency by corner, so at the slow corner, where the tree is
+  later, the inputs are still padded for the difference. In the routed
+  range estimator a timing probe found the earliest register clock arrival
+  at 86 ps at the fast corner and at 142 ps at the slow one. The latency is
+  taken from the placement estimate of the tree, which routing lowered by
+  1 to 26 ps in the units of ``make pnr``, so sign-off counts the inputs
+  from the routed tree's earliest arrival and their hold slack there can
+  be that much under the repair margin.
 - Most hold buffers of a unit lie on short register-to-register paths, such
   as a storage register that holds its value through a mux, or a stage of
   one gate. Hold repair lengthens each of them to the 50 ps clock
   uncertainty, the register's hold time and the 20 ps repair margin, as it
-  would in the integrated block. The range estimator has 14,853 hold
-  buffers (17,017 with the minimum delays counted from the ideal clock) and
-  the crossbar 11,095 (12,035), by ``make pnr``. The crossbar has 78 input
-  bits, so nearly all of its buffers are internal. A probe layout of the
-  range estimator with its minimum input delays raised to 1,000 ps, which
-  leaves no input to pad, kept 13,535. The flow's own hold repair after the
-  clock tree stops at its buffer limit in most units, and the second repair
-  of ``syn/cts_repair.tcl``, with a higher limit, clears the rest.
+  would in the integrated block. By ``make pnr`` the range estimator has
+  14,853 hold buffers, where it had 17,017 with the minimum delays counted
+  from the ideal clock, and the crossbar 11,095, where it had 12,035. The
+  crossbar has 78 input bits, so nearly all of its buffers are internal. A
+  probe layout of the range estimator with its minimum input delays raised
+  to 1,000 ps, which leaves no input to pad, kept 13,535. The flow's own
+  hold repair after the clock tree stops at its buffer limit in most units,
+  and the second repair of ``syn/cts_repair.tcl``, with a higher limit,
+  clears the rest.
 - The ambient field of the pixel record saturates at 4,095.94 counts a
   coarse bin, as the record format sets. A pixel whose coarse bins saturate
   and whose live counts clamp reports that maximum, marked only by its
