@@ -3,13 +3,11 @@
 # =============================================================================
 
 # launch latency of the inputs
-# clk_launch takes the earliest clock arrival at a register of the unit over
-# both corners, which is that of the fast corner, so that an input is not
-# launched later than the registers it feeds are clocked. One value serves
-# both corners, so the slow corner's later tree is still padded for. It is set
-# here, once the tree stands, because the tree step lets the whole tree wait
-# for a virtual clock that already has a latency. A source latency is kept by
-# write_sdc, and so holds through routing and sign-off.
+# clk_launch takes the earliest clock arrival at a register of the unit, which
+# is that of the fast corner, so no input is launched later than the registers
+# it feeds. One value serves both corners. It is set here, behind the tree,
+# because the tree step lets the whole tree wait for a virtual clock that
+# already has a latency. write_sdc keeps a source latency for the later stages.
 set launch_latency {}
 foreach pin [all_registers -clock_pins] {
   set arrival [get_property $pin arrival_min_rise]
