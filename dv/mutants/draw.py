@@ -2,14 +2,19 @@
 # =============================================================================
 # draw.py : draws one unit's share of one-line RTL faults
 # =============================================================================
-"""Usage: draw.py UNIT COUNT [SEED]
+"""Usage: draw.py [--changed BASE] [--files GLOB] UNIT COUNT [SEED]
 
 Lines of rtl/UNIT/*.sv are split into control and datapath lines, shuffled
 with shuf from a fixed random source, and the first lines that an operator
 of the fixed list changes are taken, half from each class. Rows are appended
 to mutants.tsv: id, class, file, line, old text, new text, catching test.
 The catching test of each file is given in catchers.tsv.
+
+--changed BASE keeps only the lines that git diff -U0 BASE shows as added
+or changed, and --files keeps only the files of rtl/UNIT that match GLOB.
 """
+import argparse
+import fnmatch
 import glob
 import os
 import re
@@ -45,9 +50,24 @@ CONTROL = re.compile(r'(\bif\b|\bcase\b|state|valid|ready|busy|done|start|\bend|
 SKIP = re.compile(r'^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|assert|assume|cover|a_|else \$|\$)')
 
 
-def candidates(unit):
+def changed_lines(base, path):
+    """Line numbers of path that git diff -U0 base shows as added."""
+    out = subprocess.run(['git', 'diff', '-U0', base, '--', path],
+                         capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for hunk in re.finditer(r'^@@ -\S+ \+(\d+)(?:,(\d+))? @@', out, re.M):
+        start = int(hunk.group(1))
+        length = 1 if hunk.group(2) is None else int(hunk.group(2))
+        lines.update(range(start, start + length))
+    return lines
+
+
+def candidates(unit, base=None, files='*'):
     rows = []
     for path in sorted(glob.glob(f'rtl/{unit}/*.sv')):
+        if not fnmatch.fnmatch(os.path.basename(path), files):
+            continue
+        keep = changed_lines(base, path) if base else None
         in_assert = False
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
@@ -59,6 +79,8 @@ def candidates(unit):
                         in_assert = False
                     continue
                 if not body.strip() or SKIP.match(body):
+                    continue
+                if keep is not None and number not in keep:
                     continue
                 code = body.split('//', 1)[0]
                 for pattern, new in OPERATORS:
@@ -80,11 +102,18 @@ def shuffled(items, seed):
 
 
 def main():
-    unit, count = sys.argv[1], int(sys.argv[2])
-    seed = sys.argv[3] if len(sys.argv) > 3 else unit
+    parser = argparse.ArgumentParser(description='Appends drawn faults to mutants.tsv.')
+    parser.add_argument('--changed', metavar='BASE', help='draw only from lines changed since BASE')
+    parser.add_argument('--files', metavar='GLOB', default='*', help='draw only from files matching GLOB')
+    parser.add_argument('unit')
+    parser.add_argument('count', type=int)
+    parser.add_argument('seed', nargs='?')
+    args = parser.parse_args()
+    unit, count = args.unit, args.count
+    seed = args.seed or unit
     with open(CATCHERS) as handle:
         catchers = dict(l.rstrip('\n').split('\t', 1) for l in handle if l.strip())
-    rows = candidates(unit)
+    rows = candidates(unit, args.changed, args.files)
     if not rows:
         sys.exit(f'no candidate line in rtl/{unit}')
     existing = []
@@ -109,6 +138,8 @@ def main():
             break
         if row not in picked and (row[1], str(row[2])) not in taken:
             picked.append(row)
+    if len(picked) < count:
+        sys.exit(f'only {len(picked)} candidate lines in rtl/{unit}, {count} wanted')
     with open(TABLE, 'a') as handle:
         if not existing:
             handle.write('id\tclass\tfile\tline\told\tnew\ttest\n')
