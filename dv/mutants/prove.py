@@ -11,7 +11,9 @@ with each parameter set that the table gives for the large build (sets are
 separated by semicolons, one for each distinct instance). The module is
 flattened with its submodules. Submodules are not read as black boxes,
 because a black box takes one port width for all its parameter sets and
-would cut the wider connections.
+would cut the wider connections. The SRAM macro models of rtl/models are
+the exception: their ports have fixed widths, so they are read as black
+boxes, and both sides drive them from the same wrapper.
 
 The module is cut at each named net, and the bits of one net are proved as
 one partition, which keeps the count of solver runs near the count of nets.
@@ -19,6 +21,7 @@ one partition, which keeps the count of solver runs near the count of nets.
 A proof passes only when eqy exits 0 and reports every partition proved. A
 failed, unknown or timed-out partition, or a run that did not finish, fails.
 """
+import glob
 import os
 import re
 import shutil
@@ -60,6 +63,12 @@ def sources():
                 if line.strip() and not line.strip().startswith('//')]
 
 
+def macros():
+    """SRAM macro models, read as black boxes."""
+    return sorted(os.path.relpath(path, table.ROOT)
+                  for path in glob.glob(os.path.join(table.ROOT, 'rtl/models/*.sv')))
+
+
 def module_of(text):
     return re.search(r'^module\s+(\w+)', text, re.M).group(1)
 
@@ -79,8 +88,12 @@ def prove(row, module, parameters, work, jobs):
     with open(os.path.join(copy, row['path']), 'w') as handle:
         handle.write(text)
 
-    files = sources()
-    options = ' '.join([f'-G {p}' for p in parameters] + [f'--top {module}'])
+    files = sources() + macros()
+    boxes = []
+    for path in macros():
+        with open(os.path.join(table.ROOT, path)) as handle:
+            boxes.append(f'--blackboxed-module {module_of(handle.read())}')
+    options = ' '.join([f'-G {p}' for p in parameters] + boxes + [f'--top {module}'])
     for side, root in (('gold', table.ROOT), ('gate', copy)):
         with open(os.path.join(work, f'{side}.f'), 'w') as handle:
             handle.write(''.join(os.path.join(root, path) + '\n' for path in files))
