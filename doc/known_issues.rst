@@ -186,11 +186,16 @@ The weaknesses below were found by tests, probes or reasoning.
   of the machine's 23 GB once (the process was stopped by the system, the
   point passed when run alone).
 - Rows of the fault table whose old text occurs more than once within 100
-  lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33)
-  stop the mutant run as ambiguous when their line moves, and their line
-  number must then be set again. A row whose line is rewritten while the old
-  text stands once on another line within 100 lines is applied to that other
-  line without warning, as M36 was before it left the table.
+  lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33, M43,
+  M44, M46) stop the mutant run as ambiguous when their line moves, and
+  their line number must then be set again. A row whose line is rewritten
+  while the old text stands once on another line within 100 lines is
+  applied to that other line without warning, as M36 was before it left
+  the table. A row whose number comes to hold the same text on another line
+  is also applied there without warning, which happened to M01 and M05 when
+  row interleaving moved their lines. The mutant run does not detect either
+  case, so after an RTL change the numbers are traced with
+  ``dv/mutants/follow.py`` from the last checked commit.
 - One Verilator build holds every top-level test, and its testbench becomes
   one function of about 10 MB, which is compiled at ``-O0`` (``dv/cxx_large.sh``)
   because ``-O1`` had not finished after 13 minutes.

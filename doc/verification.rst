@@ -697,6 +697,20 @@ of the row's parity held at the last pixel beat, and the trailer with its row
 and count. Pixel record contents and the progress bound are bounded checks
 only, and the bound of ``p_progress`` lies beyond the depth of its job.
 
+Fault table
+===========
+
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv``
+to a copy of the repository and runs the unit test named in its row. A fault
+that its test does not catch needs a new or extended test, an equivalence
+proof with eqy, or one of at most two waivers with a reason. A copy that
+does not build and a test that reaches the wall-clock limit count as
+failures, never as kills. At release the table held 32 faults drawn across
+the units. Row interleaving added 12, drawn only from the lines it changed:
+5 in the sequencer and shot table, 4 in the histogram bank and 3 in the
+pile-up lane. The table's README gives the draws, the outcome of each fault
+and the proofs.
+
 Open questions
 ==============
 
