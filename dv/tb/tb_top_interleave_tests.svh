@@ -3,17 +3,33 @@
 // =============================================================================
 
 // ===========================================================================
-// Fires of each row
+// Fires of each row and pass starts at the router
 // ===========================================================================
+// Sampled from the fire process of tb_top, since a process of its own would
+// move the random seeds of the test thread. The pass starts are for the
+// model, which cannot see them at the pins.
 int il_row_fires[int];
 
-always @(posedge clk) begin
-  if (rst_n !== 1'b1) il_row_fires.delete();
-  else if (fire) begin
+function automatic void il_sample();
+  if (rst_n !== 1'b1) begin
+    il_row_fires.delete();
+    pass_start_pins.delete();
+    return;
+  end
+  if (fire) begin
     if (!il_row_fires.exists(int'(fire_row))) il_row_fires[int'(fire_row)] = 0;
     il_row_fires[int'(fire_row)]++;
   end
-end
+`ifndef MLH_GLS
+  if (dut.u_router.i_pass_start)
+    pass_start_pins.push_back('{
+        u_pins.cycle,
+        int'(dut.u_router.i_pass_start_info.row),
+        int'(dut.u_router.i_pass_start_info.ctx.pass),
+        int'(dut.u_router.i_pass_start_info.ctx.half)
+    });
+`endif
+endfunction
 
 // until row has fired count shots, coarse ones first
 task automatic il_wait_fires(int row, int count);
@@ -124,7 +140,12 @@ task automatic il_ir2();
   u_sensor.inject(0, INJ_SINGLE_LO);
   u_sensor.inject(NUM_PORTS - 1, INJ_DOWN, 40);
 
-  // C(1) to F(0), stray strobe after F(0)'s first reference
+  // C(1) to F(0), a stray strobe between the passes' fires, where the
+  // parity is that of F(0) once it has started, and one after F(0)'s first
+  // reference
+  il_wait_fires(1, cfg.coarse_shots);
+  repeat (100) @(posedge clk);
+  u_laser.stray_cycle.push_back(u_laser.cycle + 1);
   il_wait_fires(0, cfg.coarse_shots + 1);
   repeat (40) @(posedge clk);
   u_laser.stray_cycle.push_back(u_laser.cycle + 1);
@@ -140,7 +161,7 @@ task automatic il_ir2();
   check(il_model_errs(SRC_RX, 1, 0) == 1 && il_model_errs(SRC_RX, 1, 1) == 1, $sformatf(
         "port-down events of parity 0 and 1: %0d and %0d, the fault missed the window",
         il_model_errs(SRC_RX, 1, 0), il_model_errs(SRC_RX, 1, 1)));
-  check(il_model_errs(SRC_SEQ, 2, 0) == 1, "the stray strobe did not land in F(0)");
+  check(il_model_errs(SRC_SEQ, 2, 0) >= 1, "no stray strobe landed in F(0)");
 endtask
 
 task automatic il_ir3();
