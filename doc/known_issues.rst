@@ -55,10 +55,11 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
-- The later work of the requirements is not built: row interleaving,
-  neighbour-pixel coincidence filtering, retroreflector ghost rejection, ECC
-  on the histogram SRAM and compressed histogram export. In release 1.0 the
-  laser idles during the zoom decision of each row.
+- Of the later work of the requirements, row interleaving is built. The
+  rest is not: neighbour-pixel coincidence filtering, retroreflector ghost
+  rejection, ECC on the histogram SRAM and compressed histogram export.
+  Without the interleaved mode the laser idles during the zoom decision of
+  each row, as in release 1.0.
 - Admission at queue thresholds of 1 to 47 is predicted only in the
   ``top_admit_*`` tests, from the decisions that the admission monitor sees
   at the router's admission stages. The other top-level tests have no
@@ -110,6 +111,17 @@ The weaknesses below were found by tests, probes or reasoning.
   a retire time below the sequencer's minimum, which a commit refuses.
 - The range estimator's saturation flag cannot be reached with legal
   settings, so no test sets it.
+- The top-level model takes the start cycle of each interleaved pass from
+  the router's pass start input, because the pins do not show it. A pass
+  start at the wrong cycle between the fires is therefore not caught at the
+  top level, only a wrong row, pass or half. The sequencer's own tests
+  check the start conditions. The netlist build has no such tap and takes
+  the cycle before the first fire.
+- The row start of an interleaved row is estimated from the fires and
+  trailers (two cycles after the last fire of the pass before it, or after
+  the trailer of the row two before it), so a commit that becomes pending
+  within a few cycles of a row start is noted by the model and not decided.
+  No test in the lists prints such a note.
 - The formatter assumes at most two fine pass ends are queued, which the
   sequencer's row-close wait provides. An assertion checks it.
 - The random top-level rows draw 16 to 20 shots a pass, to keep ``make
