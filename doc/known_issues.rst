@@ -134,6 +134,18 @@ The weaknesses below were found by tests, probes or reasoning.
 - The 1,024-shot measurement points, release and interleaved, run one seed
   each, and the two-parity relock bin is reached by one directed test
   (``top_cover_two_parities``) only.
+- ``top_il_ir3_large`` and ``top_il_ir3_small`` check every record, the
+  pairing of the rows around the coarse-dump row and that row's dump
+  against the model. They do not measure the zoom and row latencies of the
+  neighbouring rows, which the review row IR-3 also names, so the claim that
+  those rows keep the 12 us and 15 us targets rests on the schedule (the
+  dump row runs alone) and on the interleaved ``make measure`` points, which
+  have no coarse dump.
+- In an interleaved run a stray strobe takes the parity of the latest pass
+  start, which can come up to one shot period before that pass's first
+  fire and is not seen at the pins. Taking the parity of the latest fire
+  instead would be visible at the pins, so a model could predict it without
+  a tap. The rule was kept as specified.
 - The formatter assumes at most two fine pass ends are queued, which the
   sequencer's row-close wait provides. An assertion checks it.
 - The random top-level rows draw 16 to 20 shots a pass, to keep ``make
