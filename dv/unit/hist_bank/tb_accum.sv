@@ -334,11 +334,17 @@ module tb_accum;
     end
   endtask
 
-  // ToT sums of one half against the model, saturating at 22 bits
+  // ToT sums of one half against the model, saturating at 22 bits. The loop
+  // bounds are variables so that Verilator keeps the loops: unrolled at each
+  // of the task's call sites they made a 120 MB C++ file.
+  int tot_banks = NUM_BANKS;
+  int tot_pixels = PPB;
+  int tot_windows = MAX_WINDOWS;
+
   task automatic check_tot(input bit half, input string when);
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int lpix = 0; lpix < PPB; lpix++) begin
-        for (int win = 0; win < MAX_WINDOWS; win++) begin
+    for (int bank = 0; bank < tot_banks; bank++) begin
+      for (int lpix = 0; lpix < tot_pixels; lpix++) begin
+        for (int win = 0; win < tot_windows; win++) begin
           longint expect_sum = (tot_model[half][bank][lpix][win] > 4194303) ? 4194303 :
                                tot_model[half][bank][lpix][win];
           if (longint'(tot_sum[bank][half][lpix][win]) != expect_sum) begin
