@@ -505,3 +505,63 @@ the feature is built.
      - ``top_il_ir3_large``, ``top_il_ir3_small`` (a coarse dump on a
        middle row of an interleaved run), ``seq_il_dump_first``,
        ``seq_il_dump_second``
+
+Row interleaving integration
+============================
+
+Building and integrating row interleaving found the faults below, in the
+plan, the specification or the model. Each is fixed as given.
+
+.. list-table:: Row interleaving integration
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - IL-1
+     - medium
+     - The tags of the pass before took the retire time, reference timeout
+       and limit of the sequencer's latched settings, which the next pass
+       start overwrote while those tags were live. With a shorter retire
+       time in the next row's set, a tag of row r retired early and its late
+       events became orphans.
+     - Each shot keeps the settings of its own pass, and tags retire in fire
+       order, one a cycle, so a tag that comes due before the tag fired
+       ahead of it retires in the cycle after that one.
+     - ``seq_il_vary``, ``seq_il_pairs``, ``top_il_commit_*``
+   * - IL-2
+     - medium
+     - With tags of both parities live, a port can go down and relock in
+       consecutive cycles (PRBS mode, or limits of 1). The receiver raises
+       two events for each change, one a parity, and can present one a
+       cycle, so the second change finds the first change's copy still
+       waiting.
+     - The receiver keeps one waiting event a parity, parity 0 first. The
+       copy that finds its place taken is lost and counted in the trailer of
+       its parity, in ``ERR_DROPPED`` and by the overflow interrupt, like any
+       error event lost before the queues.
+     - ``rx_parities``
+   * - IL-3
+     - low
+     - An interleaved pass starts up to one shot period before its first
+       fire, because the first shot waits for the period after the last
+       shot of the pass before. A stray strobe in that window belongs to
+       the new pass by the rule of the latest pass start, and the model took
+       it for the old one from the fires.
+     - The specification keeps the rule. The model takes each interleaved
+       pass start from a monitor and lists that tap among the known
+       weaknesses.
+     - ``top_rand_large_9``, ``top_il_ir2_*``
+   * - IL-4
+     - low
+     - A pass start of a half clears that half's ToT sums. If a fine
+       readout of the half were still in the lanes, the peak detector would
+       read cleared sums for its last windows.
+     - No change: a coarse pass starts only after the row two before it has
+       closed, which is after its fine readout has left the lanes, and a
+       fine pass follows a coarse readout, whose sums are not read. The
+       accumulator section states the rule.
+     - ``acc_interleave``, ``top_il_short_*``
