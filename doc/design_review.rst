@@ -531,7 +531,8 @@ plan, the specification or the model. Each is fixed as given.
      - Each shot keeps the settings of its own pass, and tags retire in fire
        order, one a cycle, so a tag that comes due before the tag fired
        ahead of it retires in the cycle after that one.
-     - ``seq_il_vary``, ``seq_il_pairs``, ``top_il_commit_*``
+     - ``seq_il_vary`` (odd rows with other shot counts, period and retire
+       time), ``seq_il_pairs``
    * - IL-2
      - medium
      - With tags of both parities live, a port can go down and relock in
