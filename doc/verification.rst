@@ -508,19 +508,20 @@ unless stated. They are listed below.
    ``stop``             four runs with no row count, stopped in the fifth shot of C(0),  stop in each
                         C(1), F(0) and F(1)                                              pass
    ``commit``           four rows; while rows 0 and 1 are open a commit refused by a     commits with two
-                        rule, a commit taken by row 2 and a commit request refused while rows open
-                        one is pending; while rows 2 and 3 are open a commit left
-                        pending at the run end
+                        rule, a commit taken by row 2 and a commit request refused       rows open
+                        while one is pending; while rows 2 and 3 are open a commit
+                        left pending at the run end
    ``stall``            four rows, the stream stalled 10% and for 40,000 cycles from     long output
                         the first fire of F(1), so row 2 waits for row 0 to close        stall
    ``dma_error``        four rows, fine dumps, SLVERR on row 0's second burst and        DMA error
                         DECERR on a burst of row 1
    ``reset``            reset three shots into F(0) of a four-row run, ID read in the    reset in a pair
                         first cycle after it, then a two-row run
-   ``short``            four rows of 512 coarse bins and 64 fine bins at a shot period   readouts queued,
-                        of 140 cycles, so passes are shorter than the readouts they      PASS_WAIT
-                        overlap, and the stream stalled for 20,000 cycles from the
-                        first fire of F(0); ``PASS_WAIT`` must be above zero
+   ``short``            four rows of 512 coarse bins and 64 fine bins at a shot          readouts
+                        period of 140 cycles, so passes are shorter than the             queued,
+                        readouts they overlap, and the stream stalled for 20,000         ``PASS_WAIT``
+                        cycles from the first fire of F(0); ``PASS_WAIT`` must be
+                        above zero
    ===================  ===============================================================  ================
 
 Random rows
