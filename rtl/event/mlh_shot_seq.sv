@@ -210,20 +210,20 @@ module mlh_shot_seq
   // ---------------------------------------------------------------------------
   // Fire timing
   // ---------------------------------------------------------------------------
-  logic                fire;
-  logic                next_free;
-  logic                first_shot_r;
-  logic                pass_first_r;
-  logic                run_fired_r;
-  logic [ SHOTS_W-1:0] fired_r;
-  logic [CYCLES_W-1:0] since_fire_r;
-  logic [CYCLES_W-1:0] period_last;
-  logic                shots_left;
+  logic               fire;
+  logic               next_free;
+  logic               first_shot_r;
+  logic               pass_first_r;
+  logic               run_fired_r;
+  logic [SHOTS_W-1:0] fired_r;
+  logic [  GAP_W-1:0] since_fire_r;
+  logic               shots_left;
 
-  assign period_last = (period_r == '0) ? '0 : period_r - 1'b1;
+  // The counter is 1 in the cycle after a fire, and the period register holds
+  // at least 1, so the compare needs no decrement on the fire path.
   assign shots_left = fired_r != shots_r;
   assign fire        = state_r == SEQ_FIRE && shots_left && next_free
-                    && (first_shot_r || since_fire_r >= period_last);
+                    && (first_shot_r || since_fire_r >= GAP_W'(period_r));
   assign fire_done   = state_r == SEQ_FIRE && !shots_left;
 
   // In an interleaved run only the first shot of the run is free of the
@@ -247,7 +247,7 @@ module mlh_shot_seq
       end
       if (run_begin) run_fired_r <= 1'b0;
       else if (fire) run_fired_r <= 1'b1;
-      if (fire) since_fire_r <= '0;
+      if (fire) since_fire_r <= GAP_W'(1);
       else if (since_fire_r != '1) since_fire_r <= since_fire_r + 1'b1;
     end
   end
@@ -631,11 +631,11 @@ module mlh_shot_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shots_r       <= '0;
-      period_r      <= '0;
+      period_r      <= CYCLES_W'(1);
       dither_mask_r <= '0;
     end else if (pass_go) begin
       shots_r       <= fine_go ? go_cfg.fine_shots : go_cfg.coarse_shots;
-      period_r      <= go_cfg.shot_period;
+      period_r      <= (go_cfg.shot_period == '0) ? CYCLES_W'(1) : go_cfg.shot_period;
       dither_mask_r <= go_cfg.dither_mask;
     end
   end
@@ -775,28 +775,25 @@ module mlh_shot_seq
   // ---------------------------------------------------------------------------
   // The interval to the first shot of a pass is taken at its fire and the
   // excess over the period added two cycles later, off the fire path.
-  logic [GAP_W-1:0] gap_r;
   logic             wait_valid_r;
   logic [GAP_W-1:0] wait_gap_r;
-  logic [GAP_W-1:0] wait_period_r;
+  logic [GAP_W-1:0] wait_period;
   logic [GAP_W-1:0] wait_excess_r;
+
+  // period_r holds from the pass start, and a pass never starts in a fire
+  // cycle, so it is still the fired pass's period one cycle after the fire
+  assign wait_period = GAP_W'(period_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r         <= '0;
       wait_valid_r  <= 1'b0;
       wait_gap_r    <= '0;
-      wait_period_r <= '0;
       wait_excess_r <= '0;
     end else begin
-      if (fire) gap_r <= GAP_W'(1);
-      else if (gap_r != '1) gap_r <= gap_r + 1'b1;
+      wait_valid_r <= fire && pass_first_r && interleaved_r && run_fired_r;
+      wait_gap_r   <= since_fire_r;
 
-      wait_valid_r  <= fire && pass_first_r && interleaved_r && run_fired_r;
-      wait_gap_r    <= gap_r;
-      wait_period_r <= (period_r == '0) ? GAP_W'(1) : GAP_W'(period_r);
-
-      if (wait_valid_r && wait_gap_r > wait_period_r) wait_excess_r <= wait_gap_r - wait_period_r;
+      if (wait_valid_r && wait_gap_r > wait_period) wait_excess_r <= wait_gap_r - wait_period;
       else wait_excess_r <= '0;
     end
   end
@@ -893,6 +890,9 @@ module mlh_shot_seq
 
   a_zoom_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zoom_push |-> !waiting_shift[1]);
+
+  a_wait_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_valid_r |-> $stable(period_r));
 `endif
 
 endmodule
