@@ -10,6 +10,10 @@ lint_off -rule DECLFILENAME -file "*/rtl/models/fakeram7_*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_retire_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_pass_start_info*"
 
+// shot sequencer: the zoom queue reads the pass type and parity of the
+// ending pass, not its half
+lint_off -rule UNUSEDSIGNAL -file "*rtl/event/mlh_shot_seq.sv" -match "*end_ctx*"
+
 // router: the port FIFO behind the head register is called full from its
 // level, one entry short of its depth, so its own full flag is left open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/router/mlh_crossbar.sv" -match "*o_full*"

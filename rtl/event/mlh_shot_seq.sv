@@ -77,10 +77,6 @@ module mlh_shot_seq
   output logic [1:0][ERR_LOST_W-1:0] o_err_lost
 );
 
-  localparam int INFLIGHT_W = 16;
-  localparam int INC_W = $clog2(NUM_PORTS + 1);
-  localparam int DEC_W = $clog2(NUM_DEC + 1);
-  localparam int DRAIN_W = $clog2(PASS_DRAIN + 1);
   localparam int GAP_W = 24;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
 
@@ -121,12 +117,8 @@ module mlh_shot_seq
   logic       [         1:0] row_open_r;
   logic       [         1:0] half_clean_r;
   logic       [         1:0] zoom_credit_r;
-  logic                      next_half_r;
-  logic                      end_half_r;
-  logic                      pass_in_run_r;
   pass_ctx_t                 ctx_r;
   logic       [        15:0] pass_row_r;
-  logic                      pass_end_r;
 
   logic                      rows_done;
   logic                      row_go;
@@ -143,15 +135,14 @@ module mlh_shot_seq
   logic                      none_open;
   logic       [        15:0] go_row;
   pass_ctx_t                 go_ctx;
+  logic                      next_half;
+  logic       [         1:0] pass_open;
+  pass_ctx_t                 end_ctx;
 
-  // pass records, one for each half
-  logic       [         1:0]               open_r;
-  logic       [         1:0]               fired_all_r;
-  logic       [         1:0][        15:0] rec_row_r;
-  pass_ctx_t  [         1:0]               rec_ctx_r;
-  logic       [         1:0][CYCLES_W-1:0] retire_last_r;
-  logic       [         1:0][CYCLES_W-1:0] timeout_last_r;
-  logic       [         1:0][ STAMP_W-1:0] ref_limit_r;
+  // settings of each half's pass, from the pass records
+  logic       [         1:0][CYCLES_W-1:0] retire_last;
+  logic       [         1:0][CYCLES_W-1:0] timeout_last;
+  logic       [         1:0][ STAMP_W-1:0] ref_limit;
 
   // settings of the pass that fires
   logic       [ SHOTS_W-1:0] shots_r;
@@ -165,7 +156,7 @@ module mlh_shot_seq
   assign go_row      = second_step ? second_row_r : first_row_r;
   assign go_cfg      = i_row_cfg[go_row[0]];
   assign go_dump     = go_cfg.dump_coarse;
-  assign none_open   = open_r == '0;
+  assign none_open   = pass_open == '0;
 
   // The active set of a row is loaded in the cycle of its row start, so the
   // dump bit of a second row is read first in the cycle after it.
@@ -180,19 +171,19 @@ module mlh_shot_seq
     end else begin
       row_go    = state_r == SEQ_ROW_WAIT && !rows_done && !row_open_r[row_next_r[0]]
                && (step_r == STEP_SECOND_COARSE || !after_dump_r || none_open);
-      coarse_go = state_r == SEQ_COARSE_START && !defer_go && half_clean_r[next_half_r]
+      coarse_go = state_r == SEQ_COARSE_START && !defer_go && half_clean_r[next_half]
                && (!go_dump || none_open);
     end
   end
 
   assign fine_go   = state_r == SEQ_ZOOM_WAIT && zoom_credit_r[go_row[0]]
-                  && half_clean_r[next_half_r];
+                  && half_clean_r[next_half];
   assign pass_go   = coarse_go || fine_go;
   assign run_done  = state_r == SEQ_RUN_END && row_open_r == '0;
 
   always_comb begin
     go_ctx        = ctx_r;
-    go_ctx.half   = next_half_r;
+    go_ctx.half   = next_half;
     go_ctx.pass   = fine_go ? PASS_FINE : PASS_COARSE;
     go_ctx.parity = go_row[0];
   end
@@ -311,9 +302,9 @@ module mlh_shot_seq
     .i_fire_ctx         (ctx_r),
     .i_fire_dither      (dither),
     .o_next_free        (next_free),
-    .i_retire_last      (retire_last_r),
-    .i_timeout_last     (timeout_last_r),
-    .i_ref_limit        (ref_limit_r),
+    .i_retire_last      (retire_last),
+    .i_timeout_last     (timeout_last),
+    .i_ref_limit        (ref_limit),
     .i_stray_parity     (stray_parity),
     .i_ref_valid        (i_ref_valid),
     .i_ref_time         (i_ref_time),
@@ -350,128 +341,44 @@ module mlh_shot_seq
   assign o_live_parities   = (tag_parities != '0) ? tag_parities : 2'(1) << ctx_r.parity;
 
   // ---------------------------------------------------------------------------
-  // In-flight count per half
+  // Pass records, in-flight counts and pass end
   // ---------------------------------------------------------------------------
-  // The sums are registered before the counters, so a half is idle only when
-  // both its counter and the sums on their way to it are zero.
-  logic [1:0][     INC_W-1:0] inc_sum_r;
-  logic [1:0][     DEC_W-1:0] dec_sum_r;
-  logic [1:0][INFLIGHT_W-1:0] inflight_r;
-  logic [1:0]                 half_idle;
-  logic [1:0]                 half_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inc_sum_r  <= '0;
-      dec_sum_r  <= '0;
-      inflight_r <= '0;
-    end else begin
-      inc_sum_r[0] <= INC_W'($countones(i_inflight_inc & ~i_inflight_inc_half));
-      inc_sum_r[1] <= INC_W'($countones(i_inflight_inc & i_inflight_inc_half));
-      dec_sum_r[0] <= DEC_W'($countones(i_inflight_dec & ~i_inflight_dec_half));
-      dec_sum_r[1] <= DEC_W'($countones(i_inflight_dec & i_inflight_dec_half));
-      for (int h = 0; h < 2; h++) begin
-        inflight_r[h] <= inflight_r[h] + INFLIGHT_W'(inc_sum_r[h]) - INFLIGHT_W'(dec_sum_r[h]);
-      end
-    end
-  end
-
-  always_comb begin
-    half_busy = '0;
-    for (int b = 0; b < NUM_BANKS; b++) half_busy = half_busy | i_bank_busy[b];
-    for (int h = 0; h < 2; h++) begin
-      half_idle[h] = inflight_r[h] == '0 && inc_sum_r[h] == '0 && dec_sum_r[h] == '0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Pass end, per half and in start order
-  // ---------------------------------------------------------------------------
-  // Passes alternate halves, so the oldest pass that has not ended is on the
-  // half after the last one that ended.
-  logic [1:0][DRAIN_W-1:0] since_retire_r;
-  logic [1:0][SHOTS_W-1:0] valid_count_r;
-  logic [1:0]              half_retire;
-  logic [1:0]              half_ready;
-
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      half_retire[h] = retire && retire_ctx.half == 1'(h);
-      half_ready[h]  = open_r[h] && fired_all_r[h] && !tag_halves[h] && !half_retire[h]
-                    && since_retire_r[h] == DRAIN_W'(PASS_DRAIN)
-                    && half_idle[h] && !half_busy[h];
-    end
-  end
-
-  assign pass_done = half_ready[end_half_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_retire_r <= '0;
-      valid_count_r  <= '0;
-    end else begin
-      for (int h = 0; h < 2; h++) begin
-        if (half_retire[h]) since_retire_r[h] <= '0;
-        else if (since_retire_r[h] != DRAIN_W'(PASS_DRAIN)) since_retire_r[h] <= since_retire_r[h] + 1'b1;
-        if (pass_go && go_ctx.half == 1'(h)) begin
-          valid_count_r[h] <= '0;
-        end else if (retire && retire_valid && retire_ctx.half == 1'(h)) begin
-          valid_count_r[h] <= valid_count_r[h] + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign o_valid_shots = valid_count_r;
-
-  // pass records
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r        <= '0;
-      fired_all_r   <= '0;
-      rec_ctx_r     <= '0;
-      end_half_r    <= 1'b0;
-      next_half_r   <= 1'b0;
-      pass_in_run_r <= 1'b0;
-    end else begin
-      for (int h = 0; h < 2; h++) begin
-        if (pass_go && next_half_r == 1'(h)) begin
-          open_r[h]      <= 1'b1;
-          fired_all_r[h] <= 1'b0;
-          rec_ctx_r[h]   <= go_ctx;
-        end else begin
-          if (pass_done && end_half_r == 1'(h)) open_r[h] <= 1'b0;
-          if (fire_done && ctx_r.half == 1'(h)) fired_all_r[h] <= 1'b1;
-        end
-      end
-      if (run_begin) begin
-        end_half_r    <= 1'b0;
-        next_half_r   <= 1'b0;
-        pass_in_run_r <= 1'b0;
-      end else begin
-        if (pass_done) end_half_r <= !end_half_r;
-        if (pass_go) begin
-          next_half_r   <= !next_half_r;
-          pass_in_run_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // the last live and waiting cycles are kept less one, off the retire path
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_row_r      <= '0;
-      retire_last_r  <= '0;
-      timeout_last_r <= '0;
-      ref_limit_r    <= '0;
-    end else if (pass_go) begin
-      rec_row_r[next_half_r]      <= go_row;
-      retire_last_r[next_half_r]  <= (go_cfg.retire_time == '0) ? '0 : go_cfg.retire_time - 1'b1;
-      timeout_last_r[next_half_r] <= (go_cfg.ref_timeout == '0) ? '0 : go_cfg.ref_timeout - 1'b1;
-      ref_limit_r[next_half_r]    <= go_cfg.ref_limit;
-    end
-  end
+  mlh_pass_track #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DEC  (NUM_DEC)
+  ) u_pass_track (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_run_begin        (run_begin),
+    .i_pass_go          (pass_go),
+    .i_pass_ctx         (go_ctx),
+    .i_pass_row         (go_row),
+    .i_retire_time      (go_cfg.retire_time),
+    .i_ref_timeout      (go_cfg.ref_timeout),
+    .i_ref_limit        (go_cfg.ref_limit),
+    .i_fire             (fire),
+    .i_fire_done        (fire_done),
+    .i_fire_half        (ctx_r.half),
+    .o_next_half        (next_half),
+    .o_open             (pass_open),
+    .i_live_halves      (tag_halves),
+    .i_retire           (retire),
+    .i_retire_valid     (retire_valid),
+    .i_retire_half      (retire_ctx.half),
+    .o_retire_last      (retire_last),
+    .o_timeout_last     (timeout_last),
+    .o_ref_limit        (ref_limit),
+    .o_valid_shots      (o_valid_shots),
+    .i_inflight_inc     (i_inflight_inc),
+    .i_inflight_inc_half(i_inflight_inc_half),
+    .i_inflight_dec     (i_inflight_dec),
+    .i_inflight_dec_half(i_inflight_dec_half),
+    .i_bank_busy        (i_bank_busy),
+    .o_pass_done        (pass_done),
+    .o_end_ctx          (end_ctx),
+    .o_pass_end         (o_pass_end),
+    .o_pass_end_info    (o_pass_end_info)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencer state machine
@@ -655,7 +562,7 @@ module mlh_shot_seq
   logic [1:0] credit_set;
   logic [1:0] credit_clear;
 
-  assign zoom_push = interleaved_r && pass_done && rec_ctx_r[end_half_r].pass == PASS_COARSE;
+  assign zoom_push = interleaved_r && pass_done && end_ctx.pass == PASS_COARSE;
   assign zoom_pop  = interleaved_r && i_zoom_done && zoom_waiting_r[0];
 
   always_comb begin
@@ -706,10 +613,10 @@ module mlh_shot_seq
         zoom_queue_r   <= queue_shift;
         if (zoom_push && !waiting_shift[0]) begin
           zoom_waiting_r[0] <= 1'b1;
-          zoom_queue_r[0]   <= rec_ctx_r[end_half_r].parity;
+          zoom_queue_r[0]   <= end_ctx.parity;
         end else if (zoom_push) begin
           zoom_waiting_r[1] <= 1'b1;
-          zoom_queue_r[1]   <= rec_ctx_r[end_half_r].parity;
+          zoom_queue_r[1]   <= end_ctx.parity;
         end
       end
 
@@ -728,19 +635,16 @@ module mlh_shot_seq
   logic       irq_row_r;
   logic       irq_run_r;
   pass_info_t pass_start_info_r;
-  pass_info_t pass_end_info_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_start_r  <= 1'b0;
       pass_start_r <= 1'b0;
-      pass_end_r   <= 1'b0;
       irq_row_r    <= 1'b0;
       irq_run_r    <= 1'b0;
     end else begin
       row_start_r  <= row_go;
       pass_start_r <= pass_go;
-      pass_end_r   <= pass_done;
       irq_row_r    <= i_row_closed;
       irq_run_r    <= run_done;
     end
@@ -752,11 +656,6 @@ module mlh_shot_seq
       pass_start_info_r.valid_shots <= '0;
       pass_start_info_r.ctx         <= go_ctx;
     end
-    if (pass_done) begin
-      pass_end_info_r.row         <= rec_row_r[end_half_r];
-      pass_end_info_r.valid_shots <= valid_count_r[end_half_r];
-      pass_end_info_r.ctx         <= rec_ctx_r[end_half_r];
-    end
   end
 
   assign o_row_start       = row_start_r;
@@ -765,8 +664,6 @@ module mlh_shot_seq
   assign o_run_busy        = busy_r;
   assign o_pass_start      = pass_start_r;
   assign o_pass_start_info = pass_start_info_r;
-  assign o_pass_end        = pass_end_r;
-  assign o_pass_end_info   = pass_end_info_r;
   assign o_irq_row_done    = irq_row_r;
   assign o_irq_run_done    = irq_run_r;
 
@@ -848,45 +745,15 @@ module mlh_shot_seq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    inflight_r[0] + INFLIGHT_W'(inc_sum_r[0]) >= INFLIGHT_W'(dec_sum_r[0])
-    && inflight_r[1] + INFLIGHT_W'(inc_sum_r[1]) >= INFLIGHT_W'(dec_sum_r[1]));
-
-  a_fire_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire |-> open_r[ctx_r.half] && !fired_all_r[ctx_r.half]);
-
   a_pass_start_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_go |-> half_clean_r[go_ctx.half]);
 
   a_row_not_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_go |-> !row_open_r[row_next_r[0]]);
 
-  a_end_after_fire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pass_done |-> open_r[end_half_r] && fired_all_r[end_half_r]);
-
-  a_one_firing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(open_r & ~fired_all_r));
-
-  a_start_free_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_go |-> !open_r[next_half_r]);
-
-  a_end_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    open_r != '0 |-> open_r[end_half_r]);
-
-  a_halves_alternate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pass_go |-> go_ctx.half == (pass_in_run_r ? !ctx_r.half : 1'b0));
-
   a_release_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pass_go && !interleaved_r |-> go_ctx.half == fine_go && none_open);
-
-  a_tag_pass_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tag_halves & ~open_r) == '0);
 
   a_zoom_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zoom_push |-> !waiting_shift[1]);
