@@ -26,6 +26,7 @@ rtl/event/mlh_time_corr.sv
 rtl/event/mlh_event_stats.sv
 rtl/event/mlh_shot_table.sv
 rtl/event/mlh_pass_track.sv
+rtl/event/mlh_shot_fire.sv
 rtl/event/mlh_shot_seq.sv
 
 // router

@@ -77,9 +77,6 @@ module mlh_shot_seq
   output logic [1:0][ERR_LOST_W-1:0] o_err_lost
 );
 
-  localparam int GAP_W = 24;
-  localparam logic [15:0] LFSR_SEED = 16'hACE1;
-
   typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_ROW_WAIT,
@@ -118,7 +115,6 @@ module mlh_shot_seq
   logic       [         1:0] half_clean_r;
   logic       [         1:0] zoom_credit_r;
   pass_ctx_t                 ctx_r;
-  logic       [        15:0] pass_row_r;
 
   logic                      rows_done;
   logic                      row_go;
@@ -144,11 +140,8 @@ module mlh_shot_seq
   logic       [         1:0][CYCLES_W-1:0] timeout_last;
   logic       [         1:0][ STAMP_W-1:0] ref_limit;
 
-  // settings of the pass that fires
-  logic       [ SHOTS_W-1:0] shots_r;
-  logic       [CYCLES_W-1:0] period_r;
-  logic       [DITHER_W-1:0] dither_mask_r;
   row_cfg_t                  go_cfg;
+  logic       [ SHOTS_W-1:0] go_shots;
 
   assign rows_done   = stop_r || (i_glb_cfg.row_count != '0 && row_next_r == i_glb_cfg.row_count);
   assign run_begin   = state_r == SEQ_IDLE && i_run_start;
@@ -156,6 +149,7 @@ module mlh_shot_seq
   assign go_row      = second_step ? second_row_r : first_row_r;
   assign go_cfg      = i_row_cfg[go_row[0]];
   assign go_dump     = go_cfg.dump_coarse;
+  assign go_shots    = fine_go ? go_cfg.fine_shots : go_cfg.coarse_shots;
   assign none_open   = pass_open == '0;
 
   // The active set of a row is loaded in the cycle of its row start, so the
@@ -199,84 +193,39 @@ module mlh_shot_seq
                         go_cfg.dump_fine};
 
   // ---------------------------------------------------------------------------
-  // Fire timing
+  // Fire timing, dither and pass wait
   // ---------------------------------------------------------------------------
-  logic               fire;
-  logic               next_free;
-  logic               first_shot_r;
-  logic               pass_first_r;
-  logic               run_fired_r;
-  logic [SHOTS_W-1:0] fired_r;
-  logic [  GAP_W-1:0] since_fire_r;
-  logic               shots_left;
-
-  // The counter is 1 in the cycle after a fire, and the period register holds
-  // at least 1, so the compare needs no decrement on the fire path.
-  assign shots_left = fired_r != shots_r;
-  assign fire        = state_r == SEQ_FIRE && shots_left && next_free
-                    && (first_shot_r || since_fire_r >= GAP_W'(period_r));
-  assign fire_done   = state_r == SEQ_FIRE && !shots_left;
-
-  // In an interleaved run only the first shot of the run is free of the
-  // period, so the interval across a pass boundary stays one shot period.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fired_r      <= '0;
-      first_shot_r <= 1'b0;
-      pass_first_r <= 1'b0;
-      run_fired_r  <= 1'b0;
-      since_fire_r <= '0;
-    end else begin
-      if (pass_go) begin
-        fired_r      <= '0;
-        first_shot_r <= !interleaved_r || !run_fired_r;
-        pass_first_r <= 1'b1;
-      end else if (fire) begin
-        fired_r      <= fired_r + 1'b1;
-        first_shot_r <= 1'b0;
-        pass_first_r <= 1'b0;
-      end
-      if (run_begin) run_fired_r <= 1'b0;
-      else if (fire) run_fired_r <= 1'b1;
-      if (fire) since_fire_r <= GAP_W'(1);
-      else if (since_fire_r != '1) since_fire_r <= since_fire_r + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Dither LFSR, x^16 + x^14 + x^13 + x^11 + 1
-  // ---------------------------------------------------------------------------
-  logic [        15:0] lfsr_r;
-  logic [        15:0] lfsr_nxt;
-  logic                fire_r;
-  logic [DITHER_W-1:0] fire_dither_r;
-  logic [        15:0] fire_row_r;
+  logic                firing;
+  logic                fire;
   logic [DITHER_W-1:0] dither;
+  logic                next_free;
+  logic                shots_left;
 
-  assign lfsr_nxt = {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
-  assign dither   = lfsr_nxt[DITHER_W-1:0] & dither_mask_r;
+  assign firing    = state_r == SEQ_FIRE;
+  assign fire_done = firing && !shots_left;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lfsr_r        <= LFSR_SEED;
-      fire_r        <= 1'b0;
-      fire_dither_r <= '0;
-      fire_row_r    <= '0;
-    end else begin
-      lfsr_r <= lfsr_nxt;
-      fire_r <= fire;
-      if (fire) begin
-        fire_dither_r <= dither;
-        fire_row_r    <= pass_row_r;
-      end
-    end
-  end
-
-  // gated by the reset, so a random start value of fire_r never reaches the
-  // laser before the first reset edge clears it
-  assign o_fire        = fire_r && i_rst_n;
-  assign o_fire_dither = fire_dither_r;
-  assign o_fire_row    = fire_row_r;
+  mlh_shot_fire u_shot_fire (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_run_begin     (run_begin),
+    .i_interleaved   (interleaved_r),
+    .i_pass_go       (pass_go),
+    .i_pass_shots    (go_shots),
+    .i_shot_period   (go_cfg.shot_period),
+    .i_dither_mask   (go_cfg.dither_mask),
+    .i_pass_row      (go_row),
+    .i_firing        (firing),
+    .i_next_free     (next_free),
+    .o_shot          (fire),
+    .o_shot_dither   (dither),
+    .o_shots_left    (shots_left),
+    .o_fire          (o_fire),
+    .o_fire_dither   (o_fire_dither),
+    .o_fire_row      (o_fire_row),
+    .i_stats_clear   (i_stats_clear),
+    .o_stat_shots    (o_stat_shots),
+    .o_stat_pass_wait(o_stat_pass_wait)
+  );
 
   // ---------------------------------------------------------------------------
   // Shot table
@@ -400,7 +349,6 @@ module mlh_shot_seq
       deferred_r   <= 1'b0;
       after_dump_r <= 1'b0;
       ctx_r        <= '0;
-      pass_row_r   <= '0;
     end else begin
       if (i_run_stop && busy_r) stop_r <= 1'b1;
 
@@ -527,23 +475,7 @@ module mlh_shot_seq
         default: state_r <= SEQ_IDLE;
       endcase
 
-      if (pass_go) begin
-        ctx_r      <= go_ctx;
-        pass_row_r <= go_row;
-      end
-    end
-  end
-
-  // settings of the pass that fires
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shots_r       <= '0;
-      period_r      <= CYCLES_W'(1);
-      dither_mask_r <= '0;
-    end else if (pass_go) begin
-      shots_r       <= fine_go ? go_cfg.fine_shots : go_cfg.coarse_shots;
-      period_r      <= (go_cfg.shot_period == '0) ? CYCLES_W'(1) : go_cfg.shot_period;
-      dither_mask_r <= go_cfg.dither_mask;
+      if (pass_go) ctx_r <= go_ctx;
     end
   end
 
@@ -668,44 +600,6 @@ module mlh_shot_seq
   assign o_irq_run_done    = irq_run_r;
 
   // ---------------------------------------------------------------------------
-  // Pass wait
-  // ---------------------------------------------------------------------------
-  // The interval to the first shot of a pass is taken at its fire and the
-  // excess over the period added two cycles later, off the fire path.
-  logic             wait_valid_r;
-  logic [GAP_W-1:0] wait_gap_r;
-  logic [GAP_W-1:0] wait_period;
-  logic [GAP_W-1:0] wait_excess_r;
-
-  // period_r holds from the pass start, and a pass never starts in a fire
-  // cycle, so it is still the fired pass's period one cycle after the fire
-  assign wait_period = GAP_W'(period_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_valid_r  <= 1'b0;
-      wait_gap_r    <= '0;
-      wait_excess_r <= '0;
-    end else begin
-      wait_valid_r <= fire && pass_first_r && interleaved_r && run_fired_r;
-      wait_gap_r   <= since_fire_r;
-
-      if (wait_valid_r && wait_gap_r > wait_period) wait_excess_r <= wait_gap_r - wait_period;
-      else wait_excess_r <= '0;
-    end
-  end
-
-  mlh_sat_counter #(
-    .INC_W(GAP_W)
-  ) u_cnt_pass_wait (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_stats_clear),
-    .i_inc  (wait_excess_r),
-    .o_count(o_stat_pass_wait)
-  );
-
-  // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
   logic stray_r;
@@ -714,14 +608,6 @@ module mlh_shot_seq
     if (!i_rst_n) stray_r <= 1'b0;
     else stray_r <= stray;
   end
-
-  mlh_sat_counter u_cnt_shots (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_stats_clear),
-    .i_inc  (fire_r),
-    .o_count(o_stat_shots)
-  );
 
   mlh_sat_counter #(
     .INC_W(TAG_W + 1)
@@ -757,9 +643,6 @@ module mlh_shot_seq
 
   a_zoom_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zoom_push |-> !waiting_shift[1]);
-
-  a_wait_period :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_valid_r |-> $stable(period_r));
 `endif
 
 endmodule
