@@ -7,6 +7,24 @@ reference strobes to their shots and decides when each pass has ended. Only
 one pass fires at a time. Its pass settings are taken from the active set of
 the row's parity in the cycle of ``o_pass_start`` and held for the pass.
 
+The sequencer is built from the modules in the table below, all inside
+``mlh_shot_seq``.
+
+.. table:: Sequencer modules
+
+   ===================  ==========================================================
+   Module               Contents
+   ===================  ==========================================================
+   ``mlh_shot_seq``     run, row and pass schedule, half, zoom and row gates, and
+                        the row and pass start outputs
+   ``mlh_shot_fire``    settings of the pass that fires, period check, dither
+                        LFSR, laser outputs, pass wait and shot count
+   ``mlh_shot_table``   tags, reference strobe matching, invalid shots and their
+                        error events
+   ``mlh_pass_track``   record of each half's pass, in-flight counts, valid-shot
+                        counts and pass end
+   ===================  ==========================================================
+
 Run control
 -----------
 
