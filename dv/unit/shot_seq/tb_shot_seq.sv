@@ -12,6 +12,11 @@ module tb_shot_seq;
   localparam int NUM_DEC = 4;
   localparam int WATCHDOG = 400000;
 
+  // shot periods of rows 0 to 5 in the period edge cases
+  localparam int EDGE_PERIODS[6] = '{0, 1, 2, 1000, 65535, 300};
+  localparam int LONG_INTERVAL = 65535;
+  localparam int COUNTED_INTERVAL = 16777215;
+
   // ---------------------------------------------------------------------------
   // Case settings
   // ---------------------------------------------------------------------------
@@ -43,6 +48,11 @@ module tb_shot_seq;
     int zoom_hold;  // zoom dones of a pair held back to come back to back
     int zoom_meet;  // zoom done of a first row in the cycle its partner's coarse pass ends
     int stop_wait;  // stop while the second row of the pair of rows 2 and 3 waits to start
+    int periods;    // rows take the shot periods of EDGE_PERIODS
+    int hold_row;   // row whose zoom done is held back
+    int hold;       // cycles by which that zoom done is held
+    int saturate;   // row whose zoom done is held past the counted interval
+    int watchdog;   // cycles before the run is given up
   } case_t;
 
   case_t settings;
@@ -91,6 +101,12 @@ module tb_shot_seq;
               shots: 40, rows: 2, p_miss: 0, p_early: 0, p_over: 0, p_stray: 0,
               events: 2, edges: 1, busy: 0, dec_max: 40, close: 100,
               stop_row: -1, run_rows: 0, default: 0};
+      // A retire time of 6 frees every tag within eight shots of one cycle,
+      // so no live tag holds a shot back at any period of the list.
+      "period_edges":
+        c = '{retire: 6, timeout: 6, mask: 8'hFF, limit: 1000, shots: 16, rows: 6,
+              dec_max: 1, close: 300, stop_row: -1, periods: 1, watchdog: 4000000,
+              default: 0};
       default: ;
     endcase
     c.stop_pass = -1;
@@ -145,9 +161,21 @@ module tb_shot_seq;
           c.stop_wait = 1;
         end
         "il_reset": c.rows = 4;
+        // zoom dones of rows 2 and 4 held past a 16-bit and a 24-bit interval
+        "il_period_edges": begin
+          c.retire       = 6;
+          c.timeout      = 6;
+          c.events       = 0;
+          c.periods = 1;
+          c.hold_row     = 2;
+          c.hold         = 100000;
+          c.saturate = 4;
+          c.watchdog     = 24000000;
+        end
         default: c.shots = 0;
       endcase
     end
+    if (c.watchdog == 0) c.watchdog = WATCHDOG;
     c.run_rows = (c.stop_row >= 0) ? c.stop_row + 1 : c.rows;
     if (c.stop_pass >= 0 || c.stop_wait != 0) c.run_rows = (c.stop_pass == 0 || c.stop_wait != 0) ? 3 : 4;
     return c;
@@ -171,6 +199,7 @@ module tb_shot_seq;
     r.coarse_shots = settings.shots;
     r.fine_shots   = settings.shots;
     r.dump         = row == settings.dump_row;
+    if (settings.periods != 0) r.period = EDGE_PERIODS[row % 6];
     // odd rows retire far sooner, so their first tags come due before the
     // last tags of the pass before them
     if (settings.vary != 0 && row % 2 == 1) begin
@@ -398,6 +427,14 @@ module tb_shot_seq;
   int            retires = 0;
   logic   [15:0] lfsr_model;
 
+  // fire intervals seen, keyed by the programmed period
+  int            period_intervals     [int];
+  int            free_firsts          [int];
+  int            ready_boundaries     [int];
+  int            long_holds = 0;
+  int            saturated_holds = 0;
+  int            pass_wait_slack = 0;
+
   // calendars of stimulus, keyed by cycle
   logic          ref_cal              [int];
   logic          stray_cal            [int];
@@ -539,7 +576,7 @@ module tb_shot_seq;
       cyc        = 0;
     end else begin
       cyc++;
-      if (cyc > WATCHDOG) begin
+      if (cyc > settings.watchdog) begin
         $error("watchdog at cycle %0d", cyc);
         $finish;
       end
@@ -606,16 +643,31 @@ module tb_shot_seq;
         if (settings.il != 0) begin
           check_il_fire(tag);
         end else if (fires_in_pass > 0) begin
-          if (cyc - last_fire < settings.period) begin
-            $error("fire %0d cycles after the last, period %0d", cyc - last_fire, settings.period);
+          int period;
+          period = (passes[$].period == 0) ? 1 : passes[$].period;
+          if (cyc - last_fire < period) begin
+            $error("fire %0d cycles after the last, period %0d", cyc - last_fire, period);
             errors++;
-          end else if (cyc - last_fire > settings.period) begin
+          end else if (cyc - last_fire > period) begin
             // only a live tag may delay a shot, and then by no more than needed
             if (tag_live_until[tag] != cyc - 2) begin
-              $error("fire late by %0d cycles with tag %0d free", cyc - last_fire - settings.period, tag);
+              $error("fire late by %0d cycles with tag %0d free", cyc - last_fire - period, tag);
               errors++;
             end
             waited_fires++;
+          end else begin
+            period_intervals[passes[$].period]++;
+          end
+        end else begin
+          // first shot of a pass, free of the period
+          int due;
+          due = max(passes[$].start + 1, tag_live_until[tag] + 2);
+          if (cyc != due) begin
+            $error("first fire of pass %0d at %0d, expected at %0d", passes.size() - 1, cyc, due);
+            errors++;
+          end
+          if (last_fire >= 0 && cyc - last_fire < passes[$].period) begin
+            free_firsts[passes[$].period]++;
           end
         end
         last_fire = cyc;
@@ -929,6 +981,11 @@ module tb_shot_seq;
   int         order_errors = 0;
   logic       current_parity = 1'b0;
 
+  function automatic logic pass_wait_ok();
+    return stat_pass_wait >= 32'(exp_pass_wait)
+        && stat_pass_wait <= 32'(exp_pass_wait + pass_wait_slack);
+  endfunction
+
   function automatic logic dump_of(input int row);
     return row >= 0 && row_set(row).dump;
   endfunction
@@ -977,7 +1034,15 @@ module tb_shot_seq;
       due = q.start + 1;
       if (last_fire_run >= 0) begin
         due = max(due, last_fire_run + period);
-        exp_pass_wait += max(0, cyc - last_fire_run - period);
+        // Beyond the counted range the spec leaves the count open between
+        // the saturated value and the full interval, so both are accepted.
+        if (cyc - last_fire_run > COUNTED_INTERVAL) begin
+          exp_pass_wait += COUNTED_INTERVAL - period;
+          pass_wait_slack += cyc - last_fire_run - COUNTED_INTERVAL;
+          saturated_holds++;
+        end else begin
+          exp_pass_wait += max(0, cyc - last_fire_run - period);
+        end
       end
     end else begin
       due = last_fire_run + period;
@@ -987,6 +1052,16 @@ module tb_shot_seq;
       $error("fire %0d of pass %0d at %0d, expected at %0d", q.fired, passes.size() - 1, cyc,
              due);
       errors++;
+    end
+
+    // boundaries met in time, and holds beyond a 16-bit interval
+    if (last_fire_run >= 0 && cyc - last_fire_run == period) begin
+      if (q.fired == 0) ready_boundaries[q.period]++;
+      else period_intervals[q.period]++;
+    end
+    if (q.fired == 0 && last_fire_run >= 0 && cyc - last_fire_run - period > LONG_INTERVAL
+        && cyc - last_fire_run <= COUNTED_INTERVAL) begin
+      long_holds++;
     end
     last_fire_run = cyc;
   endtask
@@ -1131,6 +1206,11 @@ module tb_shot_seq;
           $error("pass %0d started at %0d, expected at %0d", passes.size() - 1, cyc, due);
           errors++;
         end
+        if (!pass_wait_ok()) begin
+          $error("pass wait %0d at the start of pass %0d, expected %0d to %0d", stat_pass_wait,
+                 passes.size() - 1, exp_pass_wait, exp_pass_wait + pass_wait_slack);
+          errors++;
+        end
         clear_ready[q.ctx.half] = NEVER;
         all_ended_at = NEVER;
       end
@@ -1168,6 +1248,10 @@ module tb_shot_seq;
             zoom_wait.push_back(q.ctx.parity);
             z = finish + settings.zoom;
             if (settings.zoom_hold != 0 && q.row % 2 == 0) z += 2 * settings.readout + 60;
+            if (settings.hold != 0 && q.row == settings.hold_row) z += settings.hold;
+            if (settings.saturate != 0 && q.row == settings.saturate) begin
+              z += COUNTED_INTERVAL + 20000;
+            end
             z = max(z, last_zoom + 1);
             // held until the partner's coarse pass is known to end
             if (settings.zoom_meet != 0 && q.row % 2 == 0) begin
@@ -1388,9 +1472,9 @@ module tb_shot_seq;
       $error("events still in flight");
       errors++;
     end
-    if (stat_pass_wait != 32'(exp_pass_wait) || run_interleaved !== (settings.il != 0)) begin
-      $error("pass wait %0d, expected %0d, interleaved %b", stat_pass_wait, exp_pass_wait,
-             run_interleaved);
+    if (!pass_wait_ok() || run_interleaved !== (settings.il != 0)) begin
+      $error("pass wait %0d, expected %0d to %0d, interleaved %b", stat_pass_wait, exp_pass_wait,
+             exp_pass_wait + pass_wait_slack, run_interleaved);
       errors++;
     end
     if (seen_stray_parity != exp_stray_parity) begin
@@ -1403,6 +1487,27 @@ module tb_shot_seq;
       $error("case not reached: pass wait %0d, back-to-back zoom dones %0d, late retires %0d",
              exp_pass_wait, zoom_pairs, deferred_retires);
       errors++;
+    end
+    if (settings.periods != 0) begin
+      int reached;
+      reached = settings.il == 0
+          || (long_holds > 0 && (settings.saturate == 0 || saturated_holds > 0));
+      foreach (EDGE_PERIODS[i]) begin
+        int p;
+        p = EDGE_PERIODS[i];
+        $display("period %0d: intervals %0d, first shots inside a period %0d, boundaries in time %0d",
+                 p, period_intervals.exists(p) ? period_intervals[p] : 0,
+                 free_firsts.exists(p) ? free_firsts[p] : 0,
+                 ready_boundaries.exists(p) ? ready_boundaries[p] : 0);
+        if (!period_intervals.exists(p)) reached = 0;
+        if (p >= 3 && settings.il != 0 && !ready_boundaries.exists(p)) reached = 0;
+        if (p == LONG_INTERVAL && settings.il == 0 && !free_firsts.exists(p)) reached = 0;
+      end
+      if (!reached) begin
+        $error("case not reached: holds past %0d cycles %0d, past %0d cycles %0d",
+               LONG_INTERVAL, long_holds, COUNTED_INTERVAL, saturated_holds);
+        errors++;
+      end
     end
     if (test_name == "retire" && waited_fires == 0) begin
       $error("no shot waited for its tag");
