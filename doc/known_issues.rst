@@ -232,7 +232,7 @@ The weaknesses below were found by tests, probes or reasoning.
   point passed when run alone).
 - Rows of the fault table whose old text occurs more than once within 100
   lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33, M43,
-  M44, M46) stop the mutant run as ambiguous when their line moves, and
+  M44, M46, M53, M54) stop the mutant run as ambiguous when their line moves, and
   their line number must then be set again. A row whose line is rewritten
   while the old text stands once on another line within 100 lines is
   applied to that other line without warning, as M36 was before it left
@@ -240,7 +240,10 @@ The weaknesses below were found by tests, probes or reasoning.
   is also applied there without warning, which happened to M01 and M05 when
   row interleaving moved their lines. The mutant run does not detect either
   case, so after an RTL change the numbers are traced with
-  ``dv/mutants/follow.py`` from the last checked commit.
+  ``dv/mutants/follow.py`` from the last checked commit. That script traces
+  a line within its own file only, so a line moved unchanged into another
+  file is reported as rewritten, and its row is set by hand, as M05 and M08
+  were when the shot sequencer was split.
 - One Verilator build holds every top-level test, and its testbench becomes
   one function of about 10 MB, which is compiled at ``-O0`` (``dv/cxx_large.sh``)
   because ``-O1`` had not finished after 13 minutes.
@@ -269,3 +272,8 @@ The weaknesses below were found by tests, probes or reasoning.
   worst modules only, so chains that cross several units (time correction to
   the shot table, admission to the crossbar, bank queue read into the bin
   mapping) are timed in the whole but not listed by name.
+- The whole-block synthesis of ``make synth`` is not repeatable to the cell
+  when one unit changes. After the split of the shot sequencer, units whose
+  RTL did not change moved by up to 4.3% in cells, and the large build's
+  estimate went from +285 ps to +225 ps on a path from an event receiver
+  into the formatter's error queues, which the split did not touch.
