@@ -18,7 +18,11 @@ With SIM=verilator every build key is built once by Verilator, the builds
 side by side, and each test and seed runs on its model as soon as the build
 is done, from a random initial state drawn from the seed. A build that fails
 fails every test of its key. The simulator compiles and runs each test in
-one call, since its compile is a small part of a run.
+one call, since it shares no compile between runs of different seeds.
+
+Runs start one a core (JOBS sets another count). The simulator's runs go
+longest first by the times that the last runs kept in durations.tsv of the
+build folder, behind runs not yet timed, which go by long_first.
 """
 import glob
 import itertools
@@ -32,6 +36,16 @@ import sys
 import threading
 import time
 import traceback
+
+
+def usable_cores():
+    """Cores this process may run on, which taskset can cut below the
+    machine's count."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
 
 VERILATOR = os.environ.get('VERILATOR', 'verilator')
 
@@ -85,13 +99,13 @@ def stop_running(signum, frame):
     os._exit(128 + signum)
 
 
-def call(cmd, log, timeout, header=None):
+def call(cmd, log, timeout, header=None, cwd=None):
     """Runs cmd, writes its output to log and returns the exit code and output.
     A wall-clock time-out returns -1."""
     # a session of its own, so a time-out also ends the compilers a build
     # started, and stop_running ends it when the run itself is stopped
     with subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          errors='replace', start_new_session=True) as proc:
+                          errors='replace', start_new_session=True, cwd=cwd) as proc:
         RUNNING.add(proc.pid)
         try:
             out, _ = proc.communicate(timeout=timeout)
@@ -245,13 +259,39 @@ def log_path(build, test):
     return os.path.join(build, f"{test['name']}_s{test['seed']}.log")
 
 
-def run_template(test, template, build, timeout):
+def run_template(test, template, build, timeout, cwd=None):
+    """One simulator call from the template, run in cwd. The result also
+    tells how the run ended (see run_end)."""
     log = log_path(build, test)
-    cmd = template.format(**test)
+    status = os.path.abspath(os.path.splitext(log)[0] + '.status')
+    if os.path.exists(status):
+        os.remove(status)
+    cmd = template.format(status=shlex.quote(status), **test)
     start = time.time()
-    code, out = call(shlex.split(cmd), log, timeout, header=cmd)
+    code, out = call(shlex.split(cmd), log, timeout, header=cmd, cwd=cwd)
     ok = code == 0 and 'TEST PASSED' in out
-    return dict(test=test, ok=ok, secs=time.time() - start, log=log)
+    return dict(test=test, ok=ok, secs=time.time() - start, log=log,
+                end=run_end(ok, code, status))
+
+
+def run_end(ok, code, status):
+    """passed; failed, where the simulator ran the test to its end and it did
+    not pass; not built, where the simulator refused the design; timed out;
+    or unknown, where the status file holds neither word (a crash or a stop).
+    SIM_ENDED and SIM_NOT_BUILT give the first word of each."""
+    if ok:
+        return 'passed'
+    if code == -1:
+        return 'timed out'
+    word = ''
+    if os.path.exists(status):
+        with open(status, errors='replace') as handle:
+            word = (handle.read().split() or [''])[0]
+    if word and word == os.environ.get('SIM_NOT_BUILT'):
+        return 'not built'
+    if word and word == os.environ.get('SIM_ENDED'):
+        return 'failed'
+    return 'unknown'
 
 
 def verilator_model(models, timeout, optimize, coverage=False):
@@ -286,6 +326,45 @@ def long_first(test):
     if '+test=meas' in words or '+test=dr13' in words:
         return 0
     return 1 if test['top'] == 'tb_top' else 2
+
+
+# -----------------------------------------------------------------------------
+# Run times of earlier runs
+# -----------------------------------------------------------------------------
+DURATIONS = 'durations.tsv'
+
+
+def read_durations(folder):
+    """Seconds of each passing test and seed, by (name, seed), as the last
+    runs in folder took them."""
+    found = {}
+    path = os.path.join(folder, DURATIONS)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.rstrip('\n').split('\t')
+                if len(words) == 3:
+                    found[(words[0], words[1])] = float(words[2])
+    return found
+
+
+def write_durations(folder, results):
+    found = read_durations(folder)
+    for result in results:
+        if result['ok']:
+            found[(result['test']['name'], result['test']['seed'])] = result['secs']
+    with open(os.path.join(folder, DURATIONS), 'w') as handle:
+        for (name, seed), secs in sorted(found.items()):
+            handle.write(f'{name}\t{seed}\t{secs:.1f}\n')
+
+
+def longest_first(test, durations):
+    """Rank of a run, lowest first. Runs that were timed before go longest
+    first, behind those not yet timed, which go by long_first."""
+    secs = durations.get((test['name'], test['seed']))
+    if secs is None:
+        return (0, long_first(test), 0.0)
+    return (1, 0, -secs)
 
 
 # -----------------------------------------------------------------------------
@@ -355,7 +434,7 @@ def main():
     listing = os.environ.get('TEST_LIST')
     lists = [listing] if listing else sorted(glob.glob('dv/tests/*.list'))
     build = os.environ.get('BUILD_DIR', 'build/tests')
-    jobs = int(os.environ.get('JOBS', os.cpu_count() or 2))
+    jobs = int(os.environ.get('JOBS', usable_cores()))
     timeout = int(os.environ.get('TEST_TIMEOUT', '900'))
     only = sys.argv[1:]
     os.makedirs(build, exist_ok=True)
@@ -390,13 +469,15 @@ def main():
         run_shared(tests, jobs, verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize),
                    verilator_run(build, timeout), report, rank=long_first)
     else:
+        durations = read_durations(build)
         pool = Pool(jobs)
         for number, test in enumerate(tests):
-            pool.submit((long_first(test), number), test, run_template, test, template, build,
-                        timeout)
+            pool.submit((longest_first(test, durations), number), test, run_template, test,
+                        template, build, timeout)
         for _ in tests:
             test, value, error = pool.done.get()
             report(value if error is None else run_error(test, error))
+        write_durations(build, results)
     summary = os.environ.get('SUMMARY')
     if summary:
         summarize(sorted(results, key=lambda result: result['test']['index']), summary)
