@@ -3,7 +3,16 @@
 # =============================================================================
 
 # simulator, compile and run in one step; {seed} and {dut} are filled per test
-SIM_CMD      ?= poppy sim -f {filelist} {tb} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {defines} {plusargs}
+# and {status} names the file where the simulator records how the run ended.
+# One simulation thread a run, since the runners start one run a core.
+SIM_CMD      ?= poppy sim --threads 1 -f {filelist} {tb} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} --status {status} {defines} {plusargs}
+
+# first word of the status file: the run reached its end, or the design was
+# refused before it ran
+SIM_ENDED     ?= ran
+SIM_NOT_BUILT ?= refused
+
+export SIM_ENDED SIM_NOT_BUILT
 
 # elaboration check of the whole design by the synthesis tool's reader
 ELAB_CMD     ?= gatesyn lint --rules chip --no-latches --ours rtl/models/fakeram7_2048x39.sv \
