@@ -30,6 +30,9 @@ import sys
 
 import table
 
+sys.path.insert(0, os.path.dirname(table.HERE))
+import run_tests  # noqa: E402
+
 EQY = """[gold]
 plugin -i slang
 read_slang {options} -f {gold_list}
@@ -124,7 +127,7 @@ def prove(row, module, parameters, work, jobs):
 
 def main():
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/mutants'))
-    jobs = int(os.environ.get('JOBS', os.cpu_count() or 2))
+    jobs = int(os.environ.get('JOBS', run_tests.usable_cores()))
     listed = {key: value.split('\t') for key, value in table.notes('equivalent.tsv').items()}
     by_id = {row['ident']: row for row in table.rows()}
     code = 0

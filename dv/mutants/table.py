@@ -71,7 +71,7 @@ def faulty_copy(row, work):
     """Copy of the repository parts a test needs, with the fault applied."""
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ('rtl', 'dv', 'tools', 'Makefile'):
+    for item in ('rtl', 'dv'):
         source = os.path.join(ROOT, item)
         target = os.path.join(work, item)
         (shutil.copytree if os.path.isdir(source) else shutil.copy)(source, target)
