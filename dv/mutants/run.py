@@ -148,13 +148,11 @@ def main():
 
     counts = dict(killed=0, proved=0, waived=0, survived=0, failed=0)
     pool = run_tests.Pool(jobs)
-    faults = []
     for index, row in enumerate(rows):
         tier = LISTED if row['ident'] in equivalent or row['ident'] in waived else OTHER
         fault = Fault(row, index, tier, selected(row['test'], durations), build)
-        faults.append(fault)
         pool.submit(fault.rank(-1), ('prepare', fault, None), prepare, fault)
-    outstanding = len(faults)
+    outstanding = len(rows)
 
     def settle(fault, outcome, line):
         fault.outcome = outcome
