@@ -46,6 +46,13 @@ COVERAGE_FLAGS = ['--coverage-line', '--coverage-user']
 LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_large.sh')
 
 
+def usable_cores():
+    """Cores this process may run on, which taskset or a container limit."""
+    if hasattr(os, 'sched_getaffinity'):
+        return len(os.sched_getaffinity(0))
+    return os.cpu_count() or 1
+
+
 def parse(path, only, verilator=None):
     if verilator is None:
         verilator = os.environ.get('SIM') == 'verilator'
@@ -383,11 +390,12 @@ def main():
 
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
+        workers = int(os.environ.get('JOBS', usable_cores()))
         tests.sort(key=lambda test: test['top'] != 'tb_top')
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
         build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
-        run_shared(tests, jobs, verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize),
+        run_shared(tests, workers, verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize),
                    verilator_run(build, timeout), report, rank=long_first)
     else:
         pool = Pool(jobs)

@@ -40,7 +40,7 @@ import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
 from run_tests import (call, first_error, long_first, parse, run_shared,  # noqa: E402
-                       stop_running, verilator_args, verilator_model)
+                       stop_running, usable_cores, verilator_args, verilator_model)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -441,7 +441,7 @@ def main():
         signal.signal(number, stop_running)
     root = os.getcwd()
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/coverage'))
-    workers = int(os.environ.get('JOBS', os.cpu_count() or 2))
+    workers = int(os.environ.get('JOBS', usable_cores()))
     # a shared top-level model took ten minutes to build on a loaded machine
     limits = dict(build=int(os.environ.get('BUILD_TIMEOUT', '1800')),
                   run=int(os.environ.get('RUN_TIMEOUT', '1800')))
