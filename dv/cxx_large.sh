@@ -2,7 +2,7 @@
 # =============================================================================
 # cxx_large.sh : compiles very large generated sources without optimization
 # =============================================================================
-# Verilator inlines every top-level test into one coroutine of some 9 MB of
+# Verilator inlines every top-level test into one coroutine of some 18 MB of
 # C++, which GCC takes over ten minutes to optimize. A source that is, or
 # includes, a file over 4 MB is therefore compiled at -O0. The compiler and
 # its arguments follow, as Verilator's makefile gives them to OBJCACHE.

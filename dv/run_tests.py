@@ -35,8 +35,6 @@ import traceback
 
 VERILATOR = os.environ.get('VERILATOR', 'verilator')
 
-# C++ at -O0 builds about four times faster than the default, which the
-# coverage models keep; test models take VERILATOR_OPT
 VERILATOR_FLAGS = [
     '--binary', '--timing', '--assert',
     '--x-assign', 'unique', '--x-initial', 'unique', '--timescale', '1ns/1ps',
@@ -45,12 +43,20 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ['--coverage-line', '--coverage-user']
 LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_large.sh')
 
+# The top-level testbench is one coroutine of some 18 MB of C++, which must
+# be a compile of its own so that only it falls to -O0 in cxx_large.sh. Eight
+# groups of about 10 MB leave it alone.
+BLOCK_GROUPS = 8
 
 def usable_cores():
     """Cores this process may run on, which taskset or a container limit."""
     if hasattr(os, 'sched_getaffinity'):
         return len(os.sched_getaffinity(0))
     return os.cpu_count() or 1
+
+
+def whole_block(test):
+    return test['dut'] == 'mlh_top'
 
 
 def parse(path, only, verilator=None):
@@ -118,14 +124,16 @@ def call(cmd, log, timeout, header=None):
 # -----------------------------------------------------------------------------
 # Verilator
 # -----------------------------------------------------------------------------
-def verilator_build(test, folder, timeout, coverage=False, optimize='-O0'):
-    """Builds the test's model into folder/obj. Returns the binary or None,
-    and the build output."""
+def verilator_build(test, folder, timeout, coverage=False, optimize='-O0', jobs=1, groups=0):
+    """Builds the test's model into folder/obj, with up to jobs compiles side
+    by side. Returns the binary or None, and the build output."""
     os.makedirs(folder, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    flags += ['-MAKEFLAGS', f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize} '
-              f'OBJCACHE={LARGE_SOURCE}']
-    cmd = [VERILATOR] + flags + ['-j', '1', '-Mdir', os.path.join(folder, 'obj'),
+    settings = f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize} OBJCACHE={LARGE_SOURCE}'
+    flags += ['-MAKEFLAGS', settings, '--build-jobs', str(jobs)]
+    if groups:
+        flags += ['--output-groups', str(groups)]
+    cmd = [VERILATOR] + flags + ['-Mdir', os.path.join(folder, 'obj'),
                                  '--top-module', test['top'], '-f', test['filelist']]
     cmd += test['defines'].split() + ([test['tb']] if test['tb'] else [])
     code, out = call(cmd, os.path.join(folder, 'build.log'), timeout)
@@ -261,12 +269,20 @@ def run_template(test, template, build, timeout):
     return dict(test=test, ok=ok, secs=time.time() - start, log=log)
 
 
-def verilator_model(models, timeout, optimize, coverage=False):
-    """Builder of one model a build key, each in its own folder under models."""
+def verilator_model(models, timeout, optimize, coverage=False, workers=1):
+    """Builder of one model a build key, each in its own folder under models.
+
+    Models of the whole block are built at optimize, each with half the
+    workers, because their runs take nearly all of the time. A unit model
+    is built at -O0 in one compile, which is the fastest build and leaves
+    its short runs short."""
     def make(key, name, group):
         folder = os.path.join(models, name)
-        binary, out = verilator_build(group[0], folder, timeout, coverage=coverage,
-                                      optimize=optimize)
+        if whole_block(group[0]):
+            settings = dict(optimize=optimize, jobs=max(1, workers // 2), groups=BLOCK_GROUPS)
+        else:
+            settings = dict(optimize='-O0')
+        binary, out = verilator_build(group[0], folder, timeout, coverage=coverage, **settings)
         if binary is None:
             out = f'build {name} failed\n{out}'
         return binary, out
@@ -391,11 +407,13 @@ def main():
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
         workers = int(os.environ.get('JOBS', usable_cores()))
-        tests.sort(key=lambda test: test['top'] != 'tb_top')
+        tests.sort(key=lambda test: not whole_block(test))
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
         build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
-        run_shared(tests, workers, verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize),
+        run_shared(tests, workers,
+                   verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize,
+                                   workers=workers),
                    verilator_run(build, timeout), report, rank=long_first)
     else:
         pool = Pool(jobs)

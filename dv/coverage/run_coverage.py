@@ -134,9 +134,10 @@ def build_and_run(jobs, build, limits, workers):
             result = dict(result['test'], state='run', error=result['error'], secs=0.0)
         results[result['name']] = result
 
-    optimize = os.environ.get('COVERAGE_OPT', '-O0')
+    optimize = os.environ.get('COVERAGE_OPT', '-O1')
     run_shared(fresh, workers,
-               verilator_model(os.path.join(build, 'models'), limits['build'], optimize, coverage=True),
+               verilator_model(os.path.join(build, 'models'), limits['build'], optimize,
+                               coverage=True, workers=workers),
                job_runner(build, limits),
                report, rank=long_first, finish=remove_model)
     return [results[job['name']] for job in jobs]
