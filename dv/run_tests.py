@@ -26,6 +26,7 @@ import os
 import queue
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -124,12 +125,19 @@ def call(cmd, log, timeout, header=None):
 # -----------------------------------------------------------------------------
 # Verilator
 # -----------------------------------------------------------------------------
-def verilator_build(test, folder, timeout, coverage=False, optimize='-O0', jobs=1, groups=0):
+def verilator_build(test, folder, timeout, coverage=False, optimize='-O0', jobs=1, groups=0,
+                    runtime=''):
     """Builds the test's model into folder/obj, with up to jobs compiles side
-    by side. Returns the binary or None, and the build output."""
+    by side, the run-time library's objects shared through runtime. Returns
+    the binary or None, and the build output."""
     os.makedirs(folder, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
     settings = f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize} OBJCACHE={LARGE_SOURCE}'
+    if runtime:
+        settings += f' RUNTIME_CACHE={runtime}'
+    # one compile of all sources, without the precompiled header
+    if not groups:
+        settings += ' VM_PARALLEL_BUILDS=0'
     flags += ['-MAKEFLAGS', settings, '--build-jobs', str(jobs)]
     if groups:
         flags += ['--output-groups', str(groups)]
@@ -276,13 +284,17 @@ def verilator_model(models, timeout, optimize, coverage=False, workers=1):
     workers, because their runs take nearly all of the time. A unit model
     is built at -O0 in one compile, which is the fastest build and leaves
     its short runs short."""
+    runtime = os.path.abspath(os.path.join(models, 'runtime'))
+    shutil.rmtree(runtime, ignore_errors=True)
+
     def make(key, name, group):
         folder = os.path.join(models, name)
         if whole_block(group[0]):
             settings = dict(optimize=optimize, jobs=max(1, workers // 2), groups=BLOCK_GROUPS)
         else:
             settings = dict(optimize='-O0')
-        binary, out = verilator_build(group[0], folder, timeout, coverage=coverage, **settings)
+        binary, out = verilator_build(group[0], folder, timeout, coverage=coverage,
+                                      runtime=runtime, **settings)
         if binary is None:
             out = f'build {name} failed\n{out}'
         return binary, out
