@@ -684,6 +684,13 @@ passing tests. The run passes only when all of the following hold:
   ``dv/coverage/exclusions.txt``,
 * every bin of every covergroup was hit, or is listed below as unreachable.
 
+Each testbench and size is built once with line, branch and user coverage,
+and every test of that build runs on its model. The zero-count points of
+``mlh_top`` at both sizes come from a run of the first access test on each
+top-level model, with its counts set to zero, so logic that no test reaches
+still counts. These models hold the same line and branch points as
+``mlh_top`` built alone at the same size.
+
 Each bin of an array, an automatic set or a cross counts on its own, under
 the name ``group.point.bin`` that the coverage report prints. The bins below
 cannot be reached with legal settings. The coverage run reads this table.

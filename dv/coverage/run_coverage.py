@@ -18,6 +18,8 @@ A case without default has no point for the fall-through.
 Every point of a line in a generate loop or in several parameter sets
 counts once, hit when any copy was hit. Zero-count points of mlh_top in
 both builds are merged in, so logic that no test reaches still counts.
+They are taken from a short run on each top-level testbench model, which
+holds the same line and branch points as mlh_top built alone.
 
 Each build key (testbench, top, file list and defines) is built once, and
 every test of the key runs on that model with its own plusargs, log and
@@ -40,7 +42,8 @@ import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
 from run_tests import (call, first_error, long_first, parse, run_shared,  # noqa: E402
-                       stop_running, usable_cores, verilator_args, verilator_model)
+                       stop_running, usable_cores, verilator_args, verilator_model,
+                       whole_block)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -49,10 +52,13 @@ EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'exclusion
 TEST_PLAN = 'doc/verification.rst'
 UNREACHABLE_TITLE = '.. table:: Unreachable cover bins'
 
-BUILDS = {
-    'large': ['-GNUM_PIXELS=128', '-GNUM_PORTS=8', '-GNUM_ECHOES=4'],
-    'small': ['-GNUM_PIXELS=32', '-GNUM_PORTS=2', '-GNUM_ECHOES=2'],
+# The top-level testbench sets the block's size from MLH_SMALL. Its first
+# access test reads the size from the build register and checks it.
+INVENTORY = {
+    'large': '',
+    'small': '+define+MLH_SMALL',
 }
+INVENTORY_RUN = '+test=apb_first'
 
 
 class ReportError(Exception):
@@ -101,10 +107,7 @@ def run_job(job, binary, out, folder, data, limits):
     start = time.time()
     code, out = call([binary] + verilator_args(job, data), os.path.join(folder, 'run.log'),
                      limits['run'])
-    if job['inventory']:
-        ok = code == 0
-    else:
-        ok = code == 0 and 'TEST PASSED' in out and '%Error' not in out
+    ok = code == 0 and 'TEST PASSED' in out and '%Error' not in out
     if ok and not os.path.exists(data):
         return dict(job, state='run', error='no coverage data written', secs=time.time() - start)
     return dict(job, state='pass' if ok else 'run', error='' if ok else first_error(out),
@@ -453,13 +456,13 @@ def main():
     if not jobs:
         print('no test selected')
         return 2
-    for name, params in BUILDS.items():
-        jobs.append(dict(name=f'mlh_top_{name}', top='mlh_top', filelist='rtl/mlh_sim.f',
-                         seed='1', known=False, defines=' '.join(params), plusargs='', tb='',
-                         inventory=True))
+    for name, defines in INVENTORY.items():
+        jobs.append(dict(name=f'mlh_top_{name}', top='tb_top', dut='mlh_top',
+                         filelist='dv/tb/top.f', tb='dv/tb/tb_top.sv', seed='1', known=False,
+                         defines=defines, plusargs=INVENTORY_RUN, inventory=True))
 
-    # whole-design builds first, they take longest
-    jobs.sort(key=lambda job: not (job['inventory'] or job['top'] == 'tb_top'))
+    # whole-block builds first, they take longest
+    jobs.sort(key=lambda job: not whole_block(job))
     results = build_and_run(jobs, build, limits, workers)
 
     inventory = [r for r in results if r['inventory']]
