@@ -22,6 +22,7 @@ one call, since its compile is a small part of a run.
 """
 import glob
 import itertools
+import json
 import os
 import queue
 import re
@@ -48,6 +49,7 @@ LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_lar
 # be a compile of its own so that only it falls to -O0 in cxx_large.sh. Eight
 # groups of about 10 MB leave it alone.
 BLOCK_GROUPS = 8
+
 
 def usable_cores():
     """Cores this process may run on, which taskset or a container limit."""
@@ -157,6 +159,35 @@ def verilator_args(test, data=None):
     if data:
         args.append(f'+verilator+coverage+file+{data}')
     return args
+
+
+def read_seconds(path):
+    """Seconds of each run of an earlier call, by run name, where kept."""
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
+
+
+def write_seconds(path, seconds):
+    kept = read_seconds(path)
+    kept.update(seconds)
+    with open(path, 'w') as handle:
+        json.dump(kept, handle, indent=0, sort_keys=True)
+
+
+def run_name(test):
+    return f"{test['name']}_s{test['seed']}"
+
+
+def duration_rank(seconds):
+    """Rank of a run, longest first by the seconds it took before, and by
+    long_first after those where it has not run before."""
+    def rank(test):
+        taken = seconds.get(run_name(test))
+        return (0, -taken) if taken is not None else (1, long_first(test))
+    return rank
 
 
 def first_error(text):
@@ -419,6 +450,7 @@ def main():
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
         workers = int(os.environ.get('JOBS', usable_cores()))
+        seconds = os.path.join(build, 'verilator', 'seconds.json')
         tests.sort(key=lambda test: not whole_block(test))
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
@@ -426,7 +458,8 @@ def main():
         run_shared(tests, workers,
                    verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize,
                                    workers=workers),
-                   verilator_run(build, timeout), report, rank=long_first)
+                   verilator_run(build, timeout), report, rank=duration_rank(read_seconds(seconds)))
+        write_seconds(seconds, {run_name(r['test']): round(r['secs'], 1) for r in results})
     else:
         pool = Pool(jobs)
         for number, test in enumerate(tests):
