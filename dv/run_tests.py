@@ -26,10 +26,12 @@ build folder, behind runs not yet timed, which go by long_first.
 """
 import glob
 import itertools
+import json
 import os
 import queue
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -49,8 +51,6 @@ def usable_cores():
 
 VERILATOR = os.environ.get('VERILATOR', 'verilator')
 
-# C++ at -O0 builds about four times faster than the default, which the
-# coverage models keep; test models take VERILATOR_OPT
 VERILATOR_FLAGS = [
     '--binary', '--timing', '--assert',
     '--x-assign', 'unique', '--x-initial', 'unique', '--timescale', '1ns/1ps',
@@ -58,6 +58,22 @@ VERILATOR_FLAGS = [
 ]
 COVERAGE_FLAGS = ['--coverage-line', '--coverage-user']
 LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_large.sh')
+
+# The top-level testbench is one coroutine of some 18 MB of C++, which must
+# be a compile of its own so that only it falls to -O0 in cxx_large.sh. Eight
+# groups of about 10 MB leave it alone.
+BLOCK_GROUPS = 8
+
+
+def usable_cores():
+    """Cores this process may run on, which taskset or a container limit."""
+    if hasattr(os, 'sched_getaffinity'):
+        return len(os.sched_getaffinity(0))
+    return os.cpu_count() or 1
+
+
+def whole_block(test):
+    return test['dut'] == 'mlh_top'
 
 
 def parse(path, only, verilator=None):
@@ -125,14 +141,23 @@ def call(cmd, log, timeout, header=None, cwd=None):
 # -----------------------------------------------------------------------------
 # Verilator
 # -----------------------------------------------------------------------------
-def verilator_build(test, folder, timeout, coverage=False, optimize='-O0'):
-    """Builds the test's model into folder/obj. Returns the binary or None,
-    and the build output."""
+def verilator_build(test, folder, timeout, coverage=False, optimize='-O0', jobs=1, groups=0,
+                    runtime=''):
+    """Builds the test's model into folder/obj, with up to jobs compiles side
+    by side, the run-time library's objects shared through runtime. Returns
+    the binary or None, and the build output."""
     os.makedirs(folder, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    flags += ['-MAKEFLAGS', f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize} '
-              f'OBJCACHE={LARGE_SOURCE}']
-    cmd = [VERILATOR] + flags + ['-j', '1', '-Mdir', os.path.join(folder, 'obj'),
+    settings = f'OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize} OBJCACHE={LARGE_SOURCE}'
+    if runtime:
+        settings += f' RUNTIME_CACHE={runtime}'
+    # one compile of all sources, without the precompiled header
+    if not groups:
+        settings += ' VM_PARALLEL_BUILDS=0'
+    flags += ['-MAKEFLAGS', settings, '--build-jobs', str(jobs)]
+    if groups:
+        flags += ['--output-groups', str(groups)]
+    cmd = [VERILATOR] + flags + ['-Mdir', os.path.join(folder, 'obj'),
                                  '--top-module', test['top'], '-f', test['filelist']]
     cmd += test['defines'].split() + ([test['tb']] if test['tb'] else [])
     code, out = call(cmd, os.path.join(folder, 'build.log'), timeout)
@@ -148,6 +173,35 @@ def verilator_args(test, data=None):
     if data:
         args.append(f'+verilator+coverage+file+{data}')
     return args
+
+
+def read_seconds(path):
+    """Seconds of each run of an earlier call, by run name, where kept."""
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
+
+
+def write_seconds(path, seconds):
+    kept = read_seconds(path)
+    kept.update(seconds)
+    with open(path, 'w') as handle:
+        json.dump(kept, handle, indent=0, sort_keys=True)
+
+
+def run_name(test):
+    return f"{test['name']}_s{test['seed']}"
+
+
+def duration_rank(seconds):
+    """Rank of a run, longest first by the seconds it took before, and by
+    long_first after those where it has not run before."""
+    def rank(test):
+        taken = seconds.get(run_name(test))
+        return (0, -taken) if taken is not None else (1, long_first(test))
+    return rank
 
 
 def first_error(text):
@@ -294,12 +348,24 @@ def run_end(ok, code, status):
     return 'unknown'
 
 
-def verilator_model(models, timeout, optimize, coverage=False):
-    """Builder of one model a build key, each in its own folder under models."""
+def verilator_model(models, timeout, optimize, coverage=False, workers=1):
+    """Builder of one model a build key, each in its own folder under models.
+
+    Models of the whole block are built at optimize, each with half the
+    workers, because their runs take nearly all of the time. A unit model
+    is built at -O0 in one compile, which is the fastest build and leaves
+    its short runs short."""
+    runtime = os.path.abspath(os.path.join(models, 'runtime'))
+    shutil.rmtree(runtime, ignore_errors=True)
+
     def make(key, name, group):
         folder = os.path.join(models, name)
+        if whole_block(group[0]):
+            settings = dict(optimize=optimize, jobs=max(1, workers // 2), groups=BLOCK_GROUPS)
+        else:
+            settings = dict(optimize='-O0')
         binary, out = verilator_build(group[0], folder, timeout, coverage=coverage,
-                                      optimize=optimize)
+                                      runtime=runtime, **settings)
         if binary is None:
             out = f'build {name} failed\n{out}'
         return binary, out
@@ -462,12 +528,17 @@ def main():
 
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
-        tests.sort(key=lambda test: test['top'] != 'tb_top')
+        workers = int(os.environ.get('JOBS', usable_cores()))
+        seconds = os.path.join(build, 'verilator', 'seconds.json')
+        tests.sort(key=lambda test: not whole_block(test))
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
         build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
-        run_shared(tests, jobs, verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize),
-                   verilator_run(build, timeout), report, rank=long_first)
+        run_shared(tests, workers,
+                   verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize,
+                                   workers=workers),
+                   verilator_run(build, timeout), report, rank=duration_rank(read_seconds(seconds)))
+        write_seconds(seconds, {run_name(r['test']): round(r['secs'], 1) for r in results})
     else:
         durations = read_durations(build)
         pool = Pool(jobs)

@@ -18,10 +18,14 @@ A case without default has no point for the fall-through.
 Every point of a line in a generate loop or in several parameter sets
 counts once, hit when any copy was hit. Zero-count points of mlh_top in
 both builds are merged in, so logic that no test reaches still counts.
+They are taken from a short run on each top-level testbench model, which
+holds the same line and branch points as mlh_top built alone.
 
 Each build key (testbench, top, file list and defines) is built once, and
 every test of the key runs on that model with its own plusargs, log and
 coverage data file. Each test runs once, on the first seed of its list line.
+Runs start longest first by their seconds in the previous run of the same
+build folder, where it has one.
 
 The run passes when every test passed, lines and branches each reach 90%,
 and every cover bin was hit or is listed in the test plan's table of
@@ -39,8 +43,9 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
-from run_tests import (call, first_error, long_first, parse, run_shared,  # noqa: E402
-                       stop_running, verilator_args, verilator_model)
+from run_tests import (call, duration_rank, first_error, parse, read_seconds,  # noqa: E402
+                       run_name, run_shared, stop_running, usable_cores, verilator_args,
+                       verilator_model, whole_block, write_seconds)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -49,10 +54,13 @@ EXCLUSIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'exclusion
 TEST_PLAN = 'doc/verification.rst'
 UNREACHABLE_TITLE = '.. table:: Unreachable cover bins'
 
-BUILDS = {
-    'large': ['-GNUM_PIXELS=128', '-GNUM_PORTS=8', '-GNUM_ECHOES=4'],
-    'small': ['-GNUM_PIXELS=32', '-GNUM_PORTS=2', '-GNUM_ECHOES=2'],
+# The top-level testbench sets the block's size from MLH_SMALL. Its first
+# access test reads the size from the build register and checks it.
+INVENTORY = {
+    'large': '',
+    'small': '+define+MLH_SMALL',
 }
+INVENTORY_RUN = '+test=apb_first'
 
 
 class ReportError(Exception):
@@ -101,10 +109,7 @@ def run_job(job, binary, out, folder, data, limits):
     start = time.time()
     code, out = call([binary] + verilator_args(job, data), os.path.join(folder, 'run.log'),
                      limits['run'])
-    if job['inventory']:
-        ok = code == 0
-    else:
-        ok = code == 0 and 'TEST PASSED' in out and '%Error' not in out
+    ok = code == 0 and 'TEST PASSED' in out and '%Error' not in out
     if ok and not os.path.exists(data):
         return dict(job, state='run', error='no coverage data written', secs=time.time() - start)
     return dict(job, state='pass' if ok else 'run', error='' if ok else first_error(out),
@@ -134,11 +139,15 @@ def build_and_run(jobs, build, limits, workers):
             result = dict(result['test'], state='run', error=result['error'], secs=0.0)
         results[result['name']] = result
 
-    optimize = os.environ.get('COVERAGE_OPT', '-O0')
+    optimize = os.environ.get('COVERAGE_OPT', '-O1')
+    seconds = os.path.join(build, 'seconds.json')
     run_shared(fresh, workers,
-               verilator_model(os.path.join(build, 'models'), limits['build'], optimize, coverage=True),
+               verilator_model(os.path.join(build, 'models'), limits['build'], optimize,
+                               coverage=True, workers=workers),
                job_runner(build, limits),
-               report, rank=long_first, finish=remove_model)
+               report, rank=duration_rank(read_seconds(seconds)), finish=remove_model)
+    write_seconds(seconds, {run_name(job): round(results[job['name']]['secs'], 1)
+                            for job in fresh if results[job['name']]['secs']})
     return [results[job['name']] for job in jobs]
 
 
@@ -441,7 +450,7 @@ def main():
         signal.signal(number, stop_running)
     root = os.getcwd()
     build = os.path.abspath(os.environ.get('BUILD_DIR', 'build/coverage'))
-    workers = int(os.environ.get('JOBS', os.cpu_count() or 2))
+    workers = int(os.environ.get('JOBS', usable_cores()))
     # a shared top-level model took ten minutes to build on a loaded machine
     limits = dict(build=int(os.environ.get('BUILD_TIMEOUT', '1800')),
                   run=int(os.environ.get('RUN_TIMEOUT', '1800')))
@@ -452,13 +461,13 @@ def main():
     if not jobs:
         print('no test selected')
         return 2
-    for name, params in BUILDS.items():
-        jobs.append(dict(name=f'mlh_top_{name}', top='mlh_top', filelist='rtl/mlh_sim.f',
-                         seed='1', known=False, defines=' '.join(params), plusargs='', tb='',
-                         inventory=True))
+    for name, defines in INVENTORY.items():
+        jobs.append(dict(name=f'mlh_top_{name}', top='tb_top', dut='mlh_top',
+                         filelist='dv/tb/top.f', tb='dv/tb/tb_top.sv', seed='1', known=False,
+                         defines=defines, plusargs=INVENTORY_RUN, inventory=True))
 
-    # whole-design builds first, they take longest
-    jobs.sort(key=lambda job: not (job['inventory'] or job['top'] == 'tb_top'))
+    # whole-block builds first, they take longest
+    jobs.sort(key=lambda job: not whole_block(job))
     results = build_and_run(jobs, build, limits, workers)
 
     inventory = [r for r in results if r['inventory']]
