@@ -20,13 +20,13 @@ is done, from a random initial state drawn from the seed. A build that fails
 fails every test of its key. The simulator compiles and runs each test in
 one call, since it shares no compile between runs of different seeds.
 
-Runs start one a core (JOBS sets another count). The simulator's runs go
-longest first by the times that the last runs kept in durations.tsv of the
-build folder, behind runs not yet timed, which go by long_first.
+Runs start one a core (JOBS sets another count). They go longest first by
+the times that the last runs kept in durations.tsv of the build folder (of
+its verilator folder for Verilator runs), behind runs not yet timed, which
+go by long_first.
 """
 import glob
 import itertools
-import json
 import os
 import queue
 import re
@@ -63,13 +63,6 @@ LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_lar
 # be a compile of its own so that only it falls to -O0 in cxx_large.sh. Eight
 # groups of about 10 MB leave it alone.
 BLOCK_GROUPS = 8
-
-
-def usable_cores():
-    """Cores this process may run on, which taskset or a container limit."""
-    if hasattr(os, 'sched_getaffinity'):
-        return len(os.sched_getaffinity(0))
-    return os.cpu_count() or 1
 
 
 def whole_block(test):
@@ -173,35 +166,6 @@ def verilator_args(test, data=None):
     if data:
         args.append(f'+verilator+coverage+file+{data}')
     return args
-
-
-def read_seconds(path):
-    """Seconds of each run of an earlier call, by run name, where kept."""
-    try:
-        with open(path) as handle:
-            return json.load(handle)
-    except (OSError, ValueError):
-        return {}
-
-
-def write_seconds(path, seconds):
-    kept = read_seconds(path)
-    kept.update(seconds)
-    with open(path, 'w') as handle:
-        json.dump(kept, handle, indent=0, sort_keys=True)
-
-
-def run_name(test):
-    return f"{test['name']}_s{test['seed']}"
-
-
-def duration_rank(seconds):
-    """Rank of a run, longest first by the seconds it took before, and by
-    long_first after those where it has not run before."""
-    def rank(test):
-        taken = seconds.get(run_name(test))
-        return (0, -taken) if taken is not None else (1, long_first(test))
-    return rank
 
 
 def first_error(text):
@@ -529,16 +493,18 @@ def main():
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
         workers = int(os.environ.get('JOBS', usable_cores()))
-        seconds = os.path.join(build, 'verilator', 'seconds.json')
+        models = os.path.join(build, 'verilator')
+        os.makedirs(models, exist_ok=True)
+        durations = read_durations(models)
         tests.sort(key=lambda test: not whole_block(test))
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
         build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
         run_shared(tests, workers,
-                   verilator_model(os.path.join(build, 'verilator'), build_timeout, optimize,
-                                   workers=workers),
-                   verilator_run(build, timeout), report, rank=duration_rank(read_seconds(seconds)))
-        write_seconds(seconds, {run_name(r['test']): round(r['secs'], 1) for r in results})
+                   verilator_model(models, build_timeout, optimize, workers=workers),
+                   verilator_run(build, timeout), report,
+                   rank=lambda test: longest_first(test, durations))
+        write_durations(models, results)
     else:
         durations = read_durations(build)
         pool = Pool(jobs)

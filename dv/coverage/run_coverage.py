@@ -24,8 +24,8 @@ holds the same line and branch points as mlh_top built alone.
 Each build key (testbench, top, file list and defines) is built once, and
 every test of the key runs on that model with its own plusargs, log and
 coverage data file. Each test runs once, on the first seed of its list line.
-Runs start longest first by their seconds in the previous run of the same
-build folder, where it has one.
+Runs that have a time from the previous run of the same build folder start
+longest first, behind those that have none.
 
 The run passes when every test passed, lines and branches each reach 90%,
 and every cover bin was hit or is listed in the test plan's table of
@@ -43,9 +43,9 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'))
-from run_tests import (call, duration_rank, first_error, parse, read_seconds,  # noqa: E402
-                       run_name, run_shared, stop_running, usable_cores, verilator_args,
-                       verilator_model, whole_block, write_seconds)
+from run_tests import (call, first_error, longest_first, parse, read_durations,  # noqa: E402
+                       run_shared, stop_running, usable_cores, verilator_args,
+                       verilator_model, whole_block, write_durations)
 
 TARGET = 90.0
 ARMS = ('if', 'elsif', 'else', 'case', 'cond_then', 'cond_else')
@@ -140,14 +140,14 @@ def build_and_run(jobs, build, limits, workers):
         results[result['name']] = result
 
     optimize = os.environ.get('COVERAGE_OPT', '-O1')
-    seconds = os.path.join(build, 'seconds.json')
+    durations = read_durations(build)
     run_shared(fresh, workers,
                verilator_model(os.path.join(build, 'models'), limits['build'], optimize,
                                coverage=True, workers=workers),
                job_runner(build, limits),
-               report, rank=duration_rank(read_seconds(seconds)), finish=remove_model)
-    write_seconds(seconds, {run_name(job): round(results[job['name']]['secs'], 1)
-                            for job in fresh if results[job['name']]['secs']})
+               report, rank=lambda job: longest_first(job, durations), finish=remove_model)
+    write_durations(build, [dict(test=job, ok=results[job['name']]['state'] == 'pass',
+                                 secs=results[job['name']]['secs']) for job in fresh])
     return [results[job['name']] for job in jobs]
 
 
