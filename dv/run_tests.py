@@ -240,21 +240,27 @@ def run_shared(tests, workers, build, run, report, rank=None, finish=None):
     pool = Pool(workers)
     left = {key: len(group) for key, group in groups.items()}
     built = {}
+
+    # The runs of a model are queued by the worker that built it, before it
+    # takes its next job, so they go ahead of the builds still waiting.
+    def build_and_queue(key):
+        try:
+            built[key] = build(key, names[key], groups[key])
+        except Exception:  # noqa: BLE001, reported with every run of the key
+            built[key] = (None, traceback.format_exc())
+        if built[key][0] is None:
+            named = sorted({test['name'] for test in groups[key]})
+            print(f"BUILD FAILED {names[key]}, failing {' '.join(named)}", flush=True)
+        for test in groups[key]:
+            pool.submit((0, rank(test) if rank else 0), ('run', test), run, test, *built[key])
+
     for number, key in enumerate(groups):
-        pool.submit((1, number), ('build', key), build, key, names[key], groups[key])
-    outstanding = len(groups)
+        pool.submit((1, number), ('build', key), build_and_queue, key)
+    outstanding = len(groups) + len(tests)
     while outstanding:
         (kind, item), value, error = pool.done.get()
         outstanding -= 1
         if kind == 'build':
-            built[item] = value if error is None else (None, error)
-            if built[item][0] is None:
-                named = sorted({test['name'] for test in groups[item]})
-                print(f"BUILD FAILED {names[item]}, failing {' '.join(named)}", flush=True)
-            for test in groups[item]:
-                pool.submit((0, rank(test) if rank else 0), ('run', test), run, test,
-                            *built[item])
-                outstanding += 1
             continue
         if error is not None:
             value = run_error(item, error)

@@ -25,7 +25,8 @@ Each build key (testbench, top, file list and defines) is built once, and
 every test of the key runs on that model with its own plusargs, log and
 coverage data file. Each test runs once, on the first seed of its list line.
 Runs that have a time from the previous run of the same build folder start
-longest first, behind those that have none.
+longest first, behind those that have none. A folder with no times takes
+those of the last make test beside it (build/tests).
 
 The run passes when every test passed, lines and branches each reach 90%,
 and every cover bin was hit or is listed in the test plan's table of
@@ -140,7 +141,9 @@ def build_and_run(jobs, build, limits, workers):
         results[result['name']] = result
 
     optimize = os.environ.get('COVERAGE_OPT', '-O1')
-    durations = read_durations(build)
+    # a fresh folder takes the times of make test, where it ran before
+    durations = read_durations(build) or read_durations(
+        os.path.join(os.path.dirname(build), 'tests'))
     run_shared(fresh, workers,
                verilator_model(os.path.join(build, 'models'), limits['build'], optimize,
                                coverage=True, workers=workers),
