@@ -833,7 +833,9 @@ does not build and a test that reaches the wall-clock limit count as
 failures, never as kills. At release the table held 32 faults drawn across
 the units. Row interleaving added 12, drawn only from the lines it changed:
 5 in the sequencer and shot table, 4 in the histogram bank and 3 in the
-pile-up lane. The table's README gives the draws, the outcome of each fault
+pile-up lane. The split of the shot sequencer into three modules rewrote the
+lines of three sequencer rows, which left the table, and added 4 drawn from
+the lines it changed. The table's README gives the draws, the outcome of each fault
 and the proofs.
 
 Open questions
