@@ -244,9 +244,30 @@ The weaknesses below were found by tests, probes or reasoning.
   a line within its own file only, so a line moved unchanged into another
   file is reported as rewritten, and its row is set by hand, as M05 and M08
   were when the shot sequencer was split.
-- One Verilator build holds every top-level test, and its testbench becomes
-  one function of about 10 MB, which is compiled at ``-O0`` (``dv/cxx_large.sh``)
-  because ``-O1`` had not finished after 13 minutes.
+- One Verilator build holds every top-level test, and Verilator inlines its
+  tests into one coroutine of about 18 MB of C++, which is compiled at
+  ``-O0`` (``dv/cxx_large.sh``) because ``-O1`` had not finished after 13
+  minutes. The rest of a top-level model is built at ``-O1`` in eight
+  compile groups. Keeping the tasks apart (``-fno-inline-funcs`` or the
+  ``no_inline_task`` metacomment) builds only with ``IMPURE`` waived, which
+  Verilator warns may schedule a task's reads of module variables wrongly,
+  and ``--output-split-cfuncs`` does not split a coroutine, so neither is
+  used. The accumulator testbench's coroutine is about 88 MB, the largest
+  compile of ``make coverage`` (about 6.6 GB and 5 minutes of one core).
+- Coverage runs the top-level tests about 1.5 times slower than the same
+  model without coverage, because every line, branch and cover bin is
+  counted. Both kinds are needed by the coverage goal.
+- The test runners start the runs of a fresh build folder in a fixed order
+  (measurement and long tests first, then top-level tests, then unit tests),
+  because no run has a time yet. A clean clone, as CI uses, therefore starts
+  some long top-level tests (``top_il_stop_small``, ``top_il_stall_small``,
+  ``top_rows_overlap``) among the others rather than first. Later runs in the
+  same folder, ``make coverage`` after ``make test`` and ``make mutants``
+  after ``make test`` go by the times kept in ``durations.tsv``.
+- The simulator compiles the design anew for every test and seed, because
+  its batch mode either compiles every row again or takes one random start
+  state for all its rows. A top-level compile takes about 1.7 s of CPU
+  against 4 to 70 s of a run.
 - The peak detector's unit testbench keeps the row settings fixed, so a
   settings change just before the first item of a row is exercised only by
   the top-level tests (``top_shadow``, ``top_dr06_shadow``). The pile-up
