@@ -24,8 +24,24 @@ export SIM_CMD SIM
 
 all: lint elab test
 
-# checks run on every landing
-ci: lint elab test coverage formal mutants
+# checks run on every landing, in order, each with its time; the first
+# stage that fails ends the run
+CI_STAGES := lint elab test coverage formal mutants
+
+ci: | $(BUILD)
+	@passed=0; \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$stage; then \
+	    passed=$$((passed + 1)); \
+	    echo "ci: $$stage passed in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "ci: $$stage failed after $$(( $$(date +%s) - start )) s"; \
+	    echo "stages: $$passed passed, 1 failed"; \
+	    exit 1; \
+	  fi; \
+	done; \
+	echo "stages: $$passed passed, 0 failed"
 
 print-tools:
 	@echo $(TOOL_EXES) $(VERILATOR) verilator_coverage $(SLANG) sby eqy yosys python3 g++ make
