@@ -826,8 +826,9 @@ Fault table
 ===========
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv``
-to a copy of the repository and runs the unit test named in its row. A fault
-that its test does not catch needs a new or extended test, an equivalence
+to a copy of the repository and runs the tests whose names start with the
+prefix in its row, shortest first, until one of them fails. A fault that
+none of its tests catches needs a new or extended test, an equivalence
 proof with eqy, or one of at most two waivers with a reason. A copy that
 does not build and a test that reaches the wall-clock limit count as
 failures, never as kills. At release the table held 32 faults drawn across
