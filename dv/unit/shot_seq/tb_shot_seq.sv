@@ -166,10 +166,10 @@ module tb_shot_seq;
           c.retire       = 6;
           c.timeout      = 6;
           c.events       = 0;
-          c.periods = 1;
+          c.periods      = 1;
           c.hold_row     = 2;
           c.hold         = 100000;
-          c.saturate = 4;
+          c.saturate     = 4;
           c.watchdog     = 24000000;
         end
         default: c.shots = 0;
