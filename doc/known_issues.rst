@@ -44,13 +44,6 @@ target that measured it.
        units of their own, the filter and the collector fit that size, and
        the ambient and threshold stage (42,860) and the measurement stage
        (46,656) do not.
-   * - CI time
-     - 45.2 minutes
-     - ``.ci/run`` on a clean clone, against an aim of 30 minutes. Row
-       interleaving added 106 test runs (the interleaved tests in both
-       builds, the interleaved 16-shot measurement points and random seeds)
-       and their Verilator coverage runs, and ``make mutants`` runs 12 more
-       faults.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
