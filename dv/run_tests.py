@@ -498,7 +498,6 @@ def main():
 
     if simulator == 'verilator':
         optimize = os.environ.get('VERILATOR_OPT', '-O1')
-        workers = int(os.environ.get('JOBS', usable_cores()))
         models = os.path.join(build, 'verilator')
         os.makedirs(models, exist_ok=True)
         durations = read_durations(models)
@@ -506,8 +505,8 @@ def main():
         # a shared model holds every test body of its testbench, so its
         # build has a limit of its own
         build_timeout = int(os.environ.get('BUILD_TIMEOUT', '1800'))
-        run_shared(tests, workers,
-                   verilator_model(models, build_timeout, optimize, workers=workers),
+        run_shared(tests, jobs,
+                   verilator_model(models, build_timeout, optimize, workers=jobs),
                    verilator_run(build, timeout), report,
                    rank=lambda test: longest_first(test, durations))
         write_durations(models, results)
