@@ -16,6 +16,7 @@ Montrose-LHP Histogramming and Ranging Engine
 .. include:: spec/event_path.rst
 .. include:: spec/sequencer.rst
 .. include:: spec/router.rst
+.. include:: spec/coincidence.rst
 .. include:: spec/accumulator.rst
 .. include:: spec/pileup.rst
 .. include:: spec/peak.rst

@@ -74,6 +74,7 @@ register read as zero and ignore writes.
    0x020    ``GLB_LINK``           RW      0x00200800   Link settings
    0x024    ``GLB_ROWS``           RW      0x00000000   Rows to run
    0x028    ``GLB_DMA_BASE``       RW      0x00000000   Histogram dump base address
+   0x02C    ``GLB_COINC``          RW      0x000001D8   Coincidence hold
    0x040    ``ROW_COARSE``         RW      0x00401100   Coarse pass
    0x044    ``ROW_FINE``           RW      see below    Fine pass
    0x048    ``ROW_TIMING``         RW      0x04000708   Shot period and retire time
@@ -85,13 +86,14 @@ register read as zero and ignore writes.
    0x060    ``ROW_TAPS_LO``        RW      0x00010201   Template taps 0 to 3
    0x064    ``ROW_TAPS_HI``        RW      0x00000000   Template taps 4 to 7
    0x068    ``ROW_DUMP``           RW      0x00000000   Histogram dump enables
+   0x06C    ``ROW_COINC``          RW      0x00001010   Coincidence filter and totals beat
    0x400    ``WALK[0..63]``        RW      0x00000000   Walk table, one entry a word
    0x600    ``STATS[0..95]``       RO      0x00000000   Statistics counters, one a word
    0x800    ``CAL[0..N-1]``        RW      0x00000000   Calibration offsets, N is ``NUM_PIXELS``
    =======  =====================  ======  ===========  ==============================================
 
 Entry ``i`` of a table is at its base plus ``4 x i``. All other addresses are
-unmapped, including 0x02C to 0x03F, 0x06C to 0x3FF, 0x500 to 0x5FF, 0x780 to
+unmapped, including 0x030 to 0x03F, 0x070 to 0x3FF, 0x500 to 0x5FF, 0x780 to
 0x7FF, the calibration words from ``0x800 + 4 x NUM_PIXELS`` up and
 everything from 0xA00. The reset value of ``ROW_FINE`` is 0x00404120 in the
 large build and 0x00402120 in the small one, because ``num_windows`` resets
@@ -170,10 +172,16 @@ that use them.
    ``GLB_LINK``      23:16  ``link_recover``     32
    ``GLB_ROWS``      15:0   ``row_count``        0      0 runs until stopped
    ``GLB_DMA_BASE``  31:4   ``dma_base``         0      bits 31:4 of the byte address
+   ``GLB_COINC``     9:0    ``coinc_hold``       472    cycles, taken at run start
    ================  =====  ===================  =====  ==============================
 
 Bits 3:0 of ``dma_base`` are always zero, so the dump starts on a 16-byte
 beat.
+
+``coinc_hold`` is the one global setting that does not act when written. The
+value on ``o_glb_cfg.coinc_hold`` is taken from the register at the clock edge
+that completes a write of ``CTRL`` with ``RUN_START`` set while ``RUN_BUSY``
+is clear, and holds until the next such write. After reset both hold 472.
 
 Row set
 -------
@@ -225,6 +233,10 @@ which the event router refuses no pixel-shot inside the sensor contract.
    ``ROW_TAPS_HI``  31:24   ``taps[7]``            0        unsigned
    ``ROW_DUMP``     0       ``dump_coarse``        0        dump coarse histograms
    ``ROW_DUMP``     1       ``dump_fine``          0        dump fine histograms
+   ``ROW_COINC``    0       ``coinc_en``           0        filter the row
+   ``ROW_COINC``    5:4     ``coinc_min``          1        neighbors with a partner
+   ``ROW_COINC``    15:8    ``coinc_window``       16       TDC steps
+   ``ROW_COINC``    16      ``totals_beat``        0        third pixel record beat
    ===============  ======  =====================  =======  ==================================
 
 Tables
@@ -312,6 +324,9 @@ positive and zero otherwise. ``E`` is ``NUM_ECHOES``.
    10   ``FINE_SPAN``      ``fine_bins << fine_width`` < ``16 << coarse_width``  a fine window covers at least one coarse bin
    11   ``DEAD_SPAN``      ``coarse_dead_span`` > 128                            the lanes sum a dead span of at most 128 bins
    12   ``MIN_SIGNAL``     ``min_signal`` = 0                                    an empty window must not give an echo
+   13   ``COINC``          ``coinc_en`` set and ``coinc_min`` is 0 or 3, a       section Coincidence Filter
+                           dead span is 0, or ``GLB_COINC`` is below 464 or
+                           above ``COINC_HOLD_MAX``
    ===  =================  ====================================================  =================================================
 
 With no dither, reference limit or calibration, 512 coarse bins are legal at
@@ -362,7 +377,7 @@ Statistic slot ``s`` is read at ``0x600 + 4 x s``. Each slot is a 32-bit
 saturating counter in the unit that sees the event, and a read returns its
 value in the first access cycle of the transfer. Writing ``STATS_CLEAR``
 clears every counter. The slots are listed below. Slot ``8 x p + k`` belongs
-to port ``p``. The slots of ports that the build lacks and slots 79 to 95
+to port ``p``. The slots of ports that the build lacks and slots 80 to 95
 have no counter. The register block reads them as zero, and like every slot
 they refuse writes. The counters reach the register block as
 ``i_port_stats`` (``port_stats_t``, one a port) and ``i_stats``
@@ -397,6 +412,7 @@ they refuse writes. The counters reach the register block as
    77          ``ECHOES``                 echoes reported
    78          ``PASS_WAIT``              cycles of laser idle beyond one shot period at the pass
                                           boundaries of interleaved runs (section Shot Sequencer)
+   79          ``COINC_REJECTS``          coincidence rejects (section Coincidence Filter)
    ==========  =========================  =======================================
 
 The exact event that each counter counts is given in the section of the unit

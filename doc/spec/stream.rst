@@ -38,13 +38,19 @@ The header beat is laid out as shown below. Reserved bits are zero.
    63:56       8      ``NUM_PIXELS`` minus one
    55:53       3      ``NUM_ECHOES``
    52          1      Interpolation, 1 for parabola
-   51:0        52     Reserved
+   51          1      ``coinc_en``, the row is filtered
+   50:49       2      ``coinc_min``
+   48:41       8      ``coinc_window``
+   40          1      ``totals_beat``, pixel records have three beats
+   39:0        40     Reserved
    ==========  =====  ============================================
 
 Pixel record
 ------------
 
-A pixel record is two beats. Each beat holds two echo slots of 52 bits. Slots
+A pixel record is two beats, or three when the row's ``totals_beat`` is set,
+and the header then shows it. Beats 1 to ``3 x NUM_PIXELS`` are then the
+pixel records. Each beat holds two echo slots of 52 bits. Slots
 are filled in window order, and a slot without an echo is zero. The small build
 sends slots 2 and 3 as zero.
 
@@ -70,6 +76,22 @@ sends slots 2 and 3 as zero.
    111:104     8      Pixel flags
    103:52      52     Echo slot 3
    51:0        52     Echo slot 2
+   ==========  =====  ============================================
+
+The third beat, the totals beat, is laid out as shown below. The totals are
+those of section Coincidence Filter, of the row's coarse and fine pass.
+
+.. table:: Pixel record, totals beat
+
+   ==========  =====  ============================================
+   Bits        Width  Field
+   ==========  =====  ============================================
+   127:121     7      Pixel
+   120:64      57     Reserved
+   63:48       16     Coarse reject total
+   47:32       16     Fine reject total
+   31:16       16     Coarse out-of-window total
+   15:0        16     Fine out-of-window total
    ==========  =====  ============================================
 
 Each echo slot is laid out as shown below.

@@ -43,6 +43,10 @@ package mlh_pkg;
   localparam int SHOTS_W         = 11;
   localparam int CYCLES_W        = 16;  // shot period, retire time, timeouts
   localparam int DISCARD_W       = SHOTS_W;
+  localparam int PIX_TOTAL_W     = 16;  // reject and out-of-window totals
+  localparam int COINC_WINDOW_W  = 8;   // coincidence window, TDC steps
+  localparam int COINC_HOLD_W    = 10;  // coincidence hold, cycles
+  localparam int COINC_HOLD_MIN  = 464; // backlog term of one port and shot
 
   localparam int NUM_TAPS        = 8;
   localparam int TAP_W           = 8;
@@ -167,6 +171,8 @@ package mlh_pkg;
   typedef struct packed {
     logic [SHOTS_W-1:0] denom;      // shot denominator of this pass
     logic [SHOTS_W-1:0] coarse_denom;
+    logic [PIX_TOTAL_W-1:0] reject;     // coincidence rejects of this pass
+    logic [PIX_TOTAL_W-1:0] oow;        // out-of-window events of this pass
     logic               saturated;
     logic               overrun;
     logic               link_err;
@@ -198,9 +204,21 @@ package mlh_pkg;
   typedef struct packed {
     zoom_window_t [MAX_WINDOWS-1:0] windows;
     logic [SHOTS_W-1:0]             coarse_denom;
+    logic [PIX_TOTAL_W-1:0]             coarse_reject;
+    logic [PIX_TOTAL_W-1:0]             coarse_oow;
     logic [CBIN_W-1:0]              ambient;  // corrected counts per coarse bin
     pix_flags_t                     coarse_flags;
   } zoom_pixel_t;
+
+  // ---------------------------------------------------------------------------
+  // Pixel totals, as in the totals beat of a pixel record
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PIX_TOTAL_W-1:0] coarse_reject;
+    logic [PIX_TOTAL_W-1:0] fine_reject;
+    logic [PIX_TOTAL_W-1:0] coarse_oow;
+    logic [PIX_TOTAL_W-1:0] fine_oow;
+  } pix_totals_t;
 
   // ---------------------------------------------------------------------------
   // Pixel record beats
@@ -282,6 +300,8 @@ package mlh_pkg;
     cand_t [NUM_CANDS-1:0]        cands;     // strongest first, above threshold only
     logic [CBIN_W-1:0]            ambient;
     logic [SHOTS_W-1:0]           denom;
+    logic [PIX_TOTAL_W-1:0]           reject;
+    logic [PIX_TOTAL_W-1:0]           oow;
     pix_flags_t                   flags;
   } coarse_result_t;
 
@@ -316,6 +336,7 @@ package mlh_pkg;
     logic [CBIN_W-1:0]          noise;        // ambient of the span, for confidence
     logic [AMBIENT_W-1:0]       ambient;      // pixel record field
     pix_flags_t                 flags;        // pixel record flags
+    pix_totals_t                totals;       // totals beat
   } echo_meas_t;
 
   // ---------------------------------------------------------------------------
@@ -330,6 +351,7 @@ package mlh_pkg;
     echo_rec_t            echo;
     logic [AMBIENT_W-1:0] ambient;
     pix_flags_t           flags;
+    pix_totals_t          totals;
   } range_out_t;
 
   // ---------------------------------------------------------------------------
@@ -372,6 +394,10 @@ package mlh_pkg;
     logic [5:0]                       queue_threshold;
     logic                             dump_coarse;
     logic                             dump_fine;
+    logic                             coinc_en;          // neighbor coincidence filter
+    logic [1:0]                       coinc_min;         // neighbors with a partner, 1 or 2
+    logic [COINC_WINDOW_W-1:0]        coinc_window;      // TDC steps
+    logic                             totals_beat;       // third pixel record beat
   } row_cfg_t;
 
   // Settings outside the row sets take effect when written
@@ -381,6 +407,7 @@ package mlh_pkg;
     logic [7:0]                       link_recover;
     logic [15:0]                      row_count;         // 0 runs until stopped
     logic [AXI_ADDR_W-1:0]            dma_base;
+    logic [COINC_HOLD_W-1:0]          coinc_hold;        // cycles, taken at run start
   } glb_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -412,6 +439,7 @@ package mlh_pkg;
   localparam int STAT_INVALID_EVENTS = 76;
   localparam int STAT_ECHOES        = 77;
   localparam int STAT_PASS_WAIT     = 78;
+  localparam int STAT_COINC_REJECTS = 79;
   localparam int STATS_W            = 32;
 
   // counters of one event port
@@ -443,6 +471,7 @@ package mlh_pkg;
     logic [STATS_W-1:0] invalid_events;
     logic [STATS_W-1:0] echoes;
     logic [STATS_W-1:0] pass_wait;
+    logic [STATS_W-1:0] coinc_rejects;
   } block_stats_t;
 
   // port counters in slot order

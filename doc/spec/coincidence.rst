@@ -1,0 +1,227 @@
+Coincidence Filter
+==================
+
+Under strong ambient light most detections are uncorrelated in time, while
+the echo of a target that covers adjacent pixels arrives at nearly the same
+time in each of them. A row can therefore be filtered: a detection is kept
+only when a neighboring pixel of the same shot detected close to it in time.
+The filter is a row setting, so a row filters both of its passes or neither.
+A run in which no row is filtered behaves exactly as without the filter, with
+no added latency, and filtering works in release and interleaved runs alike.
+
+Rule
+----
+
+Two events are partners when all of the following hold:
+
+* they belong to the same shot (same tag while the tag is live);
+* their pixels are adjacent in the row, ``p`` and ``p + 1``, across port
+  groups too;
+* their calibrated times ``ctime - cal[p]`` differ by at most ``W`` TDC
+  steps, where ``ctime`` is the corrected time of time correction and
+  ``cal`` the calibration table of the row's active set;
+* their lower halves were on their ports in cycles that differ by less than
+  ``H``, the hold.
+
+An event is coincident when at least ``coinc_min`` of its neighbor pixels hold
+a partner. Pixels 0 and ``NUM_PIXELS - 1`` have one neighbor and need a partner
+in it, whatever ``coinc_min`` is. The rule is symmetric, so of two partners
+both count the other.
+
+Every event that reaches the router with a usable tag (live and not retiring,
+section Event Router) in a filtered row can be a partner, whether its
+pixel-shot is admitted, discarded or orphaned, so a decision depends on the
+sensor data alone and never on queue levels. Events of an invalid shot are
+refused by time correction and are nobody's partner. An event whose tag is
+not usable at the router is an orphan and is nobody's partner. With a retire
+time no smaller than its minimum (section Shot Sequencer) no event of a valid
+shot arrives that late.
+
+The fixed latency from a port's pins to the router is the same on every port,
+so the arrival cycles at the router differ by exactly the difference of the
+cycles at the pins.
+
+Settings
+--------
+
+The row fields below are part of the row set (``ROW_COINC``) and are read from
+the active set of the event's own row parity. The hold is a global setting
+(``GLB_COINC``). The register block takes it at each run start and keeps it
+for the whole run.
+
+.. table:: Filter settings
+
+   ================  ======  =========  ==============================================
+   Field             Width   Scope      Meaning
+   ================  ======  =========  ==============================================
+   ``coinc_en``      1       row        the row is filtered
+   ``coinc_min``     2       row        neighbors with a partner, 1 or 2
+   ``coinc_window``  8       row        ``W``, TDC steps, 0 to 255
+   ``totals_beat``   1       row        each pixel record has a third beat of totals
+   ``coinc_hold``    10      global     ``H``, cycles, taken at run start
+   ================  ======  =========  ==============================================
+
+``totals_beat`` does not depend on ``coinc_en``. It makes the reject and
+out-of-window totals of every pixel visible in any row (section Output
+Stream).
+
+Minimum hold
+------------
+
+The sensor orders a port's pixels freely, so two partners on adjacent ports
+can be a whole port backlog apart: port 0 may send pixel 15 after all its
+other events of the shot while port 1 sends pixel 16 first. The backlog of one
+port and shot is the backlog term of the retire time, 2 x (184 + 48) = 464
+cycles (section Shot Sequencer). Partners may also differ by up to ``W`` steps
+in time. The hold must therefore be at least::
+
+   H_min = 464 + ceil(f_clk x 62.5 ps x W)
+
+which is 472 cycles at 450 MHz and ``W`` = 255. A commit of a filtered row
+checks the clock-independent part, ``coinc_hold`` >= 464, and that the hold
+does not exceed the build's ``COINC_HOLD_MAX`` (480). The ``W`` term depends
+on the clock and is not checked, so software must program the hold to
+``H_min`` or more for the clock in use.
+
+Coincidence marker
+------------------
+
+Each port has a coincidence marker (``mlh_coinc``) in the router between
+admission and the port FIFO. Admission is unchanged and still sees every tag
+live. Events of an unfiltered row pass the marker in the cycle they leave
+admission, with no added latency.
+
+Every event of a filtered row with a usable tag enters the marker's compare
+line in arrival order and is held there as a copy for ``H`` cycles. On entry
+it is compared with every copy held for its own port, with the held copies of
+the boundary pixels of the adjacent ports, with the events entering the
+adjacent ports in the same cycle and with every event still in the compare
+pipeline of its own and the adjacent ports, so every pair of one shot that
+the rule names is tested exactly once. A match marks both events, each on
+the side of its partner (lower or upper neighbor).
+
+The mark of an event is final when it is coincident. An admitted event leaves
+for the port FIFO once its mark is final, while its copy stays in the line
+until it has been held ``H`` cycles or its tag retires. The marker pushes at
+most one event a cycle into the port FIFO. An event of an unfiltered row is
+pushed in the cycle it arrives, and a filtered event waits for a free cycle.
+An admitted event whose partner was already held is pushed no later than the
+fourth cycle after it left admission when no other event waits. Events of one
+port leave in the order their marks became final, so filtered events of a
+port do not keep their arrival order.
+
+An admitted event that is not coincident when its copy expires never enters
+the port FIFO. It is a coincidence reject and is counted once in its pixel's
+reject total of its half. At a retire, every copy of the retiring tag is
+closed to new matches, so a tag reused by the next shot never finds the old
+shot's events, and every admitted copy of that tag that is not coincident is
+counted as a reject at once. Discarded and orphaned events only serve as
+partners. Their copies expire or close without any count.
+
+A copy expires exactly ``H`` cycles after its event entered. A copy held
+across the retire of its tag is closed in the cycle after the retire pulse,
+and an event that enters in the retire cycle of its tag is an orphan
+(section Event Router) and is not compared.
+
+Admitted events in the marker are in flight (section Shot Sequencer, Pass
+end). Each reject decrements the in-flight count of its half. The marker
+gives the count of rejects of each half in one cycle, so a retire that
+rejects many events at once is counted in one cycle, and the pass end covers
+the marker with no flush of the line.
+
+A final event that still waits for the port FIFO when its copy expires is
+lost as a port overrun (section Event Router, Port FIFO and overrun). This
+cannot happen inside the sensor contract, because the marker pushes one
+event a cycle and a copy is held at least 464 cycles.
+
+A reset clears the marker with the rest of the router. Copies, marks and
+reject totals are lost.
+
+Line size
+---------
+
+A port delivers at most one event every two cycles, so the line holds at most
+``H / 2`` copies a port, 240 at ``COINC_HOLD_MAX``. Every copy is compared in
+every cycle, so the line is built of flops and comparators and cannot sit in
+a single-port macro. This is an exception to the rule that arrays over 4,096
+bits use the RAM wrapper. The cells and area of one marker are given in
+section Budgets.
+
+Totals
+------
+
+The first invariant of the block reads, with the filter: every accepted event
+lands in exactly one bin exactly once, or in a counted out-of-window or
+coincidence-reject total.
+
+.. table:: Per-pixel totals
+
+   =====================  =======  =====================================================
+   Total                  Width    Counts, per pixel and half
+   =====================  =======  =====================================================
+   reject total           16       admitted events of a filtered row that were not
+                                   coincident, at any corrected time
+   out-of-window total    16       events that reached bin mapping and fell outside the
+                                   window of the pass (section Accumulator)
+   =====================  =======  =====================================================
+
+An admitted non-coincident event is counted in the reject total whatever its
+time, also outside the coarse range, because it never reaches bin mapping. An
+out-of-window total therefore counts only events that the marker released, or
+every admitted event in an unfiltered row. Both totals saturate at 65,535,
+are cleared at a pass start of their half and never touch SRAM.
+
+The totals reach software in the totals beat of each pixel record when the
+row's ``totals_beat`` is set (section Output Stream). The coarse totals are
+taken at the coarse readout and kept with the coarse record of the row's
+parity in the zoom table, the fine totals at the fine readout. The statistic
+``COINC_REJECTS`` counts every event added to a reject total, of every port,
+also when the total is saturated.
+
+Down ports and link errors
+--------------------------
+
+A pixel next to a port group loses its partners on that side while that port
+is down. In a filtered row, a valid shot that overlaps a down interval of
+port ``k`` therefore also counts as a discarded pixel-shot of pixels
+``16k - 1`` and ``16k + 16`` (those that exist), and sets their link flag in
+the shot's half. The admission stage of the neighbor port marks the boundary
+pixel's pixel-shot LOST for every usable tag of a filtered row while port
+``k`` is down, as it does for its own pixels when its own port is down.
+Its later events of that pixel-shot are orphans.
+
+A link error that names pixel ``p`` also sets the link flag of pixels
+``p - 1`` and ``p + 1`` (those that exist) in every half named by the link
+error whose pass belongs to a filtered row. The row of a half is the row of
+that half's latest pass start.
+
+Pile-up correction
+------------------
+
+The Coates correction must count every detection that made a SPAD dead,
+binned or rejected. The lane adds the rejected detections to the dead-span
+sums as a uniform density over the coarse range and divides out the
+neighbors' live fraction (section Pile-up Correction). A filtered row whose
+``coarse_dead_span`` or ``fine_dead_span`` is 0 (the whole window) is refused
+at commit, because the uniform rule holds only for a finite dead span.
+
+Interfaces
+----------
+
+The router gains the ports below. P stands for ``NUM_PORTS`` and N for
+``NUM_PIXELS``.
+
+.. table:: Router ports of the filter
+
+   ============================  ===  ================  ================================================
+   Port                          Dir  Width             Description
+   ============================  ===  ================  ================================================
+   ``i_cal``                     in   2 x N x 12        calibration table of each row parity
+   ``i_coinc_hold``              in   10                hold of the run
+   ``o_reject``                  out  2 x N x 16        reject total per half and pixel
+   ``o_reject_dec``              out  2 x 12            rejects of each half in the previous cycle
+   ``o_stat_coinc_rejects``      out  32                ``COINC_REJECTS`` statistic
+   ============================  ===  ================  ================================================
+
+``o_reject_dec`` is registered. The shot sequencer subtracts it from the
+in-flight count of each half with the other decrements.
