@@ -20,6 +20,7 @@ package mlh_regmap_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GLB_LINK = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_GLB_ROWS = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_GLB_DMA_BASE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_GLB_COINC = 12'h02C;
 
   // ---------------------------------------------------------------------------
   // Shadow row registers, committed to the active sets
@@ -35,7 +36,8 @@ package mlh_regmap_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_TAPS_LO = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_TAPS_HI = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_DUMP = 12'h068;
-  localparam int NUM_ROW_REGS = 11;
+  localparam logic [APB_ADDR_W-1:0] REG_ROW_COINC = 12'h06C;
+  localparam int NUM_ROW_REGS = 12;
 
   // ---------------------------------------------------------------------------
   // Tables and statistics, one 32-bit word an entry
@@ -85,6 +87,8 @@ package mlh_regmap_pkg;
   localparam int GLB_ROW_COUNT_W = 16;
   localparam int GLB_DMA_BASE_LSB = 4;  // beat aligned
   localparam int GLB_DMA_BASE_W = 28;
+  localparam int GLB_COINC_HOLD_LSB = 0;
+  localparam int GLB_COINC_HOLD_W = COINC_HOLD_W;
 
   localparam int ROW_COARSE_BINS_LSB = 0;
   localparam int ROW_COARSE_BINS_W = COARSE_BINS_W;
@@ -131,11 +135,17 @@ package mlh_regmap_pkg;
   localparam int ROW_K_THRESH_W = 16;
   localparam int ROW_DUMP_COARSE = 0;
   localparam int ROW_DUMP_FINE = 1;
+  localparam int ROW_COINC_EN = 0;
+  localparam int ROW_COINC_MIN_LSB = 4;
+  localparam int ROW_COINC_MIN_W = 2;
+  localparam int ROW_COINC_WINDOW_LSB = 8;
+  localparam int ROW_COINC_WINDOW_W = COINC_WINDOW_W;
+  localparam int ROW_TOTALS_BEAT = 16;
 
   // ---------------------------------------------------------------------------
   // Commit rules, one bit of COMMIT_RULES each
   // ---------------------------------------------------------------------------
-  localparam int NUM_RULES = 13;
+  localparam int NUM_RULES = 14;
   localparam int RULE_COARSE_BINS = 0;
   localparam int RULE_FINE_BINS = 1;
   localparam int RULE_COARSE_SHOTS = 2;
@@ -149,6 +159,7 @@ package mlh_regmap_pkg;
   localparam int RULE_FINE_SPAN = 10;
   localparam int RULE_DEAD_SPAN = 11;
   localparam int RULE_MIN_SIGNAL = 12;
+  localparam int RULE_COINC = 13;
 
   // the lanes keep a running dead-span sum over at most this many coarse bins
   localparam int DEAD_SPAN_MAX = 128;
@@ -180,6 +191,13 @@ package mlh_regmap_pkg;
   localparam logic [TAP_W-1:0] RST_TAP_2 = 8'd1;
   localparam logic [7:0] RST_LINK_ERR_LIMIT = 8'd8;
   localparam logic [7:0] RST_LINK_RECOVER = 8'd32;
+  localparam logic [1:0] RST_COINC_MIN = 2'd1;
+  localparam logic [COINC_WINDOW_W-1:0] RST_COINC_WINDOW = 8'd16;
+  localparam logic [COINC_HOLD_W-1:0] RST_COINC_HOLD = 10'd472;
+
+  // coinc_min of a filtered row
+  localparam logic [1:0] COINC_MIN_LO = 2'd1;
+  localparam logic [1:0] COINC_MIN_HI = 2'd2;
 
   // Default row set, num_windows is the build's echo count
   function automatic row_cfg_t row_cfg_reset(logic [2:0] num_windows);
@@ -205,6 +223,8 @@ package mlh_regmap_pkg;
     cfg.taps[0]          = RST_TAP_0;
     cfg.taps[1]          = RST_TAP_1;
     cfg.taps[2]          = RST_TAP_2;
+    cfg.coinc_min        = RST_COINC_MIN;
+    cfg.coinc_window     = RST_COINC_WINDOW;
     return cfg;
   endfunction
 
@@ -213,6 +233,7 @@ package mlh_regmap_pkg;
     cfg                = '0;
     cfg.link_err_limit = RST_LINK_ERR_LIMIT;
     cfg.link_recover   = RST_LINK_RECOVER;
+    cfg.coinc_hold     = RST_COINC_HOLD;
     return cfg;
   endfunction
 
@@ -271,6 +292,12 @@ package mlh_regmap_pkg;
         word[ROW_DUMP_COARSE] = cfg.dump_coarse;
         word[ROW_DUMP_FINE]   = cfg.dump_fine;
       end
+      REG_ROW_COINC[5:0]: begin
+        word[ROW_COINC_EN]                             = cfg.coinc_en;
+        word[ROW_COINC_MIN_LSB+:ROW_COINC_MIN_W]       = cfg.coinc_min;
+        word[ROW_COINC_WINDOW_LSB+:ROW_COINC_WINDOW_W] = cfg.coinc_window;
+        word[ROW_TOTALS_BEAT]                          = cfg.totals_beat;
+      end
       default: word = '0;
     endcase
     return word;
@@ -328,6 +355,12 @@ package mlh_regmap_pkg;
       REG_ROW_DUMP[5:0]: begin
         next.dump_coarse = word[ROW_DUMP_COARSE];
         next.dump_fine   = word[ROW_DUMP_FINE];
+      end
+      REG_ROW_COINC[5:0]: begin
+        next.coinc_en     = word[ROW_COINC_EN];
+        next.coinc_min    = word[ROW_COINC_MIN_LSB+:ROW_COINC_MIN_W];
+        next.coinc_window = word[ROW_COINC_WINDOW_LSB+:ROW_COINC_WINDOW_W];
+        next.totals_beat  = word[ROW_TOTALS_BEAT];
       end
       default: next = cfg;
     endcase

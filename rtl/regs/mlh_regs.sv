@@ -8,7 +8,8 @@ module mlh_regs
 #(
     parameter int NUM_PIXELS = 128,
     parameter int NUM_PORTS  = 8,
-    parameter int NUM_ECHOES = 4
+    parameter int NUM_ECHOES     = 4,
+    parameter int COINC_HOLD_MAX = 480
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -112,6 +113,8 @@ module mlh_regs
   logic          [             1:0][WALK_ENTRIES-1:0][WALK_W-1:0] active_walk_r;
   logic          [             1:0][  NUM_PIXELS-1:0][ CAL_W-1:0] active_cal_r;
   glb_cfg_t                                                       glb_r;
+  logic          [COINC_HOLD_W-1:0]                               run_hold_r;
+  logic                                                           run_start_write;
 
   commit_state_e                                                  commit_state_r;
   logic                                                           refused_r;
@@ -233,6 +236,9 @@ module mlh_regs
       REG_GLB_DMA_BASE[5:0]: begin
         ctl_rdata[GLB_DMA_BASE_LSB+:GLB_DMA_BASE_W] = glb_r.dma_base[GLB_DMA_BASE_LSB+:GLB_DMA_BASE_W];
       end
+      REG_GLB_COINC[5:0]: begin
+        ctl_rdata[GLB_COINC_HOLD_LSB+:GLB_COINC_HOLD_W] = glb_r.coinc_hold;
+      end
       default: ctl_hit = 1'b0;
     endcase
   end
@@ -277,6 +283,7 @@ module mlh_regs
     stats_word[STAT_INVALID_EVENTS] = i_stats.invalid_events;
     stats_word[STAT_ECHOES]         = i_stats.echoes;
     stats_word[STAT_PASS_WAIT]      = i_stats.pass_wait;
+    stats_word[STAT_COINC_REJECTS]  = i_stats.coinc_rejects;
   end
 
   always_comb begin
@@ -379,12 +386,31 @@ module mlh_regs
         REG_GLB_DMA_BASE: begin
           glb_r.dma_base <= {wr_word[GLB_DMA_BASE_LSB+:GLB_DMA_BASE_W], 4'h0};
         end
+        REG_GLB_COINC: begin
+          glb_r.coinc_hold <= wr_word[GLB_COINC_HOLD_LSB+:GLB_COINC_HOLD_W];
+        end
         default: ;
       endcase
     end
   end
 
-  assign o_glb_cfg = glb_r;
+  // The hold of a run is taken at its start and kept until the next start, so
+  // a write of GLB_COINC during a run does not reach the router.
+  assign run_start_write = wr_ctl && (addr_q == REG_CTRL) && strb_q[0] &&
+                           wdata_q[CTRL_RUN_START] && !i_run_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_hold_r <= RST_COINC_HOLD;
+    end else if (run_start_write) begin
+      run_hold_r <= glb_r.coinc_hold;
+    end
+  end
+
+  always_comb begin
+    o_glb_cfg            = glb_r;
+    o_glb_cfg.coinc_hold = run_hold_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Shadow set
@@ -446,17 +472,19 @@ module mlh_regs
   // Commit
   // ---------------------------------------------------------------------------
   mlh_regs_check #(
-      .NUM_PIXELS(NUM_PIXELS),
-      .NUM_ECHOES(NUM_ECHOES)
+      .NUM_PIXELS    (NUM_PIXELS),
+      .NUM_ECHOES    (NUM_ECHOES),
+      .COINC_HOLD_MAX(COINC_HOLD_MAX)
   ) u_check (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (commit_req),
-      .i_row_cfg(shadow_row_r),
-      .i_cal    (shadow_cal_r),
-      .o_busy   (check_busy),
-      .o_done   (check_done),
-      .o_rules  (check_rules)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (commit_req),
+      .i_row_cfg   (shadow_row_r),
+      .i_coinc_hold(glb_r.coinc_hold),
+      .i_cal       (shadow_cal_r),
+      .o_busy      (check_busy),
+      .o_done      (check_done),
+      .o_rules     (check_rules)
   );
 
   assign commit_refused = check_done && (check_rules != '0);
@@ -558,6 +586,10 @@ module mlh_regs
   a_shadow_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     locked |-> !(wr_row || wr_walk || wr_cal));
+  a_hold_at_run_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !run_start_write |=> $stable(run_hold_r))
+  else $error("run hold changed outside a run start");
   for (genvar parity = 0; parity < 2; parity++) begin : g_active_check
     localparam int SET_W = $bits(row_cfg_t) + NUM_PIXELS * CAL_W + WALK_ENTRIES * WALK_W;
 

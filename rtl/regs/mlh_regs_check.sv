@@ -7,12 +7,14 @@ module mlh_regs_check
   import mlh_regmap_pkg::*;
 #(
     parameter int NUM_PIXELS = 128,
-    parameter int NUM_ECHOES = 4
+    parameter int NUM_ECHOES     = 4,
+    parameter int COINC_HOLD_MAX = 480
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_start,
     input  row_cfg_t                             i_row_cfg,
+    input  logic     [COINC_HOLD_W-1:0]          i_coinc_hold,
     input  logic     [NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
     output logic                                 o_busy,
     output logic                                 o_done,
@@ -134,6 +136,13 @@ module mlh_regs_check
     rules[RULE_FINE_SPAN] = (fine_span < coarse_bin);
     rules[RULE_DEAD_SPAN] = (i_row_cfg.coarse_dead_span > COARSE_BINS_W'(DEAD_SPAN_MAX));
     rules[RULE_MIN_SIGNAL] = (i_row_cfg.min_signal == '0);
+    rules[RULE_COINC]        = i_row_cfg.coinc_en &&
+                               ((i_row_cfg.coinc_min < COINC_MIN_LO) ||
+                                (i_row_cfg.coinc_min > COINC_MIN_HI) ||
+                                (i_row_cfg.coarse_dead_span == '0) ||
+                                (i_row_cfg.fine_dead_span == '0) ||
+                                (i_coinc_hold < COINC_HOLD_W'(COINC_HOLD_MIN)) ||
+                                (i_coinc_hold > COINC_HOLD_W'(COINC_HOLD_MAX)));
   end
 
   always_ff @(posedge i_clk) begin

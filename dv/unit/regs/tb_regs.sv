@@ -26,12 +26,17 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   localparam logic [11:0] A_ID = 12'h000, A_BUILD = 12'h004, A_CTRL = 12'h008, A_STATUS = 12'h00C;
   localparam logic [11:0] A_RULES = 12'h010, A_CROW = 12'h014, A_ISTAT = 12'h018, A_IEN = 12'h01C;
-  localparam logic [11:0] A_LINK = 12'h020, A_ROWS = 12'h024, A_DMA = 12'h028;
+  localparam logic [11:0] A_LINK = 12'h020, A_ROWS = 12'h024, A_DMA = 12'h028, A_COINC = 12'h02C;
   localparam logic [11:0] A_ROW = 12'h040, A_WALK = 12'h400, A_STATS = 12'h600, A_CAL = 12'h800;
-  localparam int NROW = 11;
+  localparam int NROW = 12;
 
   localparam int R_COARSE = 0, R_FINE = 1, R_TIMING = 2, R_REF = 3, R_SHOT = 4, R_PILEUP = 5;
   localparam int R_AMBIENT = 6, R_PEAK = 7, R_TAPS_LO = 8, R_TAPS_HI = 9, R_DUMP = 10;
+  localparam int R_COINC = 11;
+
+  // build parameter of the hold and the clock-independent minimum
+  localparam int HOLD_MAX = 480;
+  localparam int HOLD_MIN = 464;
 
   localparam logic [31:0] ROW_MASK[NROW] = '{
       32'h07FF33FF,
@@ -44,7 +49,8 @@ module tb_regs;
       32'hFFFF010F,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
-      32'h00000003
+      32'h00000003,
+      32'h0001FF31
   };
 
   function automatic logic [31:0] row_reset(int idx);
@@ -57,6 +63,7 @@ module tb_regs;
       R_AMBIENT: return 32'h00010020;
       R_PEAK:    return 32'h04000003;
       R_TAPS_LO: return 32'h00010201;
+      R_COINC:   return 32'h00001010;
       default:   return 32'h0;
     endcase
   endfunction
@@ -64,7 +71,8 @@ module tb_regs;
   // rule bits
   localparam int B_CBINS = 0, B_FBINS = 1, B_CSHOTS = 2, B_FSHOTS = 3, B_WIN = 4, B_TAPS = 5;
   localparam int B_SPADS = 6, B_RANGE = 7, B_REFTO = 8, B_RETIRE = 9, B_SPAN = 10;
-  localparam int B_DEAD = 11, B_MIN_SIGNAL = 12;
+  localparam int B_DEAD = 11, B_MIN_SIGNAL = 12, B_COINC = 13;
+  localparam int NRULES = 14;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -130,6 +138,7 @@ module tb_regs;
     block_stats.invalid_events = stats[STAT_INVALID_EVENTS];
     block_stats.echoes         = stats[STAT_ECHOES];
     block_stats.pass_wait      = stats[STAT_PASS_WAIT];
+    block_stats.coinc_rejects  = stats[STAT_COINC_REJECTS];
     irq_event.row_done         = irq_pulse[IRQ_ROW_DONE];
     irq_event.run_done         = irq_pulse[IRQ_RUN_DONE];
     irq_event.err_overflow     = irq_pulse[IRQ_ERR_OVERFLOW];
@@ -139,7 +148,7 @@ module tb_regs;
 
   // a slot with a counter behind it in this build
   function automatic bit stat_driven(int slot);
-    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_PASS_WAIT);
+    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_COINC_REJECTS);
   endfunction
 
   always #1 clk = ~clk;
@@ -147,7 +156,8 @@ module tb_regs;
   mlh_regs #(
       .NUM_PIXELS(NP),
       .NUM_PORTS (NPORT),
-      .NUM_ECHOES(NE)
+      .NUM_ECHOES(NE),
+      .COINC_HOLD_MAX(HOLD_MAX)
   ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -222,10 +232,14 @@ module tb_regs;
   bit cm_active;  // commit requested and not yet resolved
   bit cm_ok;  // model rules passed
   int cm_done_cyc;  // first cycle with pending or refused visible
-  logic [12:0] cm_rules;
+  logic [NRULES-1:0] cm_rules;
   bit cm_refused;
   logic [15:0] cm_row;
   int loads;
+
+  // GLB_COINC as written, and the hold of the run as taken at its start
+  logic [31:0] hold_model;
+  logic [9:0] run_hold_model;
 
   function automatic void model_reset();
     for (int i = 0; i < NROW; i++) sh_row[i] = row_reset(i);
@@ -241,6 +255,8 @@ module tb_regs;
     cm_rules   = '0;
     cm_refused = 0;
     cm_row     = '0;
+    hold_model = 32'h1D8;
+    run_hold_model = 10'd472;
   endfunction
 
   function automatic bit model_locked(input int at_cyc);
@@ -288,12 +304,16 @@ module tb_regs;
     end
     c.dump_coarse = w[10][0];
     c.dump_fine   = w[10][1];
+    c.coinc_en     = w[11][0];
+    c.coinc_min    = w[11][5:4];
+    c.coinc_window = w[11][15:8];
+    c.totals_beat  = w[11][16];
     return c;
   endfunction
 
-  function automatic logic [12:0] model_rules();
+  function automatic logic [NRULES-1:0] model_rules();
     row_cfg_t c;
-    logic [12:0] r;
+    logic [NRULES-1:0] r;
     int cmax, sum, span, cbin;
     c    = unpack(sh_row);
     cmax = 0;
@@ -315,6 +335,9 @@ module tb_regs;
     r[B_SPAN] = span < cbin;
     r[B_DEAD] = c.coarse_dead_span > 128;
     r[B_MIN_SIGNAL] = c.min_signal == 0;
+    r[B_COINC] = c.coinc_en && (c.coinc_min == 0 || c.coinc_min == 3 ||
+                                c.coarse_dead_span == 0 || c.fine_dead_span == 0 ||
+                                hold_model < HOLD_MIN || hold_model > HOLD_MAX);
     return r;
   endfunction
 
@@ -574,6 +597,7 @@ module tb_regs;
       "irq":    test_irq();
       "stats":  test_stats();
       "interleave": test_interleave();
+      "coinc":  test_coinc();
       default:  $fatal(1, "no test selected, +test=NAME expected");
     endcase
     cycles(4);

@@ -5,11 +5,11 @@
 // ---------------------------------------------------------------------------
 // Global settings and interrupt enable model
 // ---------------------------------------------------------------------------
-localparam logic [11:0] GLB_ADDR[3] = '{A_LINK, A_ROWS, A_DMA};
-localparam logic [31:0] GLB_MASK[3] = '{32'h00FFFF01, 32'h0000FFFF, 32'hFFFFFFF0};
-localparam logic [31:0] GLB_RST[3] = '{32'h00200800, 32'h00000000, 32'h00000000};
+localparam logic [11:0] GLB_ADDR[4] = '{A_LINK, A_ROWS, A_DMA, A_COINC};
+localparam logic [31:0] GLB_MASK[4] = '{32'h00FFFF01, 32'h0000FFFF, 32'hFFFFFFF0, 32'h000003FF};
+localparam logic [31:0] GLB_RST[4] = '{32'h00200800, 32'h00000000, 32'h00000000, 32'h000001D8};
 
-logic [31:0] glb_model[3] = GLB_RST;
+logic [31:0] glb_model[4] = GLB_RST;
 logic [31:0] ien_model = '0;
 
 function automatic logic [31:0] merge(input logic [31:0] old_word, input logic [31:0] new_word,
@@ -25,14 +25,15 @@ task automatic check_glb_port();
           glb_cfg.link_err_limit == glb_model[0][15:8] &&
           glb_cfg.link_recover == glb_model[0][23:16] &&
           glb_cfg.row_count == glb_model[1][15:0] &&
-          glb_cfg.dma_base == glb_model[2],
+          glb_cfg.dma_base == glb_model[2] &&
+          glb_cfg.coinc_hold == run_hold_model,
       "global settings port differs from the model");
 endtask
 
 // Every readable register and table entry against the model
 task automatic compare_all(input string what);
   for (int i = 0; i < NROW; i++) rd_expect(A_ROW + 12'(4 * i), sh_row[i], {what, " row"});
-  for (int i = 0; i < 3; i++) rd_expect(GLB_ADDR[i], glb_model[i], {what, " global"});
+  for (int i = 0; i < 4; i++) rd_expect(GLB_ADDR[i], glb_model[i], {what, " global"});
   rd_expect(A_IEN, ien_model, {what, " irq enable"});
   for (int i = 0; i < WALK_ENTRIES; i++)
     rd_expect(A_WALK + 12'(4 * i), 32'(sh_walk[i]), {what, " walk"});
@@ -150,10 +151,9 @@ task automatic test_apb();
 
   // refused transfers have no effect
   bad = '{
-      12'h02C,
       12'h030,
       12'h03C,
-      12'h06C,
+      12'h070,
       12'h07C,
       12'h080,
       12'h0FC,
@@ -260,12 +260,13 @@ task automatic test_apb();
         check(!err && data == 32'(sh_cal[idx]), "b2b cal read");
       end
       5: begin
-        idx = $urandom_range(0, 2);
+        idx = $urandom_range(0, 3);
         apb_xfer(1'b1, GLB_ADDR[idx], value, strb, data, err);
         glb_model[idx] = merge(glb_model[idx], value, strb) & GLB_MASK[idx];
+        if (idx == 3) hold_model = glb_model[3];
       end
       default: begin
-        apb_xfer(1'b0, 12'h02C + 12'(4 * $urandom_range(0, 4)), 0, 0, data, err);
+        apb_xfer(1'b0, 12'h030 + 12'(4 * $urandom_range(0, 3)), 0, 0, data, err);
         check(err && data == 0, "b2b unmapped read not refused");
       end
     endcase
@@ -309,7 +310,8 @@ task automatic test_reset_values();
       '{A_IEN, AC_RW, 32'h0, 32'h000000FF},
       '{A_LINK, AC_RW, 32'h00200800, 32'h00FFFF01},
       '{A_ROWS, AC_RW, 32'h0, 32'h0000FFFF},
-      '{A_DMA, AC_RW, 32'h0, 32'hFFFFFFF0}
+      '{A_DMA, AC_RW, 32'h0, 32'hFFFFFFF0},
+      '{A_COINC, AC_RW, 32'h1D8, 32'h000003FF}
   };
   for (int i = 0; i < NROW; i++) begin
     table_rows.push_back('{A_ROW + 12'(4 * i), AC_RW, row_reset(i), ROW_MASK[i]});
@@ -384,7 +386,7 @@ endtask
 // One commit, refused or taken at a row start, with its interrupt
 task automatic try_commit(input string name, input bit expect_refused, input int expect_bit);
   bit err;
-  logic [11:0] rules;
+  logic [NRULES-1:0] rules;
   logic [31:0] data;
   rules = model_rules();
   check(rules != 0 == expect_refused, $sformatf(
@@ -948,7 +950,7 @@ task automatic test_interleave();
     stats[STAT_PASS_WAIT] = value;
     rd_expect(A_STATS + 12'(4 * STAT_PASS_WAIT), value, "pass wait statistic");
   end
-  for (int s = STAT_PASS_WAIT + 1; s < 96; s++) begin
+  for (int s = STAT_COINC_REJECTS + 1; s < 96; s++) begin
     stats[s] = 32'hFFFF_FFFF;
     rd_expect(A_STATS + 12'(4 * s), 32'h0, $sformatf("empty statistics slot %0d", s));
     wr(A_STATS + 12'(4 * s), 32'h0, 4'hF, err);
@@ -956,4 +958,124 @@ task automatic test_interleave();
   end
   wr(A_STATS + 12'(4 * STAT_PASS_WAIT), 32'h0, 4'hF, err);
   check(err, "write of the pass wait statistic not refused");
+endtask
+
+// ---------------------------------------------------------------------------
+// Coincidence settings, hold taken at run start, commit rule 13, slot 79
+// ---------------------------------------------------------------------------
+int hold_changes[$];
+logic [9:0] hold_seen = 10'd472;
+
+always @(negedge clk) begin
+  if (rst_n && glb_cfg.coinc_hold !== hold_seen) begin
+    hold_changes.push_back(cyc);
+    hold_seen = glb_cfg.coinc_hold;
+  end
+end
+
+task automatic hold_write(input logic [31:0] value);
+  wr_ok(A_COINC, value);
+  glb_model[3] = value & GLB_MASK[3];
+  hold_model   = glb_model[3];
+endtask
+
+// A CTRL write, with the hold taken when it starts a run from idle
+task automatic hold_start(input logic [31:0] value, input logic [3:0] strb, input bit busy,
+                          input string what);
+  bit err;
+  bit taken;
+  run_busy = busy;
+  hold_changes.delete();
+  wr(A_CTRL, value, strb, err);
+  cycles(2);
+  check(!err, {what, ": CTRL write refused"});
+  taken = value[0] && strb[0] && !busy;
+  if (taken && run_hold_model != hold_model[9:0]) begin
+    check(hold_changes.size() == 1 && hold_changes[0] == last_done + 1,
+          {what, ": hold not taken at the completing edge"});
+  end else begin
+    check(hold_changes.size() == 0, {what, ": hold changed"});
+  end
+  if (taken) run_hold_model = hold_model[9:0];
+  check_glb_port();
+  run_busy = 1'b0;
+endtask
+
+task automatic test_coinc();
+  logic [31:0] value;
+  int hold_cases[$];
+  bit hold_refused[$];
+
+  // register and the hold of the run
+  rd_expect(A_COINC, 32'h1D8, "GLB_COINC reset");
+  check(glb_cfg.coinc_hold == 10'd472, "hold of the run after reset");
+  hold_write(32'hFFFF_F9D0);
+  rd_expect(A_COINC, 32'h1D0, "GLB_COINC written");
+  check_glb_port();
+  hold_start(32'h1, 4'hF, 1'b1, "start while busy");
+  hold_start(32'h1, 4'hE, 1'b0, "start without the low strobe");
+  hold_start(32'h2, 4'hF, 1'b0, "stop");
+  hold_start(32'h11, 4'hF, 1'b0, "interleaved start");
+  hold_write(32'd464);
+  check_glb_port();
+  hold_start(32'h1, 4'h1, 1'b0, "start");
+  hold_write(32'd480);
+  hold_start(32'h9, 4'hF, 1'b1, "start with statistics clear while busy");
+  hold_start(32'h9, 4'hF, 1'b0, "start with statistics clear");
+
+  // row fields go to the active set through a commit
+  for (int i = 0; i < NROW; i++) base_row[i] = row_reset(i);
+  base_row[R_PILEUP] = (32'd16 << 16) | (32'd8 << 8);
+  to_base();
+  row_write(R_COINC, 32'hFFFF_FFFF);
+  rd_expect(A_ROW + 12'(4 * R_COINC), 32'h0001_FF31, "ROW_COINC ones");
+  row_write(R_COINC, 32'h0001_A521);
+  rd_expect(A_ROW + 12'(4 * R_COINC), 32'h0001_A521, "ROW_COINC written");
+  try_commit("filtered row with a totals beat", 0, B_COINC);
+  check(row_cfg[(loads - 1) % 2].coinc_en && row_cfg[(loads - 1) % 2].coinc_window == 8'hA5 &&
+        row_cfg[(loads - 1) % 2].coinc_min == 2 && row_cfg[(loads - 1) % 2].totals_beat,
+        "filter fields in the active set");
+
+  // rule 13 on a filtered row
+  base_row[R_COINC] = 32'h0000_1011;
+  sweep("coinc_min", R_COINC, 4, 2, '{0, 1, 2, 3}, '{1, 0, 0, 1}, B_COINC);
+  sweep("coarse_dead_span", R_PILEUP, 16, 10, '{0, 1, 128}, '{1, 0, 0}, B_COINC);
+  sweep("fine_dead_span", R_PILEUP, 8, 7, '{0, 1, 127}, '{1, 0, 0}, B_COINC);
+  sweep("coinc_window", R_COINC, 8, 8, '{0, 255}, '{0, 0}, B_COINC);
+  hold_cases   = '{0, 463, 464, 472, 480, 481, 1023};
+  hold_refused = '{1, 1, 0, 0, 0, 1, 1};
+  foreach (hold_cases[i]) begin
+    to_base();
+    hold_write(32'(hold_cases[i]));
+    try_commit($sformatf("hold %0d", hold_cases[i]), hold_refused[i], B_COINC);
+  end
+
+  // the commit checks the register, not the hold of the run
+  hold_write(32'd472);
+  hold_start(32'h1, 4'hF, 1'b0, "start with a legal hold");
+  hold_write(32'd100);
+  to_base();
+  try_commit("hold register below the minimum during a run", 1, B_COINC);
+  hold_write(32'd472);
+
+  // unfiltered rows ignore the filter fields and the hold
+  base_row[R_COINC]  = 32'h0001_0030;
+  base_row[R_PILEUP] = 32'h0;
+  to_base();
+  hold_write(32'd1023);
+  try_commit("unfiltered row, minimum 3, dead spans 0, hold 1023", 0, B_COINC);
+  row_field(R_COINC, 0, 1, 1);
+  try_commit("the same row filtered", 1, B_COINC);
+  rd_expect(A_RULES, 32'(1 << B_COINC), "only rule 13");
+  hold_write(32'd472);
+
+  // slot 79
+  for (int n = 0; n < 4; n++) begin
+    value                     = $urandom;
+    stats[STAT_COINC_REJECTS] = value;
+    rd_expect(A_STATS + 12'(4 * STAT_COINC_REJECTS), value, "coincidence reject statistic");
+  end
+  stats[STAT_COINC_REJECTS] = 32'hFFFF_FFFF;
+  rd_expect(A_STATS + 12'(4 * STAT_COINC_REJECTS), 32'hFFFF_FFFF, "saturated reject statistic");
+  rd_expect(A_STATS + 12'(4 * (STAT_COINC_REJECTS + 1)), 32'h0, "slot 80");
 endtask
