@@ -48,6 +48,8 @@ module mlh_out_fmt
   localparam int COUNT_W = 3;
   localparam int SLOT_W = $clog2(NUM_BANKS);
   localparam int ROW_W = 16;
+  localparam int PIX_BEATS_TWO = 2 * NUM_PIXELS;
+  localparam int PIX_BEATS_THREE = 3 * NUM_PIXELS;
 
   localparam logic [3:0] BEAT_HEADER = 4'hA;
   localparam logic [3:0] BEAT_ERROR = 4'hE;
@@ -64,6 +66,7 @@ module mlh_out_fmt
     ST_HEADER,
     ST_PIX0,
     ST_PIX1,
+    ST_PIX2,
     ST_LAST,
     ST_ERROR,
     ST_CLOSE
@@ -153,6 +156,7 @@ module mlh_out_fmt
   echo_rec_t  [NUM_BANKS-1:0][MAX_WINDOWS-1:0] slot_echo_r;
   logic       [NUM_BANKS-1:0][  AMBIENT_W-1:0] slot_ambient_r;
   pix_flags_t [NUM_BANKS-1:0]                  slot_flags_r;
+  pix_totals_t [NUM_BANKS-1:0]                 slot_totals_r;
 
   logic       [   SLOT_W-1:0]                  in_slot;
   logic                                        slot_open_match;
@@ -217,6 +221,7 @@ module mlh_out_fmt
       slot_count_r[in_slot]   <= new_count;
       slot_flags_r[in_slot]   <= new_flags;
       slot_ambient_r[in_slot] <= in_head.ambient;
+      slot_totals_r[in_slot]  <= in_head.totals;
     end
   end
 
@@ -257,6 +262,7 @@ module mlh_out_fmt
   state_e                     state_nxt;
   logic     [      ROW_W-1:0] cur_row_r;
   logic                       cur_parity_r;
+  logic                       cur_totals_r;
   logic     [    PIXEL_W-1:0] emit_pix_r;
   logic     [    PIXEL_W-1:0] emit_pix_nxt;
   logic     [ERR_LEVEL_W-1:0] err_left_r;
@@ -281,6 +287,8 @@ module mlh_out_fmt
   logic                       cur_parity;
   row_cfg_t                   head_cfg;
   row_cfg_t                   head_cfg_unused;
+  logic     [           1:0]  head_coinc_min;
+  logic     [COINC_WINDOW_W-1:0] head_coinc_window;
 
   assign accept = tvalid_r && i_tready;
   assign can_load = !tvalid_r || i_tready;
@@ -292,13 +300,19 @@ module mlh_out_fmt
   assign cur_parity = cur_parity_r;
   assign head_cfg = i_row_cfg[row_head.parity];
 
-  // only the bin and interpolation fields go into the header
+  // only the bin, interpolation and filter fields go into the header
   assign head_cfg_unused = head_cfg;
+
+  // The filter fields are zero in an unfiltered row, so its header is that of
+  // a row without the filter.
+  assign head_coinc_min    = head_cfg.coinc_en ? head_cfg.coinc_min : '0;
+  assign head_coinc_window = head_cfg.coinc_en ? head_cfg.coinc_window : '0;
 
   // beat images
   logic       [     AXIS_W-1:0] header_beat;
   logic       [     AXIS_W-1:0] pix0_beat;
   logic       [     AXIS_W-1:0] pix1_beat;
+  logic       [     AXIS_W-1:0] pix2_beat;
   logic       [     AXIS_W-1:0] error_beat;
   logic       [     AXIS_W-1:0] trailer_beat;
   err_event_t                   error_head;
@@ -319,7 +333,11 @@ module mlh_out_fmt
     8'(NUM_PIXELS - 1),
     3'(NUM_ECHOES),
     head_cfg.interp_parabola,
-    52'd0
+    head_cfg.coinc_en,
+    head_coinc_min,
+    head_coinc_window,
+    head_cfg.totals_beat,
+    40'd0
   };
 
   assign pix0_beat = {
@@ -336,6 +354,15 @@ module mlh_out_fmt
     slot_flags_r[emit_slot],
     slot_echo_r[emit_slot][3],
     slot_echo_r[emit_slot][2]
+  };
+
+  assign pix2_beat = {
+    emit_pix_r,
+    57'd0,
+    slot_totals_r[emit_slot].coarse_reject,
+    slot_totals_r[emit_slot].fine_reject,
+    slot_totals_r[emit_slot].coarse_oow,
+    slot_totals_r[emit_slot].fine_oow
   };
 
   assign error_head = err_head[cur_parity];
@@ -400,6 +427,24 @@ module mlh_out_fmt
         if (can_load) begin
           load      = 1'b1;
           load_data = pix1_beat;
+          if (cur_totals_r) begin
+            state_nxt = ST_PIX2;
+          end else begin
+            slot_free = 1'b1;
+            if (emit_pix_r == PIXEL_W'(NUM_PIXELS - 1)) begin
+              state_nxt = ST_LAST;
+            end else begin
+              emit_pix_nxt = emit_pix_r + 1'b1;
+              state_nxt    = ST_PIX0;
+            end
+          end
+        end
+      end
+
+      ST_PIX2: begin
+        if (can_load) begin
+          load      = 1'b1;
+          load_data = pix2_beat;
           slot_free = 1'b1;
           if (emit_pix_r == PIXEL_W'(NUM_PIXELS - 1)) begin
             state_nxt = ST_LAST;
@@ -456,6 +501,7 @@ module mlh_out_fmt
       state_r    <= ST_HEADER;
       cur_row_r    <= '0;
       cur_parity_r <= 1'b0;
+      cur_totals_r <= 1'b0;
       emit_pix_r <= '0;
       err_left_r <= '0;
       err_sent_r <= '0;
@@ -472,6 +518,7 @@ module mlh_out_fmt
       if (row_pop) begin
         cur_row_r    <= row_head.row;
         cur_parity_r <= row_head.parity;
+        cur_totals_r <= head_cfg.totals_beat;
       end
       if (load) begin
         tvalid_r <= 1'b1;
@@ -546,14 +593,38 @@ module mlh_out_fmt
   // ===========================================================================
 `ifndef SYNTHESIS
   // Framing properties are written as single expressions so that the formal
-  // flow can take them as they are.
-  logic [15:0] frame_beat;
+  // flow can take them as they are. The record length of a packet is read
+  // from bit 40 of its own header beat.
+  logic [     15:0] frame_beat;
+  logic             frame_three;
+  logic [      1:0] frame_phase;
+  logic [PIXEL_W:0] frame_pix;
+  logic [     15:0] frame_end;
+  logic             frame_in_pix;
+
+  assign frame_end    = frame_three ? 16'(PIX_BEATS_THREE) : 16'(PIX_BEATS_TWO);
+  assign frame_in_pix = (frame_beat != '0) && (frame_beat <= frame_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_beat <= '0;
+      frame_beat  <= '0;
+      frame_three <= 1'b0;
+      frame_phase <= '0;
+      frame_pix   <= '0;
     end else if (accept) begin
       frame_beat <= tlast_r ? '0 : frame_beat + 1'b1;
+      if (frame_beat == '0) begin
+        frame_three <= tdata_r[STREAM_HDR_TOTALS_BEAT];
+        frame_phase <= '0;
+        frame_pix   <= '0;
+      end else if (frame_in_pix) begin
+        if (frame_phase == (frame_three ? 2'd2 : 2'd1)) begin
+          frame_phase <= '0;
+          frame_pix   <= frame_pix + 1'b1;
+        end else begin
+          frame_phase <= frame_phase + 1'b1;
+        end
+      end
     end
   end
 
@@ -563,23 +634,28 @@ module mlh_out_fmt
   else $error("packet does not start with a header");
   a_frame_pixel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(accept && (frame_beat != '0) && (frame_beat <= 16'(2 * NUM_PIXELS)) && frame_beat[0]) ||
-    (tdata_r[AXIS_W-1-:PIXEL_W] == PIXEL_W'((frame_beat - 1'b1) >> 1)))
+    !(accept && frame_in_pix && (frame_phase != 2'd1)) ||
+    (tdata_r[AXIS_W-1-:PIXEL_W] == frame_pix[PIXEL_W-1:0]))
   else $error("pixel record out of order");
   a_frame_no_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(accept && (frame_beat <= 16'(2 * NUM_PIXELS))) || !tlast_r)
+    !(accept && (frame_beat <= frame_end)) || !tlast_r)
   else $error("packet ended inside its pixel records");
   a_frame_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(accept && (frame_beat > 16'(2 * NUM_PIXELS))) ||
+    !(accept && (frame_beat > frame_end)) ||
     ((tdata_r[AXIS_W-1-:4] == BEAT_ERROR) && !tlast_r) ||
     ((tdata_r[AXIS_W-1-:4] == BEAT_TRAILER) && tlast_r))
   else $error("beat after the pixel records is neither an error record nor the trailer");
   a_frame_errors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    frame_beat <= 16'(2 * NUM_PIXELS + 1 + ERR_DEPTH))
+    frame_beat <= frame_end + 16'(1 + ERR_DEPTH))
   else $error("more error records than a queue holds");
+  a_frame_totals :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(accept && frame_in_pix && (frame_phase == 2'd2)) ||
+    (tdata_r[AXIS_W-1-PIXEL_W-:57] == '0))
+  else $error("reserved bits of a totals beat set");
 
   a_stream_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -620,6 +696,11 @@ module mlh_out_fmt
   // Framing properties for the formal flow, immediate form
   // ===========================================================================
   logic [      15:0] formal_beat;
+  logic              formal_three;
+  logic [       1:0] formal_phase;
+  logic [ PIXEL_W:0] formal_pix;
+  logic [      15:0] formal_end;
+  logic              formal_in_pix;
   logic              formal_stall;
   logic [AXIS_W-1:0] formal_data;
   logic              formal_last;
@@ -637,14 +718,32 @@ module mlh_out_fmt
     end
   end
 
+  assign formal_end    = formal_three ? 16'(PIX_BEATS_THREE) : 16'(PIX_BEATS_TWO);
+  assign formal_in_pix = (formal_beat != '0) && (formal_beat <= formal_end);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       formal_beat  <= '0;
+      formal_three <= 1'b0;
+      formal_phase <= '0;
+      formal_pix   <= '0;
       formal_stall <= 1'b0;
     end else begin
       formal_stall <= tvalid_r && !i_tready;
       if (accept) begin
         formal_beat <= tlast_r ? '0 : formal_beat + 1'b1;
+        if (formal_beat == '0) begin
+          formal_three <= tdata_r[STREAM_HDR_TOTALS_BEAT];
+          formal_phase <= '0;
+          formal_pix   <= '0;
+        end else if (formal_in_pix) begin
+          if (formal_phase == (formal_three ? 2'd2 : 2'd1)) begin
+            formal_phase <= '0;
+            formal_pix   <= formal_pix + 1'b1;
+          end else begin
+            formal_phase <= formal_phase + 1'b1;
+          end
+        end
       end
     end
     formal_data <= tdata_r;
@@ -655,18 +754,18 @@ module mlh_out_fmt
     if (i_rst_n) begin
       f_header : assert (!(accept && (formal_beat == '0)) || (tdata_r[AXIS_W-1-:4] == BEAT_HEADER));
       f_pixel :
-      assert (!(accept && (formal_beat != '0) && (formal_beat <= 16'(2 * NUM_PIXELS)) &&
-                           formal_beat[0]) ||
-                        (tdata_r[AXIS_W-1-:PIXEL_W] == PIXEL_W'((formal_beat - 1'b1) >> 1)));
-      f_no_last : assert (!(accept && (formal_beat <= 16'(2 * NUM_PIXELS))) || !tlast_r);
+      assert (!(accept && formal_in_pix && (formal_phase != 2'd1)) ||
+              (tdata_r[AXIS_W-1-:PIXEL_W] == formal_pix[PIXEL_W-1:0]));
+      f_no_last : assert (!(accept && (formal_beat <= formal_end)) || !tlast_r);
       f_tail :
-      assert (!(accept && (formal_beat > 16'(2 * NUM_PIXELS))) ||
+      assert (!(accept && (formal_beat > formal_end)) ||
                        ((tdata_r[AXIS_W-1-:4] == BEAT_ERROR) && !tlast_r) ||
                        ((tdata_r[AXIS_W-1-:4] == BEAT_TRAILER) && tlast_r));
-      f_errors : assert (formal_beat <= 16'(2 * NUM_PIXELS + 1 + ERR_DEPTH));
+      f_errors : assert (formal_beat <= formal_end + 16'(1 + ERR_DEPTH));
       f_stable :
       assert (!formal_stall || (tvalid_r && (tdata_r == formal_data) && (tlast_r == formal_last)));
       f_packet_end : cover (accept && tlast_r);
+      f_packet_three : cover (accept && tlast_r && formal_three);
     end
   end
 `endif

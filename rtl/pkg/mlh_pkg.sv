@@ -221,6 +221,23 @@ package mlh_pkg;
   } pix_totals_t;
 
   // ---------------------------------------------------------------------------
+  // Stream fields of the filter, bit positions in the 128-bit beat
+  // ---------------------------------------------------------------------------
+  localparam int STREAM_HDR_COINC_EN          = 51;
+  localparam int STREAM_HDR_COINC_MIN_LSB     = 49;
+  localparam int STREAM_HDR_COINC_MIN_W       = 2;
+  localparam int STREAM_HDR_COINC_WINDOW_LSB  = 41;
+  localparam int STREAM_HDR_COINC_WINDOW_W    = COINC_WINDOW_W;
+  localparam int STREAM_HDR_TOTALS_BEAT       = 40;
+  localparam int STREAM_TOT_PIXEL_LSB         = 121;
+  localparam int STREAM_TOT_PIXEL_W           = 7;
+  localparam int STREAM_TOT_COARSE_REJECT_LSB = 48;
+  localparam int STREAM_TOT_FINE_REJECT_LSB   = 32;
+  localparam int STREAM_TOT_COARSE_OOW_LSB    = 16;
+  localparam int STREAM_TOT_FINE_OOW_LSB      = 0;
+  localparam int STREAM_TOT_FIELD_W           = PIX_TOTAL_W;
+
+  // ---------------------------------------------------------------------------
   // Pixel record beats
   // ---------------------------------------------------------------------------
   typedef struct packed {

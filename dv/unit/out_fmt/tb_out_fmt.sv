@@ -31,6 +31,8 @@ module tb_out_fmt;
   localparam int SC_RESET = 8;
   localparam int SC_INTERLEAVE = 9;
   localparam int SC_IL_STALL = 10;
+  localparam int SC_TOTALS = 11;
+  localparam int SC_IL_TOTALS = 12;
 
   int scenario;
 
@@ -103,9 +105,10 @@ module tb_out_fmt;
   bit err_other_parity;
   bit check_gaps;
   bit interleave;
+  bit filter_fields;
 
   initial begin
-    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_IL_STALL]}))
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_IL_TOTALS]}))
       $fatal(1, "no scenario, +scenario=N expected");
     num_rows         = 4;
     stall_pct        = 0;
@@ -118,6 +121,7 @@ module tb_out_fmt;
     err_other_parity = 1'b0;
     check_gaps       = 1'b0;
     interleave       = 1'b0;
+    filter_fields    = 1'b0;
     case (scenario)
       SC_NO_ECHO: begin
         found_pct = 0;
@@ -171,6 +175,20 @@ module tb_out_fmt;
         long_stall_pct = 1;
         err_permille   = 4;
       end
+      SC_TOTALS: begin
+        filter_fields = 1'b1;
+        num_rows      = 8;
+        stall_pct     = 25;
+        err_permille  = 2;
+      end
+      SC_IL_TOTALS: begin
+        filter_fields = 1'b1;
+        interleave    = 1'b1;
+        num_rows      = 8;
+        stall_pct     = 25;
+        pass_gap      = 20;
+        err_permille  = 3;
+      end
       default: begin
       end
     endcase
@@ -189,6 +207,7 @@ module tb_out_fmt;
   logic       [AXIS_W-1:0]              exp_header           [int];
   logic       [AXIS_W-1:0]              exp_rec              [int];  // row x 1024 + beat
   range_out_t                           row_items            [int]                       [$];
+  int                                   row_beats            [int];  // pixel record beats
   bit                                   fine_ready           [int];
   int                                   last_item_cycle      [int];
 
@@ -202,11 +221,18 @@ module tb_out_fmt;
     cfg.num_windows     = 3'($urandom_range(1, NUM_ECHOES));
     cfg.interp_parabola = 1'($urandom);
     cfg.dump_fine       = 1'($urandom);
+    // filter fields in the new scenarios only, so the others keep their draws
+    if (filter_fields) begin
+      cfg.coinc_en     = 1'($urandom);
+      cfg.coinc_min    = 2'($urandom);
+      cfg.coinc_window = COINC_WINDOW_W'($urandom);
+      cfg.totals_beat  = ($urandom_range(0, 9) < 6);
+    end
     return cfg;
   endfunction
 
   // items of one row in an order the range estimator may use
-  task automatic build_row(input int row);
+  task automatic build_row(input int row, input bit totals_beat);
     range_out_t lane_items [ NUM_BANKS] [$];
     int         pixel_items[NUM_PIXELS];
     bit         complete   [NUM_PIXELS];
@@ -221,6 +247,8 @@ module tb_out_fmt;
       pix_flags_t                 flags;
       echo_rec_t                  slots   [MAX_WINDOWS];
       logic       [AMBIENT_W-1:0] ambient;
+      pix_totals_t                totals;
+      int                         beats;
       count = $urandom_range(1, max_items);
       found = 0;
       over  = 1'b0;
@@ -237,6 +265,7 @@ module tb_out_fmt;
         entry.echo     = echo_rec_t'(ECHO_REC_W'({$urandom, $urandom}));
         entry.ambient  = AMBIENT_W'($urandom);
         entry.flags    = pix_flags_t'(8'(($urandom_range(0, 9) == 0) ? $urandom : 0));
+        if (filter_fields) entry.totals = pix_totals_t'({$urandom, $urandom});
         if (scenario == SC_NO_ECHO) begin
           entry.flags.discarded = 1'b1;
           entry.flags.overrun   = 1'b1;
@@ -251,13 +280,21 @@ module tb_out_fmt;
           flags.truncated = 1'b1;
         end
         ambient = entry.ambient;
+        totals  = entry.totals;
         lane_items[pixel%NUM_BANKS].push_back(entry);
       end
       pixel_items[pixel]          = count;
       complete[pixel]             = 1'b0;
-      exp_rec[row*1024+2*pixel]   = {PIXEL_W'(pixel), 3'(found), 8'(row), 6'd0, slots[1], slots[0]};
-      exp_rec[row*1024+2*pixel+1] = {ambient, flags, slots[3], slots[2]};
+      // the totals of a record are those of the pixel's last item
+      beats                             = totals_beat ? 3 : 2;
+      exp_rec[row*1024+beats*pixel]     = {PIXEL_W'(pixel), 3'(found), 8'(row), 6'd0, slots[1], slots[0]};
+      exp_rec[row*1024+beats*pixel+1]   = {ambient, flags, slots[3], slots[2]};
+      if (totals_beat) begin
+        exp_rec[row*1024+beats*pixel+2] = {PIXEL_W'(pixel), 57'd0, totals.coarse_reject,
+                                           totals.fine_reject, totals.coarse_oow, totals.fine_oow};
+      end
     end
+    row_beats[row] = NUM_PIXELS * (totals_beat ? 3 : 2);
 
     // merge lanes: an item of pixel q waits until pixels below q - 7 are complete
     lowest = 0;
@@ -288,10 +325,12 @@ module tb_out_fmt;
   logic [SHOTS_W-1:0] row_fine  [int];
 
   task automatic start_row(input int row);
+    row_cfg_t cfg;
     wait (rows_closed >= row - 1);
     @(posedge clk);
-    row_cfg[row%2] <= random_cfg();
-    build_row(row);
+    cfg = random_cfg();
+    row_cfg[row%2] <= cfg;
+    build_row(row, cfg.totals_beat);
   endtask
 
   task automatic coarse_end(input int row, input bit half);
@@ -329,7 +368,11 @@ module tb_out_fmt;
       8'(NUM_PIXELS - 1),
       3'(NUM_ECHOES),
       row_cfg[row%2].interp_parabola,
-      52'd0
+      row_cfg[row%2].coinc_en,
+      row_cfg[row%2].coinc_en ? row_cfg[row%2].coinc_min : 2'd0,
+      row_cfg[row%2].coinc_en ? row_cfg[row%2].coinc_window : 8'd0,
+      row_cfg[row%2].totals_beat,
+      40'd0
     };
   endtask
 
@@ -492,6 +535,11 @@ module tb_out_fmt;
   int                      gap_cycles = 0;
   int                      latency_max = 0;
   int                      packet_errors_seen = 0;
+  int                      three_beat_rows = 0;
+
+  function automatic int beats_of(input int row);
+    return row_beats.exists(row) ? row_beats[row] : 2 * NUM_PIXELS;
+  endfunction
 
   function automatic logic [AXIS_W-1:0] error_beat(input err_event_t entry);
     return {
@@ -547,12 +595,12 @@ module tb_out_fmt;
       closed_seen += row_closed;
 
       // an error beat loaded at the previous edge left its queue then
-      if (prev_can_load && tvalid && out_beat > 2 * NUM_PIXELS && !tlast) begin
+      if (prev_can_load && tvalid && out_beat > beats_of(out_row) && !tlast) begin
         present[out_row%2]--;
       end
 
       // no idle cycle between the last pixel and the trailer
-      if (out_beat > 2 * NUM_PIXELS && !tvalid) begin
+      if (out_beat > beats_of(out_row) && !tvalid) begin
         $error("idle cycle inside the error records of row %0d", out_row);
         errors++;
       end
@@ -565,10 +613,10 @@ module tb_out_fmt;
         exp_last = 1'b0;
         if (out_beat == 0) begin
           expected = exp_header[out_row];
-        end else if (out_beat <= 2 * NUM_PIXELS) begin
+        end else if (out_beat <= beats_of(out_row)) begin
           expected = exp_rec[out_row*1024+out_beat-1];
-        end else if (out_beat - 2 * NUM_PIXELS - 1 < exp_errors.size()) begin
-          expected = error_beat(exp_errors[out_beat-2*NUM_PIXELS-1]);
+        end else if (out_beat - beats_of(out_row) - 1 < exp_errors.size()) begin
+          expected = error_beat(exp_errors[out_beat-beats_of(out_row)-1]);
           packet_errors_seen++;
           if (tdata[94] !== 1'(out_row)) begin
             $error("row %0d carries an error record of the other parity", out_row);
@@ -585,7 +633,7 @@ module tb_out_fmt;
         end
 
         // snapshot of the row's queue at its last pixel beat
-        if (out_beat == 2 * NUM_PIXELS) begin
+        if (out_beat == beats_of(out_row)) begin
           exp_errors = queue_model[out_row%2];
           queue_model[out_row%2].delete();
           exp_lost = (lost[out_row%2] > 65535) ? 65535 : lost[out_row%2];
@@ -594,6 +642,7 @@ module tb_out_fmt;
 
         if (exp_last) begin
           int latency;
+          three_beat_rows += (beats_of(out_row) == 3 * NUM_PIXELS);
           latency = cycle - last_item_cycle[out_row];
           if (latency > latency_max) latency_max = latency;
           prev_trailer_row = out_row;
@@ -698,6 +747,10 @@ module tb_out_fmt;
     end
     if (scenario == SC_TRUNCATE && truncated_pixels == 0) begin
       $error("no pixel had more echoes than its record holds");
+      errors++;
+    end
+    if (filter_fields && (three_beat_rows == 0 || three_beat_rows == num_rows)) begin
+      $error("%0d of %0d rows with a totals beat, both kinds expected", three_beat_rows, num_rows);
       errors++;
     end
     if (interleave && interleaved_pairs == 0) begin
