@@ -8,7 +8,7 @@ module mlh_out_fmt_fv
   parameter int NUM_PIXELS     = 8,
   parameter int NUM_ECHOES     = 2,
   parameter int NUM_ERR_SRC    = 2,
-  parameter int PROGRESS_BOUND = 2 * NUM_PIXELS + 16 + 6,
+  parameter int PROGRESS_BOUND = 3 * NUM_PIXELS + 16 + 6,
   parameter int GAP_BOUND      = 6,
   parameter int ERR_DEPTH      = 16,
 
@@ -53,9 +53,8 @@ module mlh_out_fmt_fv
   localparam int ERR_PTR_W = (ERR_DEPTH > 1) ? $clog2(ERR_DEPTH) : 1;
   localparam int SEQ_W = 6;
   localparam int ROWCNT_W = 4;
-  localparam int BEAT_W = $clog2(2 * NUM_PIXELS + ERR_DEPTH + 3);
+  localparam int BEAT_W = $clog2(3 * NUM_PIXELS + ERR_DEPTH + 3);
   localparam int FOUND_W = 3;
-  localparam int LAST_PIX = 2 * NUM_PIXELS;
   localparam int PROGRESS_W = 8;
 
   localparam logic [3:0] BEAT_HEADER = 4'hA;
@@ -206,13 +205,22 @@ module mlh_out_fmt_fv
   logic                tlast_q;
   logic                trailer_take_q;
   logic                trailer_parity_q;
+  logic                pkt_three_r;
+  logic [   1:0]       phase_r;
+  logic [ PIXEL_W:0]   pix_r;
+  logic [  BEAT_W-1:0] last_pix;
+  logic [   1:0]       last_phase;
+
+  // The record length of a packet is taken from bit 40 of its own header.
+  assign last_pix   = pkt_three_r ? BEAT_W'(3 * NUM_PIXELS) : BEAT_W'(2 * NUM_PIXELS);
+  assign last_phase = pkt_three_r ? 2'd2 : 2'd1;
 
   assign beat_take  = o_tvalid && i_tready;
   assign beat_type  = o_tdata[127:124];
   assign new_beat   = o_tvalid && (!tvalid_q || beat_take_q);
   assign is_header  = (beat_r == '0);
-  assign is_pixel   = (beat_r != '0) && (int'(beat_r) <= LAST_PIX);
-  assign is_tail    = (int'(beat_r) > LAST_PIX);
+  assign is_pixel   = (beat_r != '0) && (beat_r <= last_pix);
+  assign is_tail    = (beat_r > last_pix);
   assign is_trailer = is_tail && (beat_type == BEAT_TRAILER);
 
   always_ff @(posedge i_clk) begin
@@ -229,6 +237,9 @@ module mlh_out_fmt_fv
       pkt_row_r        <= '0;
       pkt_parity_r     <= 1'b0;
       pkt_errors_r     <= '0;
+      pkt_three_r      <= 1'b0;
+      phase_r          <= '0;
+      pix_r            <= '0;
     end else begin
       tvalid_q         <= o_tvalid;
       beat_take_q      <= beat_take;
@@ -243,6 +254,17 @@ module mlh_out_fmt_fv
           pkt_row_r    <= o_tdata[123:108];
           pkt_parity_r <= o_tdata[107];
           pkt_errors_r <= '0;
+          pkt_three_r  <= o_tdata[STREAM_HDR_TOTALS_BEAT];
+          phase_r      <= '0;
+          pix_r        <= '0;
+        end
+        if (is_pixel) begin
+          if (phase_r == last_phase) begin
+            phase_r <= '0;
+            pix_r   <= pix_r + 1'b1;
+          end else begin
+            phase_r <= phase_r + 1'b1;
+          end
         end
         if (is_tail && (beat_type == BEAT_ERROR)) begin
           pkt_errors_r <= pkt_errors_r + 1'b1;
@@ -262,15 +284,19 @@ module mlh_out_fmt_fv
   logic               trailer_ok;
   logic [PIXEL_W-1:0] beat_pixel;
 
-  assign beat_pixel = PIXEL_W'((beat_r - 1'b1) >> 1);
+  assign beat_pixel = pix_r[PIXEL_W-1:0];
 
   assign header_ok = (beat_type == BEAT_HEADER) && !o_tlast
                      && (o_tdata[123:108] == end_row_r[out_rows_r[0]])
                      && (o_tdata[107] == end_parity_r[out_rows_r[0]])
                      && (o_tdata[106:96] == end_coarse_r[out_rows_r[0]])
-                     && (o_tdata[95:85] == end_fine_r[out_rows_r[0]]);
-  assign pixel_ok = !o_tlast && (o_tdata[117:110] == pkt_row_r[7:0] || !beat_r[0])
-                    && (o_tdata[127:121] == beat_pixel || !beat_r[0]);
+                     && (o_tdata[95:85] == end_fine_r[out_rows_r[0]])
+                     && (o_tdata[39:0] == '0)
+                     && (o_tdata[STREAM_HDR_COINC_EN] || (o_tdata[50:41] == '0));
+  assign pixel_ok = !o_tlast
+                    && ((phase_r != 2'd0) || (o_tdata[117:110] == pkt_row_r[7:0]))
+                    && ((phase_r == 2'd1) || (o_tdata[127:121] == beat_pixel))
+                    && ((phase_r != 2'd2) || (o_tdata[120:64] == '0));
   assign tail_ok = ((beat_type == BEAT_ERROR) && !o_tlast && (pkt_errors_r < exp_errors_r))
                    || ((beat_type == BEAT_TRAILER) && o_tlast);
   assign trailer_ok = (o_tdata[123:108] == pkt_row_r)
@@ -324,7 +350,7 @@ module mlh_out_fmt_fv
         ref_wr_r[parity]    <= ref_wr_r[parity] + SEQ_W'(ref_written[parity]);
         ref_rd_r[parity]    <= ref_rd_r[parity] + SEQ_W'(ref_pop[parity]);
       end
-      if (beat_take && (int'(beat_r) == LAST_PIX)) begin
+      if (beat_take && (beat_r == last_pix)) begin
         exp_errors_r <= (LEVEL_W + 1)'(ref_level[pkt_parity_r]);
       end
     end
@@ -382,6 +408,10 @@ module mlh_out_fmt_fv
   echo_rec_t  [MAX_WINDOWS-1:0] watch_echo_r;
   logic       [  AMBIENT_W-1:0] watch_ambient_r;
   pix_flags_t                   watch_flags_r;
+  pix_totals_t                  watch_totals_r;
+  logic                         watch_beat2;
+  logic                         watch_end;
+  logic                         record2_ok;
   logic                         watch_first;
   logic                         watch_item;
   logic                         watch_beat0;
@@ -395,10 +425,13 @@ module mlh_out_fmt_fv
   assign watch_first = !armed_r && i_watch && item_take && item_pixel_ok
                        && !pix_open_r[i_echo.pixel];
   assign watch_item = armed_r && !watch_done_r && item_take && (i_echo.pixel == watch_pixel_r);
-  assign watch_beat0 = armed_r && beat_take && (out_rows_r == watch_row_r)
-                       && (int'(beat_r) == 2 * int'(watch_pixel_r) + 1);
-  assign watch_beat1 = armed_r && beat_take && (out_rows_r == watch_row_r)
-                       && (int'(beat_r) == 2 * int'(watch_pixel_r) + 2);
+  assign watch_beat0 = armed_r && beat_take && (out_rows_r == watch_row_r) && is_pixel
+                       && (pix_r == (PIXEL_W + 1)'(watch_pixel_r)) && (phase_r == 2'd0);
+  assign watch_beat1 = armed_r && beat_take && (out_rows_r == watch_row_r) && is_pixel
+                       && (pix_r == (PIXEL_W + 1)'(watch_pixel_r)) && (phase_r == 2'd1);
+  assign watch_beat2 = armed_r && beat_take && (out_rows_r == watch_row_r) && is_pixel
+                       && (pix_r == (PIXEL_W + 1)'(watch_pixel_r)) && (phase_r == 2'd2);
+  assign watch_end   = pkt_three_r ? watch_beat2 : watch_beat1;
 
   always_comb begin
     watch_count = (int'(watch_found_r) > NUM_ECHOES) ? FOUND_W'(NUM_ECHOES) : watch_found_r;
@@ -412,6 +445,7 @@ module mlh_out_fmt_fv
     record1_ok = (o_tdata[127:112] == watch_ambient_r) && (o_tdata[111:104] == watch_flags)
                  && (o_tdata[51:0] == ((watch_count > 2) ? watch_echo_r[2] : '0))
                  && (o_tdata[103:52] == ((watch_count > 3) ? watch_echo_r[3] : '0));
+    record2_ok = (o_tdata[127:121] == watch_pixel_r) && (o_tdata[63:0] == watch_totals_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -424,8 +458,9 @@ module mlh_out_fmt_fv
       watch_echo_r      <= '0;
       watch_ambient_r   <= '0;
       watch_flags_r     <= '0;
+      watch_totals_r    <= '0;
       records_checked_r <= '0;
-    end else if (watch_beat1) begin
+    end else if (watch_end) begin
       armed_r           <= 1'b0;
       records_checked_r <= records_checked_r + 1'b1;
     end else if (watch_first || watch_item) begin
@@ -433,6 +468,7 @@ module mlh_out_fmt_fv
       watch_done_r    <= i_echo.pix_last;
       watch_pixel_r   <= i_echo.pixel;
       watch_ambient_r <= i_echo.ambient;
+      watch_totals_r  <= i_echo.totals;
       if (watch_first) begin
         watch_row_r <= in_rows_r;
         watch_found_r <= FOUND_W'(i_echo.found);
@@ -487,11 +523,11 @@ module mlh_out_fmt_fv
   localparam logic [2:0] ST_HEADER = 3'd0;
   localparam logic [2:0] ST_PIX0 = 3'd1;
   localparam logic [2:0] ST_PIX1 = 3'd2;
-  localparam logic [2:0] ST_LAST = 3'd3;
-  localparam logic [2:0] ST_ERROR = 3'd4;
-  localparam logic [2:0] ST_CLOSE = 3'd5;
+  localparam logic [2:0] ST_PIX2 = 3'd3;
+  localparam logic [2:0] ST_LAST = 3'd4;
+  localparam logic [2:0] ST_ERROR = 3'd5;
+  localparam logic [2:0] ST_CLOSE = 3'd6;
   localparam int ROW_INFO_W = 16 + 1 + 2 * SHOTS_W;
-  localparam int TAIL_BASE = 2 * NUM_PIXELS + 1;
 
   logic       [        2:0]                 fmt_state;
   logic                                     fmt_tvalid;
@@ -500,6 +536,7 @@ module mlh_out_fmt_fv
   logic       [LEVEL_W-1:0]                 fmt_err_sent;
   logic       [       15:0]                 fmt_row;
   logic                                     fmt_parity;
+  logic                                     fmt_three;
   logic       [        1:0][   SHOTS_W-1:0] fmt_coarse;
   logic       [        1:0][ROW_INFO_W-1:0] row_mem;
   logic                                     row_rd;
@@ -517,6 +554,7 @@ module mlh_out_fmt_fv
   assign fmt_err_sent = u_out_fmt.err_sent_r;
   assign fmt_row      = u_out_fmt.cur_row_r;
   assign fmt_parity   = u_out_fmt.cur_parity_r;
+  assign fmt_three    = u_out_fmt.cur_totals_r;
   assign fmt_coarse   = u_out_fmt.coarse_shots_r;
   assign row_mem      = u_out_fmt.u_row_fifo.mem_r;
   assign row_rd       = u_out_fmt.u_row_fifo.rd_ptr_r;
@@ -550,8 +588,14 @@ module mlh_out_fmt_fv
 
   always_comb begin
     int beat;
-    beat     = int'(beat_r);
-    inv_beat = (fmt_state <= ST_CLOSE) && (int'(fmt_emit) < NUM_PIXELS);
+    int rec;
+    int pix_end;
+    int tail_base;
+    beat      = int'(beat_r);
+    rec       = fmt_three ? 3 : 2;
+    pix_end   = rec * NUM_PIXELS;
+    tail_base = pix_end + 1;
+    inv_beat  = (fmt_state <= ST_CLOSE) && (int'(fmt_emit) < NUM_PIXELS);
 
     // history of the stream
     if ((beat_take_q && !tvalid_q) || (stall_q != (tvalid_q && !beat_take_q))) begin
@@ -568,32 +612,48 @@ module mlh_out_fmt_fv
       end
       ST_PIX0: begin
         if (o_tvalid) begin
-          if (beat != 2 * int'(fmt_emit)) inv_beat = 1'b0;
+          if (beat != rec * int'(fmt_emit)) inv_beat = 1'b0;
+          // the totals beat of the previous pixel waits in the register
+          if ((fmt_emit != '0) && fmt_three && ((o_tdata[127:121] != fmt_emit - 1'b1)
+                                                || (o_tdata[120:64] != '0))) begin
+            inv_beat = 1'b0;
+          end
           if ((fmt_emit == '0) && ((beat_type != BEAT_HEADER) || (o_tdata[123:108] != fmt_row)
                                    || (o_tdata[107] != fmt_parity)
+                                   || (o_tdata[STREAM_HDR_TOTALS_BEAT] != fmt_three)
+                                   || (o_tdata[39:0] != '0)
+                                   || (!o_tdata[STREAM_HDR_COINC_EN] && (o_tdata[50:41] != '0))
                                    || (o_tdata[106:96] != end_coarse_r[out_rows_r[0]])
                                    || (o_tdata[95:85] != end_fine_r[out_rows_r[0]]))) begin
             inv_beat = 1'b0;
           end
-        end else if (beat != 2 * int'(fmt_emit) + 1) begin
+        end else if (beat != rec * int'(fmt_emit) + 1) begin
           inv_beat = 1'b0;
         end
       end
       ST_PIX1: begin
-        if (!o_tvalid || (beat != 2 * int'(fmt_emit) + 1) || (o_tdata[127:121] != fmt_emit)
+        if (!o_tvalid || (beat != rec * int'(fmt_emit) + 1) || (o_tdata[127:121] != fmt_emit)
             || (o_tdata[117:110] != fmt_row[7:0])) begin
           inv_beat = 1'b0;
         end
       end
+      ST_PIX2: begin
+        if (!o_tvalid || !fmt_three || (beat != rec * int'(fmt_emit) + 2)) begin
+          inv_beat = 1'b0;
+        end
+      end
       ST_LAST: begin
-        if (!o_tvalid || (beat != 2 * NUM_PIXELS) || (int'(fmt_emit) != NUM_PIXELS - 1)) begin
+        if (!o_tvalid || (beat != pix_end) || (int'(fmt_emit) != NUM_PIXELS - 1)) begin
+          inv_beat = 1'b0;
+        end
+        if (fmt_three && ((o_tdata[127:121] != fmt_emit) || (o_tdata[120:64] != '0))) begin
           inv_beat = 1'b0;
         end
       end
       ST_ERROR: begin
         if (!o_tvalid || (beat_type != BEAT_ERROR) || (fmt_err_left >= fmt_err_sent)
             || (int'(fmt_err_sent) > ERR_DEPTH)
-            || (beat != 2 * NUM_PIXELS + int'(fmt_err_sent) - int'(fmt_err_left))
+            || (beat != pix_end + int'(fmt_err_sent) - int'(fmt_err_left))
             || (int'(exp_errors_r) != int'(fmt_err_sent))) begin
           inv_beat = 1'b0;
         end
@@ -601,17 +661,23 @@ module mlh_out_fmt_fv
       default: begin
         if (!o_tvalid || (beat_type != BEAT_TRAILER) || (o_tdata[123:108] != fmt_row)
             || (o_tdata[107:92] != 16'(fmt_err_sent)) || (int'(fmt_err_sent) > ERR_DEPTH)
-            || (beat != TAIL_BASE + int'(fmt_err_sent))
+            || (beat != tail_base + int'(fmt_err_sent))
             || (int'(exp_errors_r) != int'(fmt_err_sent))) begin
           inv_beat = 1'b0;
         end
       end
     endcase
 
-    // packet fields once the header has been accepted
+    // packet fields once the header has been accepted, and the record
+    // position counters against the beat count
     if (beat >= 1) begin
-      if ((pkt_row_r != fmt_row) || (pkt_parity_r != fmt_parity)
-          || (int'(pkt_errors_r) != ((beat >= TAIL_BASE) ? beat - TAIL_BASE : 0))) begin
+      if ((pkt_row_r != fmt_row) || (pkt_parity_r != fmt_parity) || (pkt_three_r != fmt_three)
+          || (int'(pkt_errors_r) != ((beat >= tail_base) ? beat - tail_base : 0))) begin
+        inv_beat = 1'b0;
+      end
+      if (int'(phase_r) >= rec) inv_beat = 1'b0;
+      if ((beat > pix_end) ? ((int'(pix_r) != NUM_PIXELS) || (phase_r != '0))
+                           : (beat != 1 + rec * int'(pix_r) + int'(phase_r))) begin
         inv_beat = 1'b0;
       end
     end
@@ -687,11 +753,12 @@ module mlh_out_fmt_fv
   // ===========================================================================
   // p_stable      : a stalled beat holds its data and TLAST, and TVALID stays
   // p_header      : beat 0 is a header of the next queued row
-  // p_pixel       : beats 1 to 2 x NUM_PIXELS carry no TLAST, pixels in order
+  // p_pixel       : the pixel records, two or three beats each as the header
+  //                 says, carry no TLAST and the pixels in order
   // p_tail        : later beats are error records, then one trailer with TLAST
   // p_trailer     : trailer row and sent count equal the packet's own
   // p_closed      : row closed pulse in the cycle after the trailer, its parity
-  // p_record0/1   : watched pixel's record holds every item of that pixel
+  // p_record0/1/2 : watched pixel's record holds every item of that pixel
   // p_err_watch   : watched error event leaves in a packet of its own parity,
   //                 unchanged and in queue order
   // p_progress    : an owed packet ends within PROGRESS_BOUND ready cycles
@@ -788,6 +855,8 @@ module mlh_out_fmt_fv
   logic inv_own;
 
   assign inv_own = (u_out_fmt.formal_beat == 16'(beat_r)) && (u_out_fmt.formal_stall == stall_q)
+                   && (u_out_fmt.formal_three == pkt_three_r)
+                   && (u_out_fmt.formal_phase == phase_r) && (u_out_fmt.formal_pix == pix_r)
                    && (!stall_q || ((u_out_fmt.formal_data == tdata_q)
                                     && (u_out_fmt.formal_last == tlast_q)));
 
@@ -830,6 +899,9 @@ module mlh_out_fmt_fv
       end
       if (watch_beat1) begin
         p_record1 : assert (record1_ok);
+      end
+      if (watch_beat2) begin
+        p_record2 : assert (record2_ok);
       end
     end
     if (past_valid_r && i_rst_n && CHECKS[2] && err_watch_out) begin
@@ -909,6 +981,12 @@ module mlh_out_fmt_fv
   else begin
     fails++;
     $error("watched record, second beat wrong");
+  end
+  p_record2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_beat2 |-> record2_ok)
+  else begin
+    fails++;
+    $error("watched record, totals beat wrong");
   end
   p_err_watch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_watch_out |-> err_watch_ok)

@@ -18,6 +18,7 @@ module mlh_out_fmt_rows_fv
   input logic      [1:0] i_row,
   input pass_ctx_t       i_ctx,
   input logic      [1:0] i_shots,
+  input logic      [1:0] i_totals_beat,
 
   // range items, two payload bits a field
   input logic                          i_valid,
@@ -27,6 +28,7 @@ module mlh_out_fmt_rows_fv
   input logic [                   1:0] i_echo,
   input logic                          i_ambient,
   input logic [                   1:0] i_flags,
+  input logic                          i_totals,
 
   // error events, parity and two payload bits
   input logic [NUM_ERR_SRC-1:0]      i_err_valid,
@@ -55,6 +57,8 @@ module mlh_out_fmt_rows_fv
 
   always_comb begin
     row_cfg           = '0;
+    row_cfg[0].totals_beat = i_totals_beat[0];
+    row_cfg[1].totals_beat = i_totals_beat[1];
     pass_end_info     = '0;
     pass_end_info.row         = 16'(i_row);
     pass_end_info.ctx         = i_ctx;
@@ -66,6 +70,7 @@ module mlh_out_fmt_rows_fv
     item.echo         = ECHO_REC_W'(i_echo);
     item.ambient      = AMBIENT_W'(i_ambient);
     item.flags        = pix_flags_t'(i_flags);
+    item.totals       = pix_totals_t'(i_totals);
     for (int parity = 0; parity < 2; parity++) begin
       err_lost[parity] = ERR_LOST_W'(i_err_lost[parity]);
     end

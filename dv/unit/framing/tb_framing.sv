@@ -109,6 +109,17 @@ module tb_framing;
     );
   end
 
+  // packets of each record length seen by the first checker
+  int headers_two = 0;
+  int headers_three = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && g_checker[0].u_checker.beat_take && g_checker[0].u_checker.is_header) begin
+      if (tdata_unused[0][STREAM_HDR_TOTALS_BEAT]) headers_three++;
+      else headers_two++;
+    end
+  end
+
   // ===========================================================================
   // Watchdog, stream sink, error sources and watch choice
   // ===========================================================================
@@ -320,6 +331,9 @@ module tb_framing;
     for (int parity = 0; parity < 2; parity++) begin
       row_cfg[parity] = row_cfg_t'({16{$urandom}});
     end
+    // rows of parity 1 send three-beat records, those of parity 0 two
+    row_cfg[0].totals_beat = 1'b0;
+    row_cfg[1].totals_beat = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -347,6 +361,12 @@ module tb_framing;
     end
     if (errors_checked[0] + errors_checked[1] + errors_checked[2] + errors_checked[3] < 4) begin
       $error("too few error events checked");
+      fails++;
+    end
+    $display("packets with two-beat records %0d, with three-beat records %0d", headers_two,
+             headers_three);
+    if (headers_two == 0 || headers_three == 0) begin
+      $error("packets of one record length only");
       fails++;
     end
     if ($test$plusargs("interleave") && il_pairs == 0) begin
