@@ -7,7 +7,9 @@
 Every localparam of rtl/regs/mlh_regmap_pkg.sv becomes a macro, together with
 the statistics slots and interrupt bits of rtl/pkg/mlh_pkg.sv. A name ending
 in _LSB gives a shift, and with its _W partner a mask. Single-bit positions of
-the control, status, rule and row registers become bit masks.
+the control, status, rule and row registers become bit masks. The stream
+fields of the filter (STREAM_ names of the shared package) are bit positions
+and widths in the 128-bit beat.
 """
 import re
 import sys
@@ -93,6 +95,12 @@ def main():
         if name.startswith('STAT_') or name == 'NUM_STATS':
             define(name, f'{names[name]}u')
     define('STAT_PORT(p, k)', '(MLH_STAT_PORT_BASE + MLH_STAT_PORT_SLOTS * (p) + (k))')
+    out.append('')
+
+    out.append('/* stream fields, bit positions and widths in the 128-bit beat */')
+    for name in shared:
+        if name.startswith('STREAM_'):
+            define(name, f'{names[name]}u')
     out.append('')
 
     out.append('/* interrupt status and enable bits */')

@@ -16,6 +16,7 @@
 #define MLH_GLB_LINK                         0x020u
 #define MLH_GLB_ROWS                         0x024u
 #define MLH_GLB_DMA_BASE                     0x028u
+#define MLH_GLB_COINC                        0x02Cu
 #define MLH_ROW_COARSE                       0x040u
 #define MLH_ROW_FINE                         0x044u
 #define MLH_ROW_TIMING                       0x048u
@@ -27,6 +28,7 @@
 #define MLH_ROW_TAPS_LO                      0x060u
 #define MLH_ROW_TAPS_HI                      0x064u
 #define MLH_ROW_DUMP                         0x068u
+#define MLH_ROW_COINC                        0x06Cu
 #define MLH_WALK_BASE                        0x400u
 #define MLH_STATS_BASE                       0x600u
 #define MLH_CAL_BASE                         0x800u
@@ -35,7 +37,7 @@
 #define MLH_CAL_ADDR(p)                      (MLH_CAL_BASE + 4u * (p))
 
 /* fields */
-#define MLH_NUM_ROW_REGS                     11u
+#define MLH_NUM_ROW_REGS                     12u
 #define MLH_ID_VALUE                         0x4D4C4801u
 #define MLH_BUILD_PIXELS_SHIFT               0u
 #define MLH_BUILD_PIXELS_MASK                0x000000FFu
@@ -69,6 +71,8 @@
 #define MLH_GLB_ROW_COUNT_MASK               0x0000FFFFu
 #define MLH_GLB_DMA_BASE_SHIFT               4u
 #define MLH_GLB_DMA_BASE_MASK                0xFFFFFFF0u
+#define MLH_GLB_COINC_HOLD_SHIFT             0u
+#define MLH_GLB_COINC_HOLD_MASK              0x000003FFu
 #define MLH_ROW_COARSE_BINS_SHIFT            0u
 #define MLH_ROW_COARSE_BINS_MASK             0x000003FFu
 #define MLH_ROW_COARSE_WIDTH_SHIFT           12u
@@ -114,7 +118,13 @@
 #define MLH_ROW_K_THRESH_MASK                0xFFFF0000u
 #define MLH_ROW_DUMP_COARSE                  (1u << 0)
 #define MLH_ROW_DUMP_FINE                    (1u << 1)
-#define MLH_NUM_RULES                        13u
+#define MLH_ROW_COINC_EN                     (1u << 0)
+#define MLH_ROW_COINC_MIN_SHIFT              4u
+#define MLH_ROW_COINC_MIN_MASK               0x00000030u
+#define MLH_ROW_COINC_WINDOW_SHIFT           8u
+#define MLH_ROW_COINC_WINDOW_MASK            0x0000FF00u
+#define MLH_ROW_TOTALS_BEAT                  (1u << 16)
+#define MLH_NUM_RULES                        14u
 #define MLH_RULE_COARSE_BINS                 (1u << 0)
 #define MLH_RULE_FINE_BINS                   (1u << 1)
 #define MLH_RULE_COARSE_SHOTS                (1u << 2)
@@ -128,9 +138,12 @@
 #define MLH_RULE_FINE_SPAN                   (1u << 10)
 #define MLH_RULE_DEAD_SPAN                   (1u << 11)
 #define MLH_RULE_MIN_SIGNAL                  (1u << 12)
+#define MLH_RULE_COINC                       (1u << 13)
 #define MLH_DEAD_SPAN_MAX                    128u
 #define MLH_SPADS_LOG2_MAX                   4u
 #define MLH_RANGE_SUM_W                      19u
+#define MLH_COINC_MIN_LO                     1u
+#define MLH_COINC_MIN_HI                     2u
 #define MLH_ROW_TAP_SHIFT(t)                 (8u * ((t) % 4u))
 
 /* reset values of the row fields */
@@ -155,6 +168,9 @@
 #define MLH_RST_TAP_2                        1u
 #define MLH_RST_LINK_ERR_LIMIT               8u
 #define MLH_RST_LINK_RECOVER                 32u
+#define MLH_RST_COINC_MIN                    1u
+#define MLH_RST_COINC_WINDOW                 16u
+#define MLH_RST_COINC_HOLD                   472u
 
 /* statistics slots */
 #define MLH_NUM_STATS                        96u
@@ -183,7 +199,23 @@
 #define MLH_STAT_INVALID_EVENTS              76u
 #define MLH_STAT_ECHOES                      77u
 #define MLH_STAT_PASS_WAIT                   78u
+#define MLH_STAT_COINC_REJECTS               79u
 #define MLH_STAT_PORT(p, k)                  (MLH_STAT_PORT_BASE + MLH_STAT_PORT_SLOTS * (p) + (k))
+
+/* stream fields, bit positions and widths in the 128-bit beat */
+#define MLH_STREAM_HDR_COINC_EN              51u
+#define MLH_STREAM_HDR_COINC_MIN_LSB         49u
+#define MLH_STREAM_HDR_COINC_MIN_W           2u
+#define MLH_STREAM_HDR_COINC_WINDOW_LSB      41u
+#define MLH_STREAM_HDR_COINC_WINDOW_W        8u
+#define MLH_STREAM_HDR_TOTALS_BEAT           40u
+#define MLH_STREAM_TOT_PIXEL_LSB             121u
+#define MLH_STREAM_TOT_PIXEL_W               7u
+#define MLH_STREAM_TOT_COARSE_REJECT_LSB     48u
+#define MLH_STREAM_TOT_FINE_REJECT_LSB       32u
+#define MLH_STREAM_TOT_COARSE_OOW_LSB        16u
+#define MLH_STREAM_TOT_FINE_OOW_LSB          0u
+#define MLH_STREAM_TOT_FIELD_W               16u
 
 /* interrupt status and enable bits */
 #define MLH_IRQ_ROW_DONE                     (1u << 0)
