@@ -32,12 +32,15 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*BIN_MAX*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*FINE_WORDS*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*ECHO_REC_W*"
 
+// package: stream field positions of the filter, for the register header and
+// the testbenches
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mlh_pkg.sv" -match "*STREAM_*"
+
 // RAM wrapper: the macro's spare bits are kept for ECC and not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mlh_sp_ram.sv" -match "*tile_rdata*"
 
 // top: status outputs that no register reads yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*readout_busy*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mlh_top.sv" -match "*oow_total*"
 
 // accumulator: the word-pair swap reads the two low bits of the local pixel
 lint_off -rule UNUSEDSIGNAL -file "*rtl/accum/mlh_accum_pkg.sv" -match "*lpix*"

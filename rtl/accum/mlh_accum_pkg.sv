@@ -9,7 +9,7 @@ package mlh_accum_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int OOW_W = 16;  // out-of-window total per pixel and half
+  localparam int OOW_W = PIX_TOTAL_W;  // out-of-window total per pixel and half
   localparam int WB_DEPTH = 8;  // write buffer words
   localparam int NUM_SUBS = 4;  // sub-banks in a half
   localparam int SUB_W = 2;  // sub-bank select, low word address bits

@@ -23,6 +23,8 @@ module mlh_readout_seq
     input logic        [          1:0][NUM_PIXELS-1:0]                   i_pix_overrun,
     input logic        [          1:0][NUM_PIXELS-1:0]                   i_pix_link,
     input logic        [NUM_BANKS-1:0][           1:0][PIX_PER_BANK-1:0] i_saturated,
+    input logic        [NUM_BANKS-1:0][1:0][PIX_PER_BANK-1:0][OOW_W-1:0] i_oow_total,
+    input logic        [          1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0] i_reject,
     input zoom_pixel_t [          1:0][ NUM_BANKS-1:0][PIX_PER_BANK-1:0] i_zoom,
 
     // bank command
@@ -68,6 +70,7 @@ module mlh_readout_seq
   logic [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0][SHOTS_W-1:0] bank_discards;
   logic [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0]              bank_overrun;
   logic [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0]              bank_link;
+  logic [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0][PIX_TOTAL_W-1:0] bank_reject;
 
   for (genvar half = 0; half < 2; half++) begin : g_view_half
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_view_bank
@@ -75,6 +78,7 @@ module mlh_readout_seq
         assign bank_discards[half][bank][lpix] = i_discards[half][lpix*NUM_BANKS+bank];
         assign bank_overrun[half][bank][lpix]  = i_pix_overrun[half][lpix*NUM_BANKS+bank];
         assign bank_link[half][bank][lpix]     = i_pix_link[half][lpix*NUM_BANKS+bank];
+        assign bank_reject[half][bank][lpix]   = i_reject[half][lpix*NUM_BANKS+bank];
       end
     end
   end
@@ -317,6 +321,8 @@ module mlh_readout_seq
         pix_ctx_r[bank].overrun   <= bank_overrun[half_r][bank][lpix_r];
         pix_ctx_r[bank].link_err  <= bank_link[half_r][bank][lpix_r];
         pix_ctx_r[bank].discarded <= (bank_discards[half_r][bank][lpix_r] != '0);
+        pix_ctx_r[bank].reject    <= bank_reject[half_r][bank][lpix_r];
+        pix_ctx_r[bank].oow       <= i_oow_total[bank][half_r][lpix_r];
         if (fine_r) begin
           pix_ctx_r[bank].coarse_denom <= i_zoom[ctx_r.parity][bank][lpix_r].coarse_denom;
         end else begin

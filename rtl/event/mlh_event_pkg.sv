@@ -28,6 +28,9 @@ package mlh_event_pkg;
   // stages of the in-flight adder.
   localparam int PASS_DRAIN = 6;
 
+  // coincidence rejects of one half in one cycle, from the router
+  localparam int INFLIGHT_REJECT_W = 12;
+
   typedef enum logic [1:0] {
     SEG_EXPECT_UPPER = 2'd0,
     SEG_EXPECT_LOWER = 2'd1,

@@ -81,7 +81,7 @@ module mlh_event_rx
   assign restart = prbs_r != prbs_prev_r;
 
   logic unused_cfg;
-  assign unused_cfg = ^{i_glb_cfg.row_count, i_glb_cfg.dma_base};
+  assign unused_cfg = ^{i_glb_cfg.row_count, i_glb_cfg.dma_base, i_glb_cfg.coinc_hold};
 
   // ---------------------------------------------------------------------------
   // Segment state machine

@@ -41,6 +41,7 @@ module mlh_pass_track
   input logic [NUM_PORTS-1:0]      i_inflight_inc_half,
   input logic [  NUM_DEC-1:0]      i_inflight_dec,
   input logic [  NUM_DEC-1:0]      i_inflight_dec_half,
+  input logic [1:0][INFLIGHT_REJECT_W-1:0] i_reject_dec,
   input logic [NUM_BANKS-1:0][1:0] i_bank_busy,
 
   // pass end
@@ -52,7 +53,8 @@ module mlh_pass_track
 
   localparam int INFLIGHT_W = 16;
   localparam int INC_W = $clog2(NUM_PORTS + 1);
-  localparam int DEC_W = $clog2(NUM_DEC + 1);
+  localparam int DEC_W = (($clog2(NUM_DEC + 1) > INFLIGHT_REJECT_W) ? $clog2(NUM_DEC + 1)
+                                                                 : INFLIGHT_REJECT_W) + 1;
   localparam int DRAIN_W = $clog2(PASS_DRAIN + 1);
 
   // ---------------------------------------------------------------------------
@@ -143,8 +145,10 @@ module mlh_pass_track
     end else begin
       inc_sum_r[0] <= INC_W'($countones(i_inflight_inc & ~i_inflight_inc_half));
       inc_sum_r[1] <= INC_W'($countones(i_inflight_inc & i_inflight_inc_half));
-      dec_sum_r[0] <= DEC_W'($countones(i_inflight_dec & ~i_inflight_dec_half));
-      dec_sum_r[1] <= DEC_W'($countones(i_inflight_dec & i_inflight_dec_half));
+      dec_sum_r[0] <= DEC_W'($countones(i_inflight_dec & ~i_inflight_dec_half))
+                      + DEC_W'(i_reject_dec[0]);
+      dec_sum_r[1] <= DEC_W'($countones(i_inflight_dec & i_inflight_dec_half))
+                      + DEC_W'(i_reject_dec[1]);
       for (int h = 0; h < 2; h++) begin
         inflight_r[h] <= inflight_r[h] + INFLIGHT_W'(inc_sum_r[h]) - INFLIGHT_W'(dec_sum_r[h]);
       end

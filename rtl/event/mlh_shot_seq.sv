@@ -42,6 +42,7 @@ module mlh_shot_seq
   input logic [NUM_PORTS-1:0]      i_inflight_inc_half,
   input logic [  NUM_DEC-1:0]      i_inflight_dec,
   input logic [  NUM_DEC-1:0]      i_inflight_dec_half,
+  input logic [1:0][INFLIGHT_REJECT_W-1:0] i_reject_dec,
   input logic [NUM_BANKS-1:0][1:0] i_bank_busy,
 
   // pass control
@@ -184,13 +185,15 @@ module mlh_shot_seq
 
   logic unused_cfg;
   assign unused_cfg = ^{i_glb_cfg.prbs_mode, i_glb_cfg.link_err_limit, i_glb_cfg.link_recover,
-                        i_glb_cfg.dma_base, go_cfg.coarse_bins, go_cfg.coarse_width,
+                        i_glb_cfg.dma_base, i_glb_cfg.coinc_hold, go_cfg.coarse_bins,
+                        go_cfg.coarse_width,
                         go_cfg.fine_bins, go_cfg.fine_width, go_cfg.num_windows,
                         go_cfg.coarse_spads_log2, go_cfg.fine_spads_log2,
                         go_cfg.coarse_dead_span, go_cfg.fine_dead_span,
                         go_cfg.ambient_min_bins, go_cfg.min_signal, go_cfg.taps, go_cfg.num_taps,
                         go_cfg.k_thresh, go_cfg.interp_parabola, go_cfg.queue_threshold,
-                        go_cfg.dump_fine};
+                        go_cfg.dump_fine, go_cfg.coinc_en, go_cfg.coinc_min,
+                        go_cfg.coinc_window, go_cfg.totals_beat};
 
   // ---------------------------------------------------------------------------
   // Fire timing, dither and pass wait
@@ -322,6 +325,7 @@ module mlh_shot_seq
     .i_inflight_inc_half(i_inflight_inc_half),
     .i_inflight_dec     (i_inflight_dec),
     .i_inflight_dec_half(i_inflight_dec_half),
+    .i_reject_dec       (i_reject_dec),
     .i_bank_busy        (i_bank_busy),
     .o_pass_done        (pass_done),
     .o_end_ctx          (end_ctx),

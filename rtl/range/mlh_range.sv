@@ -567,6 +567,7 @@ module mlh_range
     logic                 at_edge;
     logic [AMBIENT_W-1:0] ambient;
     pix_flags_t           flags;
+    pix_totals_t          totals;
   } item_t;
 
   typedef struct packed {
@@ -602,7 +603,8 @@ module mlh_range
       pulse_width: (meas_r.width > 7'd63) ? PWIDTH_W'(63) : meas_r.width[PWIDTH_W-1:0],
       at_edge: meas_r.at_edge,
       ambient: meas_r.ambient,
-      flags: meas_r.flags
+      flags: meas_r.flags,
+      totals: meas_r.totals
     };
 
   // pointers wrap at the power-of-two depth
@@ -660,6 +662,7 @@ module mlh_range
     o_echo.found    = head_item.found;
     o_echo.ambient  = head_item.ambient;
     o_echo.flags    = head_item.flags;
+    o_echo.totals   = head_item.totals;
     if (head_item.found) begin
       o_echo.echo.range_mm    = head_range.range_mm;
       o_echo.echo.intensity   = head_int.intensity;

@@ -7,7 +7,10 @@ module mlh_top
 #(
   parameter int NUM_PIXELS = 128,
   parameter int NUM_PORTS  = 8,
-  parameter int NUM_ECHOES = 4
+  parameter int NUM_ECHOES = 4,
+
+  // largest coincidence hold of the build, cycles
+  parameter int COINC_HOLD_MAX = 480
 ) (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
@@ -120,6 +123,7 @@ module mlh_top
   logic [NUM_DEC-1:0]                           inflight_dec;
   logic [NUM_DEC-1:0]                           inflight_dec_half;
   logic [NUM_BANKS-1:0][1:0]                    bank_busy;
+  logic [1:0][mlh_event_pkg::INFLIGHT_REJECT_W-1:0] reject_dec;
 
   // ---------------------------------------------------------------------------
   // Event path
@@ -142,6 +146,7 @@ module mlh_top
   logic [1:0][NUM_PIXELS-1:0][SHOTS_W-1:0]      discards;
   logic [1:0][NUM_PIXELS-1:0]                   pix_overrun;
   logic [1:0][NUM_PIXELS-1:0]                   pix_link;
+  logic [1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0]  reject;
 
   logic [NUM_BANKS-1:0]                         upd_valid;
   logic [NUM_BANKS-1:0]                         upd_ready;
@@ -193,9 +198,10 @@ module mlh_top
   // Registers
   // ---------------------------------------------------------------------------
   mlh_regs #(
-    .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_ECHOES (NUM_ECHOES)
+    .NUM_PIXELS     (NUM_PIXELS),
+    .NUM_PORTS      (NUM_PORTS),
+    .NUM_ECHOES     (NUM_ECHOES),
+    .COINC_HOLD_MAX (COINC_HOLD_MAX)
   ) u_regs (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -261,6 +267,7 @@ module mlh_top
     .i_inflight_inc_half (inflight_inc_half),
     .i_inflight_dec      (inflight_dec),
     .i_inflight_dec_half (inflight_dec_half),
+    .i_reject_dec        (reject_dec),
     .i_bank_busy         (bank_busy),
     .o_pass_start        (pass_start),
     .o_pass_start_info   (pass_start_info),
@@ -382,6 +389,13 @@ module mlh_top
     .o_err               (err[NUM_PORTS+1])
   );
 
+  // The router of this release has no coincidence marker yet. Its reject
+  // totals, decrements and statistic are held at zero, which is what an
+  // unfiltered run gives.
+  assign reject              = '0;
+  assign reject_dec          = '0;
+  assign stats.coinc_rejects = '0;
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_stats
     assign port_stats[port].overrun    = cnt_overrun[port];
     assign port_stats[port].down_shots = cnt_down_shots[port];
@@ -492,6 +506,8 @@ module mlh_top
     .i_pix_overrun   (pix_overrun),
     .i_pix_link      (pix_link),
     .i_saturated     (pix_saturated),
+    .i_oow_total     (oow_total),
+    .i_reject        (reject),
     .i_zoom          (zoom_table),
     .o_rd_valid      (rd_valid),
     .o_rd_clear      (rd_clear),

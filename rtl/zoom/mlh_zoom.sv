@@ -52,6 +52,8 @@ module mlh_zoom
     logic                      parity;
     logic [SHOTS_W-1:0]        denom;
     logic [CBIN_W-1:0]         ambient;
+    logic [PIX_TOTAL_W-1:0]    reject;
+    logic [PIX_TOTAL_W-1:0]    oow;
     pix_flags_t                flags;
   } pixel_t;
 
@@ -137,6 +139,8 @@ module mlh_zoom
     centre_r.parity    <= cap_r.parity;
     centre_r.denom     <= cap_r.denom;
     centre_r.ambient   <= cap_r.ambient;
+    centre_r.reject    <= cap_r.reject;
+    centre_r.oow       <= cap_r.oow;
     centre_r.flags     <= cap_r.flags;
     for (int win = 0; win < NWIN; win++) begin
       centre = (time_t'(cap_r.cands[win].bin) << (3'd4 + 3'(coarse_width)))
@@ -310,6 +314,8 @@ module mlh_zoom
     entry              = '0;
     entry.coarse_denom = done_pixel.denom;
     entry.ambient      = done_pixel.ambient;
+    entry.coarse_reject = done_pixel.reject;
+    entry.coarse_oow   = done_pixel.oow;
     entry.coarse_flags = done_pixel.flags;
     for (int win = 0; win < NWIN; win++) begin
       if (done_pixel.live[win]) begin

@@ -47,6 +47,8 @@ module tb_accum;
   logic        [            1:0][NUM_PIXELS-1:0][    SHOTS_W-1:0]               discards;
   logic        [            1:0][NUM_PIXELS-1:0]                                pix_overrun;
   logic        [            1:0][NUM_PIXELS-1:0]                                pix_link;
+  logic        [            1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0]               reject;
+  logic        [  NUM_BANKS-1:0][1:0][PPB-1:0][PIX_TOTAL_W-1:0]                 oow_total;
   zoom_pixel_t [            1:0][ NUM_BANKS-1:0][        PPB-1:0]               zoom;
 
   logic        [  NUM_BANKS-1:0]                                                upd_valid;
@@ -123,6 +125,8 @@ module tb_accum;
       .i_pix_overrun  (pix_overrun),
       .i_pix_link     (pix_link),
       .i_saturated    (saturated),
+      .i_oow_total    (oow_total),
+      .i_reject       (reject),
       .i_zoom         (zoom),
       .o_rd_valid     (rd_valid),
       .o_rd_clear     (rd_clear),
@@ -323,6 +327,8 @@ module tb_accum;
       discards[half][pixel]    <= ($urandom_range(3) == 0) ? SHOTS_W'($urandom_range(0, 15)) : '0;
       pix_overrun[half][pixel] <= ($urandom_range(15) == 0);
       pix_link[half][pixel]    <= ($urandom_range(15) == 0);
+      reject[half][pixel]      <= PIX_TOTAL_W'($urandom);
+      oow_total[pixel%NUM_BANKS][half][pixel/NUM_BANKS] <= PIX_TOTAL_W'($urandom);
     end
     @(posedge clk);
     pass_start <= 1'b0;
@@ -367,6 +373,8 @@ module tb_accum;
     ctx.overrun      = pix_overrun[half][pixel];
     ctx.link_err     = pix_link[half][pixel];
     ctx.discarded    = (discards[half][pixel] != 0);
+    ctx.reject       = reject[half][pixel];
+    ctx.oow          = oow_total[bank][half][lpix];
     return ctx;
   endfunction
 
@@ -911,6 +919,8 @@ module tb_accum;
     discards        = '0;
     pix_overrun     = '0;
     pix_link        = '0;
+    reject          = '0;
+    oow_total       = '0;
     row_cfg         = '0;
     for (int parity = 0; parity < 2; parity++) begin
       row_cfg[parity].coarse_bins  = 10'(512);

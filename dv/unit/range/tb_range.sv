@@ -99,6 +99,7 @@ module tb_range;
     out.found    = m.found;
     out.ambient  = m.ambient;
     out.flags    = m.flags;
+    out.totals   = m.totals;
     if (!m.found) return out;
 
     // offset
@@ -233,6 +234,7 @@ module tb_range;
     m.noise      = CBIN_W'(rand64() >> $urandom_range(36, 63));
     m.ambient    = AMBIENT_W'($urandom);
     m.flags      = pix_flags_t'($urandom);
+    m.totals     = pix_totals_t'({$urandom, $urandom});
     return m;
   endfunction
 

@@ -7,6 +7,7 @@ module tb_shot_seq;
   timeunit 1ns; timeprecision 1ps;
 
   import mlh_pkg::*;
+  import mlh_event_pkg::INFLIGHT_REJECT_W;
 
   localparam int NUM_PORTS = 2;
   localparam int NUM_DEC = 4;
@@ -246,6 +247,12 @@ module tb_shot_seq;
   logic        [NUM_PORTS-1:0]              inc_half;
   logic        [  NUM_DEC-1:0]              dec;
   logic        [  NUM_DEC-1:0]              dec_half;
+  logic        [1:0][INFLIGHT_REJECT_W-1:0]      reject_dec;
+
+  // share of forwarded events that leave as coincidence rejects, in percent
+  int                                       reject_pct = 0;
+  int                                       reject_cal [2][int];
+  int                                       seen_rejects = 0;
   logic        [NUM_BANKS-1:0][        1:0] bank_busy;
   logic                                     pass_start;
   pass_info_t                               pass_start_info;
@@ -308,6 +315,7 @@ module tb_shot_seq;
     .i_inflight_inc_half(inc_half),
     .i_inflight_dec     (dec),
     .i_inflight_dec_half(dec_half),
+    .i_reject_dec       (reject_dec),
     .i_bank_busy        (bank_busy),
     .o_pass_start       (pass_start),
     .o_pass_start_info  (pass_start_info),
@@ -716,11 +724,21 @@ module tb_shot_seq;
           seen_forward++;
           outstanding[inc_half[p]]++;
           c = cyc + $urandom_range(2, settings.dec_max + 1);
-          while (dec_cal[p].exists(c)) c++;
-          dec_cal[p][c] = {1'b1, inc_half[p]};
+          if (reject_pct > 0 && $urandom_range(0, 99) < reject_pct) begin
+            // rejects of one cycle may be many, as at a retire
+            if (reject_cal[inc_half[p]].exists(c)) reject_cal[inc_half[p]][c]++;
+            else reject_cal[inc_half[p]][c] = 1;
+          end else begin
+            while (dec_cal[p].exists(c)) c++;
+            dec_cal[p][c] = {1'b1, inc_half[p]};
+          end
         end
         seen_late += late[p];
         seen_refused += invalid[p];
+      end
+      for (int h = 0; h < 2; h++) begin
+        outstanding[h] -= int'(reject_dec[h]);
+        seen_rejects   += int'(reject_dec[h]);
       end
       for (int d = 0; d < NUM_DEC; d++) begin
         if (dec[d]) begin
@@ -824,6 +842,7 @@ module tb_shot_seq;
       ref_valid  <= 1'b0;
       ev_valid   <= '0;
       dec        <= '0;
+      reject_dec <= '0;
       half_clear <= '0;
       zoom_done  <= 1'b0;
       row_closed <= 1'b0;
@@ -835,6 +854,9 @@ module tb_shot_seq;
       for (int p = 0; p < NUM_PORTS; p++) begin
         ev_valid[p] <= ev_cal[p].exists(cyc + 1);
         ev[p]       <= ev_cal[p].exists(cyc + 1) ? ev_cal[p][cyc+1] : '0;
+      end
+      for (int h = 0; h < 2; h++) begin
+        reject_dec[h] <= reject_cal[h].exists(cyc + 1) ? INFLIGHT_REJECT_W'(reject_cal[h][cyc+1]) : '0;
       end
       for (int d = 0; d < NUM_DEC; d++) begin
         dec[d]      <= dec_cal[d].exists(cyc + 1);
@@ -1114,6 +1136,7 @@ module tb_shot_seq;
       end
       for (int p = 0; p < NUM_PORTS; p++) if (inc[p]) inc_prev[inc_half[p]]++;
       for (int d = 0; d < NUM_DEC; d++) if (dec[d]) dec_prev[dec_half[d]]++;
+      for (int h = 0; h < 2; h++) dec_prev[h] += int'(reject_dec[h]);
     end
   endtask
 
@@ -1366,6 +1389,7 @@ module tb_shot_seq;
   // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("reject=%d", reject_pct));
     settings = case_settings(test_name);
 
     rst_n          = 1'b0;
@@ -1523,6 +1547,13 @@ module tb_shot_seq;
              waited_fires);
     $display("passes %0d pass wait %0d late retires %0d back-to-back zoom dones %0d, at a pass end %0d",
              passes.size(), exp_pass_wait, deferred_retires, zoom_pairs, zoom_meets);
+    if (reject_pct > 0) begin
+      $display("coincidence rejects %0d", seen_rejects);
+      if (seen_rejects == 0) begin
+        $error("no coincidence reject was decremented");
+        errors++;
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;

@@ -72,6 +72,8 @@ module tb_zoom;
     entry.coarse_denom = r.denom;
     entry.ambient      = r.ambient;
     entry.coarse_flags = r.flags;
+    entry.coarse_reject = r.reject;
+    entry.coarse_oow   = r.oow;
     cw        = 16 << cfg.coarse_width;
     range_end = longint'(cfg.coarse_bins) << (4 + cfg.coarse_width);
     span      = longint'(cfg.fine_bins) << cfg.fine_width;
@@ -197,6 +199,8 @@ module tb_zoom;
       r.cands[c].bin      = BIN_IDX_W'(bin);
       r.cands[c].strength = FILT_W'(1000 - c);
     end
+    r.reject = PIX_TOTAL_W'($urandom);
+    r.oow    = PIX_TOTAL_W'($urandom);
     return r;
   endfunction
 
