@@ -382,10 +382,15 @@ below.
    ``overrun``         ``i_pix_overrun[h][p]``
    ``link_err``        ``i_pix_link[h][p]``
    ``discarded``       ``i_discards[h][p]`` is not zero
+   ``reject``          ``i_reject[h][p]``, the router's coincidence-reject total
+   ``oow``             ``i_oow_total[bank][h][lpix]``, the out-of-window total of
+                       bin mapping
    ==================  ==============================================================
 
 The inputs are sampled once for each pixel, before its first read. They are
-stable by then because the pass has ended.
+stable by then because the pass has ended. Both totals of a half are cleared
+only at a pass start of that half, which comes after its readout has cleared
+it.
 
 Statistics
 ----------

@@ -42,6 +42,7 @@ The output fields are listed below.
    ``echo``           echo slot as computed below, all zero when not found
    ``ambient``        ``ambient`` of the measurement
    ``flags``          ``flags`` of the measurement
+   ``totals``         ``totals`` of the measurement
    =================  =====================================================
 
 ``o_stat_echoes`` counts the items with ``found`` set that are accepted on the

@@ -336,6 +336,12 @@ and up to 246 bins at 8 ns. The ``FINE_SPAN`` rule refuses, for example,
 64 fine bins of 62.5 ps (4 ns) with 8 ns coarse bins, which would let an
 echo that the coarse pass placed in one bin fall outside its fine window.
 
+Rule 13 reads ``GLB_COINC`` as it is in the last check cycle, not the hold
+taken at the last run start. A run takes the hold at its start without a
+check, so software must commit a filtered row after the ``GLB_COINC`` value
+of that run is written and before the run starts, and must not write
+``GLB_COINC`` between that commit and the run start.
+
 The lower limit of the retire time, which depends on the clock frequency, is
 given by the shot sequencer and is not checked at commit. The fine dead
 span, the ambient minimum and the queue threshold take any value.

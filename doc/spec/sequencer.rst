@@ -314,7 +314,10 @@ this is the same as waiting for every tag. ``o_pass_end``
 pulses in the cycle after these hold, and in an interleaved run no earlier
 than the cycle after the ``o_pass_end`` of the pass before it. The in-flight count of a half adds every
 ``i_inflight_inc`` bit and subtracts every ``i_inflight_dec`` bit whose half
-bit names that half, every cycle, with two cycles of pipeline. An event that
+bit names that half, and the count ``i_reject_dec[half]`` of the router's
+coincidence rejects, every cycle, with two cycles of pipeline. A retire can
+reject many events of one half in one cycle, so ``i_reject_dec`` is a count of
+up to 4,095 rather than one bit a source. An event that
 time correction checks in the last live cycle of its tag is forwarded, and its
 increment reaches the count three cycles after the retire pulse, before the
 wait is over. An event checked in the retire cycle or later is late. So an event is

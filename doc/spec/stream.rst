@@ -5,11 +5,14 @@ Packet
 ------
 
 Every row is sent as one AXI4-Stream packet of 128-bit beats. The packet holds a
-header beat, two beats for each pixel in pixel order, the row's error records
-and a trailer beat with ``o_tlast`` high. Framing is fixed by position: beat 0
-is the header, beats 1 to ``2 x NUM_PIXELS`` are the pixel records, and every
-further beat before the trailer is an error record. A pixel whose data were
-discarded, saturated or never arrived still gets its two beats. This holds for
+header beat, one pixel record for each pixel in pixel order, the row's error
+records and a trailer beat with ``o_tlast`` high. A pixel record is ``R``
+beats, where ``R`` is 2, or 3 when ``totals_beat`` is set in the row's active
+set. Framing is fixed by position: beat 0 is the header, beats 1 to
+``R x NUM_PIXELS`` are the pixel records, and every further beat before the
+trailer is an error record. ``R`` is shown in bit 40 of the header, so a
+receiver can frame the packet from its own header. A pixel whose data were
+discarded, saturated or never arrived still gets its ``R`` beats. This holds for
 a row in which every pixel overflowed, because a record is made from the range
 estimator's items whether or not they hold an echo. The stream follows the
 AXI4-Stream handshake, so ``o_tdata`` and ``o_tlast`` hold while ``o_tvalid``
@@ -45,12 +48,15 @@ The header beat is laid out as shown below. Reserved bits are zero.
    39:0        40     Reserved
    ==========  =====  ============================================
 
+Bits 50:41 are zero when ``coinc_en`` is clear, so the header of an
+unfiltered row without a totals beat equals that of a block without the
+filter.
+
 Pixel record
 ------------
 
 A pixel record is two beats, or three when the row's ``totals_beat`` is set,
-and the header then shows it. Beats 1 to ``3 x NUM_PIXELS`` are then the
-pixel records. Each beat holds two echo slots of 52 bits. Slots
+and the header then shows it. The first two beats each hold two echo slots of 52 bits. Slots
 are filled in window order, and a slot without an echo is zero. The small build
 sends slots 2 and 3 as zero.
 
@@ -179,7 +185,8 @@ the coarse count is kept per parity.
 The header of a row is loaded once its fine pass end is queued and the
 previous trailer has been accepted. It can be accepted in the cycle after the
 previous trailer, so back-to-back rows leave no gap. The configuration fields
-come from ``row_cfg[parity]`` of the row, read when the header is loaded. The
+come from ``row_cfg[parity]`` of the row, read when the header is loaded, and
+``totals_beat`` is kept from that read for the whole packet. The
 pixel records follow as soon as each pixel is complete. After the last pixel
 record come the error records and then the trailer, with no idle cycle
 between beats while ``i_tready`` is high.
@@ -218,6 +225,7 @@ A record is built from the items of its pixel as follows.
    Pixel flags               OR of ``flags`` over the pixel's items, with
                              ``truncated`` also set when more than
                              ``NUM_ECHOES`` items had ``found`` set
+   Totals beat fields        ``totals`` of the item with ``pix_last``
    ========================  ====================================================
 
 Echoes past ``NUM_ECHOES`` are dropped, and the small build sends slots 2
@@ -273,7 +281,9 @@ registered full flag of a two-entry input buffer, so it never depends on
 ``i_valid``. With ``i_tready`` high every cycle, one beat leaves each cycle as
 long as records are complete. A row of 128 pixels with no error is 258 beats,
 or 344 cycles (0.77 us at 450 MHz) with the stream stalled a quarter of the
-cycles, and these beats leave while the fine readout is still running. After
+cycles, and these beats leave while the fine readout is still running. With
+the totals beat the row is 386 beats, or 515 cycles (1.14 us) with the same
+stall. After
 the last item only the records of the last group, the error records and the
 trailer remain. With a quarter of the cycles stalled, the unit testbench saw
 the trailer accepted at most 42 cycles (93 ns) after the last item.

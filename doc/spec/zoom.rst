@@ -38,6 +38,8 @@ disturbed. The fields written are listed below.
    ``coarse_denom``      ``denom`` of the result
    ``ambient``           ``ambient`` of the result
    ``coarse_flags``      ``flags`` of the result
+   ``coarse_reject``     ``reject`` of the result
+   ``coarse_oow``        ``oow`` of the result
    ====================  ======================================================
 
 A window that is not placed is written with ``valid`` and ``start`` both

@@ -2,9 +2,9 @@
 # framing_rows.sby : progress over whole packets at two pixels
 # =============================================================================
 # Two pixels, two echoes and two error sources, bounded to depth 13. A row
-# without error records is six beats, so the depth covers a whole packet and
-# the header and first record of the next. The whole-packet bound of
-# p_progress (26 cycles) is out of reach, so p_gap is the property checked.
+# without error records is six beats, or eight with totals beats, so the depth
+# covers a whole packet and the start of the next. The whole-packet bound of
+# p_progress (28 cycles) is out of reach, so p_gap is the property checked.
 # Framing and error records are proved by induction in framing.sby. File
 # paths are relative to the repository root, where the job is started.
 
