@@ -801,7 +801,8 @@ restrictions. The jobs are listed below.
                                2-entry port FIFOs, 4-entry bank
                                queues
    ``framing/framing.sby``     formatter at 2 and 4 pixels, framing   k-induction, depth 2        ``fr_two``, ``fr_four``
-                               and error records
+                               of two- and three-beat records and
+                               error records
    ``framing/framing_prove``   formatter at 2 pixels with error       property directed           ``fr_two``
                                queues of 2 places, framing            reachability
    ``framing/framing_record``  formatter at 8 pixels, pixel records   bounded to 8                ``fr_tiny``
