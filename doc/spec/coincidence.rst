@@ -106,9 +106,10 @@ until it has been held ``H`` cycles or its tag retires. The marker pushes at
 most one event a cycle into the port FIFO. An event of an unfiltered row is
 pushed in the cycle it arrives, and a filtered event waits for a free cycle.
 An admitted event whose partner was already held is pushed no later than the
-fourth cycle after it left admission when no other event waits. Events of one
-port leave in the order their marks became final, so filtered events of a
-port do not keep their arrival order.
+fourth cycle after it left admission when no other event waits. Of the
+filtered events whose marks are final, the one that entered first leaves
+first. A filtered event can therefore overtake an older one whose mark is not
+yet final, and filtered events of a port do not keep their arrival order.
 
 An admitted event that is not coincident when its copy expires never enters
 the port FIFO. It is a coincidence reject and is counted once in its pixel's
@@ -146,6 +147,152 @@ every cycle, so the line is built of flops and comparators and cannot sit in
 a single-port macro. This is an exception to the rule that arrays over 4,096
 bits use the RAM wrapper. The cells and area of one marker are given in
 section Budgets.
+
+A copy holds the event's tag, local pixel, calibrated time, context, corrected
+time and time-over-threshold, its entry cycle, its two marks and whether it
+is still owed to the port FIFO. The whole copy is in flops, also the fields
+that are only read at the push, because the push reads them in the cycle it
+is chosen.
+
+Marker interface
+----------------
+
+The marker is parameterized as shown below.
+
+.. table:: Marker parameters
+
+   ================  =======  =====================================================
+   Parameter         Default  Meaning
+   ================  =======  =====================================================
+   ``PORT``          0        port index ``k``
+   ``NUM_PORTS``     8        ports of the build
+   ``PIX_PER_PORT``  16       pixels a port serves, ``16k`` to ``16k + 15``
+   ``DEPTH``         240      copies in the line, ``COINC_HOLD_MAX / 2``
+   ================  =======  =====================================================
+
+The ports of ``mlh_coinc`` are listed below. Cycle ``c0`` is the cycle in
+which an event is presented to admission (``i_valid`` of the router). The
+admission inputs are combinational outputs of admission in that cycle.
+
+.. table:: Marker ports
+
+   ==================  ===  =================  =====  ============================================
+   Port                Dir  Width              Cycle  Description
+   ==================  ===  =================  =====  ============================================
+   ``i_coinc_en``      in   2                  any    ``coinc_en`` of each row parity
+   ``i_coinc_min``     in   2 x 2              any    ``coinc_min`` of each row parity
+   ``i_coinc_window``  in   2 x 8              any    ``coinc_window`` of each row parity
+   ``i_cal``           in   2 x 16 x 12        any    calibration of the port's own pixels, by
+                                                      parity and local pixel
+   ``i_hold``          in   10                 any    ``H``, held for the run
+   ``i_valid``         in   1                  c0     an event is presented to admission
+   ``i_event``         in   cevent             c0     the event
+   ``i_usable``        in   1                  c0     its tag is usable and its pixel is served
+                                                      by the port
+   ``i_deliver``       in   1                  c0     admission delivers it (steps 2 and 3)
+   ``i_retire``        in   1                  r      retire pulse
+   ``i_retire_tag``    in   3                  r      retiring tag
+   ``i_retire_half``   in   1                  r      half of the retiring shot
+   ``i_pass_start``    in   1                  any    pass start pulse
+   ``i_pass_half``     in   1                  any    half of the pass start
+   ``o_push``          out  1                  any    push into the port FIFO
+   ``o_push_event``    out  bevent             any    the pushed event
+   ``i_fifo_full``     in   1                  any    port FIFO full
+   ``o_probe_lower``   out  probe              c2     entering event of pixel ``16k``, to port
+                                                      ``k - 1``
+   ``o_probe_upper``   out  probe              c2     entering event of pixel ``16k + 15``, to
+                                                      port ``k + 1``
+   ``i_probe_lower``   in   probe              c2     ``o_probe_upper`` of port ``k - 1``
+   ``i_probe_upper``   in   probe              c2     ``o_probe_lower`` of port ``k + 1``
+   ``o_hit_lower``     out  1                  c3     a copy here matched ``i_probe_lower``
+   ``o_hit_upper``     out  1                  c3     a copy here matched ``i_probe_upper``
+   ``i_hit_lower``     in   1                  c3     ``o_hit_upper`` of port ``k - 1``
+   ``i_hit_upper``     in   1                  c3     ``o_hit_lower`` of port ``k + 1``
+   ``o_reject``        out  2 x 16 x 16        reg    reject total per half and local pixel
+   ``o_reject_dec``    out  2 x 8              reg    rejects added to each half's totals at
+                                                      the previous clock edge
+   ``o_overrun``       out  1                  reg    a final event was lost at expiry
+   ``o_overrun_event`` out  bevent             reg    the lost event
+   ==================  ===  =================  =====  ============================================
+
+A probe (``coinc_probe_t``) holds a valid bit, the tag and the bounds
+``ct - W`` and ``ct + W`` of the entering event, where ``ct`` is its
+calibrated time. The probe outputs are registered. ``o_hit_lower`` and
+``o_hit_upper`` are reductions of registered match bits. The ports of port 0
+toward a lower neighbor and of the last port toward an upper neighbor are
+tied off in the router, and ``o_push`` and ``o_push_event`` are
+combinational, so an unfiltered event reaches the port FIFO in ``c0``.
+
+The calibrated time is ``ct = ctime - cal[parity][pixel]``, 18 bits signed.
+Two events are partners when they are of the same tag, their pixels are
+adjacent, and ``ct - W <= ct' <= ct + W`` with ``W`` of the row parity of the
+event that is compared. Both are events of one shot, so both have the same
+parity.
+
+Marker timing
+-------------
+
+The cycles of a filtered event with a usable tag are listed below. A row-end
+pixel has one neighbor.
+
+.. table:: Marker pipeline
+
+   ============  ============================================================
+   Cycle         Action
+   ============  ============================================================
+   c0            admission classifies the event
+   c1            calibrated time and bounds are formed, and the copy enters
+                 the line at the clock edge that ends ``c1``
+   c2            the event is the probe, compared with every open copy of its
+                 own line and with the boundary-pixel copies of the adjacent
+                 lines
+   c3            both partners of every match take their mark at the edge
+                 that ends ``c3``
+   c4            earliest push of an admitted event whose mark is final
+   c2 to c0+H+1  the copy is open to the probes of later events
+   c0+H+1        the copy leaves the line at the edge that ends this cycle
+   ============  ============================================================
+
+Every pair of events is tested exactly once, by the probe of the later event
+against the copy of the earlier one. Two events that enter ports ``k`` and
+``k + 1`` in the same cycle are tested in the marker of port ``k + 1``, by
+the probe of port ``k`` against the copy that has just entered there. Port
+``k`` does not compare the probe of port ``k + 1`` with a copy that entered
+at the same edge. An event is never its own partner, because partners have
+adjacent pixels.
+
+The mark of an event is final when ``coinc_min`` is 2 and every neighbor
+pixel that exists holds a mark, or when ``coinc_min`` is 1 and one neighbor
+holds a mark. A pushed event leaves the marker, and its copy stays as a
+partner until it expires.
+
+In each cycle the marker pushes at most one event. An unfiltered delivered
+event is pushed in its cycle ``c0`` and goes first. Otherwise the oldest
+admitted filtered event whose mark is final is pushed, provided the port FIFO
+is not full. A filtered event never finds the port FIFO full.
+
+A retire pulse in cycle ``r`` is taken as follows. Copies of the retiring tag
+are compared for the last time in ``r + 1``, which is the compare of the
+tag's last usable event, and are closed at the edge that ends ``r + 1``. The
+marks they hold at the edge that ends ``r + 2`` are final. In ``r + 3``
+every admitted copy of the tag that is still owed and not coincident becomes
+a reject. The reject totals change at the edge that ends ``r + 4``, and
+``o_reject_dec`` carries the count in ``r + 5``.
+
+A copy whose hold ends in cycle ``c0 + H + 1`` is taken as follows. If it is
+admitted, still owed and not coincident, it is a reject, and its total changes
+at the edge that ends ``c0 + H + 2``. If it is admitted, still owed and final,
+and is not pushed in that cycle, it is lost. ``o_overrun`` is then high in
+``c0 + H + 2`` and admission counts it as a port overrun. A copy counted at a
+retire is not counted again when it expires.
+
+The totals of a half are cleared by ``i_pass_start``. A reject that lands in
+the cycle of the clear of its half is counted after the clear. Totals and
+``o_reject_dec`` count every reject, and a saturated total stays at 65,535.
+
+The line holds ``DEPTH`` copies. If it is full when a copy enters, which can
+happen only with ``H`` above ``2 x DEPTH`` or more than one event every two
+cycles, the oldest copy leaves early as if its hold had ended.
 
 Totals
 ------
