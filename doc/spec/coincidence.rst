@@ -198,10 +198,9 @@ admission inputs are combinational outputs of admission in that cycle.
    ``o_push``          out  1                  any    push into the port FIFO
    ``o_push_event``    out  bevent             any    the pushed event
    ``i_fifo_full``     in   1                  any    port FIFO full
-   ``o_probe_lower``   out  probe              c2     entering event of pixel ``16k``, to port
-                                                      ``k - 1``
-   ``o_probe_upper``   out  probe              c2     entering event of pixel ``16k + 15``, to
-                                                      port ``k + 1``
+   ``o_probe_lower``   out  probe              c2     probe of pixel ``16k``, to port ``k - 1``
+   ``o_probe_upper``   out  probe              c2     probe of pixel ``16k + 15``, to port
+                                                      ``k + 1``
    ``i_probe_lower``   in   probe              c2     ``o_probe_upper`` of port ``k - 1``
    ``i_probe_upper``   in   probe              c2     ``o_probe_lower`` of port ``k + 1``
    ``o_hit_lower``     out  1                  c3     a copy here matched ``i_probe_lower``
@@ -241,25 +240,25 @@ pixel has one neighbor.
    Cycle         Action
    ============  ============================================================
    c0            admission classifies the event
-   c1            calibrated time and bounds are formed, and the copy enters
-                 the line at the clock edge that ends ``c1``
+   c1            calibrated time and bounds are formed
    c2            the event is the probe, compared with every open copy of its
-                 own line and with the boundary-pixel copies of the adjacent
-                 lines
+                 own line, with the boundary-pixel copies of the adjacent
+                 lines and with the probes of the adjacent ports, and its copy
+                 enters the line at the edge that ends ``c2``
    c3            both partners of every match take their mark at the edge
                  that ends ``c3``
    c4            earliest push of an admitted event whose mark is final
-   c2 to c0+H+1  the copy is open to the probes of later events
-   c0+H+1        the copy leaves the line at the edge that ends this cycle
+   c3 to c0+H+1  the copy is open to the probes of later events
+   c0+H+2        the copy leaves the line at the edge that ends this cycle
    ============  ============================================================
 
-Every pair of events is tested exactly once, by the probe of the later event
-against the copy of the earlier one. Two events that enter ports ``k`` and
-``k + 1`` in the same cycle are tested in the marker of port ``k + 1``, by
-the probe of port ``k`` against the copy that has just entered there. Port
-``k`` does not compare the probe of port ``k + 1`` with a copy that entered
-at the same edge. An event is never its own partner, because partners have
-adjacent pixels.
+Every pair of events is tested once, by the probe of the later event against
+the copy of the earlier one. Two events that are presented to ports ``k`` and
+``k + 1`` in the same cycle are tested probe against probe, and each marker
+marks its own probe from the same test. An event is never its own partner,
+because partners have adjacent pixels. The copy stays one cycle after its
+last compare, so that a partner found in that compare still counts. The line
+therefore holds the copies of ``H`` consecutive cycles, at most ``H / 2``.
 
 The mark of an event is final when ``coinc_min`` is 2 and every neighbor
 pixel that exists holds a mark, or when ``coinc_min`` is 1 and one neighbor
@@ -273,18 +272,22 @@ is not full. A filtered event never finds the port FIFO full.
 
 A retire pulse in cycle ``r`` is taken as follows. Copies of the retiring tag
 are compared for the last time in ``r + 1``, which is the compare of the
-tag's last usable event, and are closed at the edge that ends ``r + 1``. The
+tag's last usable event, and are closed at the edge that ends ``r + 1``,
+also the copy of that last event, which enters the line at the same edge. The
 marks they hold at the edge that ends ``r + 2`` are final. In ``r + 3``
 every admitted copy of the tag that is still owed and not coincident becomes
 a reject. The reject totals change at the edge that ends ``r + 4``, and
 ``o_reject_dec`` carries the count in ``r + 5``.
 
-A copy whose hold ends in cycle ``c0 + H + 1`` is taken as follows. If it is
-admitted, still owed and not coincident, it is a reject, and its total changes
-at the edge that ends ``c0 + H + 2``. If it is admitted, still owed and final,
-and is not pushed in that cycle, it is lost. ``o_overrun`` is then high in
-``c0 + H + 2`` and admission counts it as a port overrun. A copy counted at a
-retire is not counted again when it expires.
+A copy that leaves the line in cycle ``c0 + H + 2`` is taken as follows, with
+the marks of its last compare included. If it is admitted, still owed and not
+coincident, it is a reject, its total changes at the edge that ends
+``c0 + H + 3`` and ``o_reject_dec`` carries it in ``c0 + H + 4``. If it is
+admitted, still owed and final, it is the oldest waiting event and is pushed
+in that cycle unless the port FIFO is full or an unfiltered event is pushed.
+Otherwise it is lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission
+counts it as a port overrun. A copy counted at a retire is not counted again
+when it leaves.
 
 The totals of a half are cleared by ``i_pass_start``. A reject that lands in
 the cycle of the clear of its half is counted after the clear. Totals and
