@@ -8,6 +8,7 @@ rtl/event/mlh_event_pkg.sv
 rtl/accum/mlh_accum_pkg.sv
 rtl/lane/mlh_lane_pkg.sv
 rtl/regs/mlh_regmap_pkg.sv
+rtl/router/mlh_coinc_pkg.sv
 
 // common modules
 rtl/common/mlh_fifo.sv
@@ -31,6 +32,7 @@ rtl/event/mlh_shot_seq.sv
 
 // router
 rtl/router/mlh_admit.sv
+rtl/router/mlh_coinc.sv
 rtl/router/mlh_bank_queue.sv
 rtl/router/mlh_crossbar.sv
 rtl/router/mlh_router.sv

@@ -1,0 +1,740 @@
+// =============================================================================
+// mlh_coinc.sv : per-port neighbor coincidence marker
+// =============================================================================
+
+module mlh_coinc
+  import mlh_pkg::*;
+  import mlh_coinc_pkg::*;
+#(
+    parameter  int PORT         = 0,
+    parameter  int NUM_PORTS    = 8,
+    parameter  int PIX_PER_PORT = 16,
+    parameter  int DEPTH        = COINC_DEPTH,
+    localparam int LOCAL_W      = $clog2(PIX_PER_PORT),
+    localparam int INDEX_W      = $clog2(DEPTH),
+    localparam int COUNT_W      = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // row settings by parity, hold of the run
+    input logic [             1:0]                                i_coinc_en,
+    input logic [             1:0][               1:0]            i_coinc_min,
+    input logic [             1:0][COINC_WINDOW_W-1:0]            i_coinc_window,
+    input logic [             1:0][  PIX_PER_PORT-1:0][CAL_W-1:0] i_cal,
+    input logic [COINC_HOLD_W-1:0]                                i_hold,
+
+    // admission outcome
+    input logic    i_valid,
+    input cevent_t i_event,
+    input logic    i_usable,
+    input logic    i_deliver,
+
+    // shot retire and pass start
+    input logic             i_retire,
+    input logic [TAG_W-1:0] i_retire_tag,
+    input logic             i_retire_half,
+    input logic             i_pass_start,
+    input logic             i_pass_half,
+
+    // port FIFO
+    output logic    o_push,
+    output bevent_t o_push_event,
+    input  logic    i_fifo_full,
+
+    // adjacent markers
+    output coinc_probe_t o_probe_lower,
+    output coinc_probe_t o_probe_upper,
+    input  coinc_probe_t i_probe_lower,
+    input  coinc_probe_t i_probe_upper,
+    output logic         o_hit_lower,
+    output logic         o_hit_upper,
+    input  logic         i_hit_lower,
+    input  logic         i_hit_upper,
+
+    // reject totals and lost events
+    output logic    [1:0][PIX_PER_PORT-1:0][PIX_TOTAL_W-1:0] o_reject,
+    output logic    [1:0][REJECT_DEC_W-1:0]                  o_reject_dec,
+    output logic                                             o_overrun,
+    output bevent_t                                          o_overrun_event
+);
+
+  localparam int AGE_W = COINC_HOLD_W + 1;
+  localparam int LAST_LOCAL = PIX_PER_PORT - 1;
+  localparam logic [PIX_TOTAL_W-1:0] TOTAL_MAX = '1;
+
+  // ---------------------------------------------------------------------------
+  // Unfiltered pass-through and line entry
+  // ---------------------------------------------------------------------------
+  logic    filtered;
+  logic    pass_push;
+  logic    enter;
+
+  logic    entry_valid_r;
+  logic    entry_owed_r;
+  logic    [TAG_W-1:0] entry_tag_r;
+  bevent_t entry_event_r;
+
+  assign filtered  = i_coinc_en[i_event.ctx.parity];
+  assign pass_push = i_valid && i_deliver && !filtered;
+  assign enter     = i_valid && i_usable && filtered;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= 1'b0;
+    end else begin
+      entry_valid_r <= enter;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enter) begin
+      entry_event_r.pixel <= i_event.pixel;
+      entry_event_r.ctime <= i_event.ctime;
+      entry_event_r.tot   <= i_event.tot;
+      entry_event_r.ctx   <= i_event.ctx;
+      entry_tag_r         <= i_event.tag;
+      entry_owed_r        <= i_deliver;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Calibrated time and window bounds
+  // ---------------------------------------------------------------------------
+  logic        [LOCAL_W-1:0] entry_local;
+  logic                      entry_parity;
+  logic        [  CAL_W-1:0] entry_cal;
+  logic signed [ CCAL_W-1:0] entry_ct;
+  logic signed [BOUND_W-1:0] entry_window;
+  logic signed [BOUND_W-1:0] entry_low;
+  logic signed [BOUND_W-1:0] entry_high;
+  logic                      entry_has_lower;
+  logic                      entry_has_upper;
+
+  assign entry_local = entry_event_r.pixel[LOCAL_W-1:0];
+  assign entry_parity = entry_event_r.ctx.parity;
+  assign entry_cal = i_cal[entry_parity][entry_local];
+  assign entry_ct = $signed(
+      {entry_event_r.ctime[CTIME_W-1], entry_event_r.ctime}
+  ) - $signed(
+      {{(CCAL_W - CAL_W) {entry_cal[CAL_W-1]}}, entry_cal}
+  );
+  assign entry_window = $signed(
+      {{(BOUND_W - COINC_WINDOW_W) {1'b0}}, i_coinc_window[entry_parity]}
+  );
+  assign entry_low = $signed({entry_ct[CCAL_W-1], entry_ct}) - entry_window;
+  assign entry_high = $signed({entry_ct[CCAL_W-1], entry_ct}) + entry_window;
+
+  // row-end pixels have one neighbor
+  assign entry_has_lower = !((PORT == 0) && (entry_local == LOCAL_W'(0)));
+  assign entry_has_upper = !((PORT == NUM_PORTS - 1) && (entry_local == LOCAL_W'(LAST_LOCAL)));
+
+  // ---------------------------------------------------------------------------
+  // Probe stage, written into the line at the end of the cycle
+  // ---------------------------------------------------------------------------
+  logic                      probe_valid_r;
+  logic                      probe_owed_r;
+  logic        [  TAG_W-1:0] probe_tag_r;
+  logic        [LOCAL_W-1:0] probe_local_r;
+  logic signed [ CCAL_W-1:0] probe_ct_r;
+  logic signed [BOUND_W-1:0] probe_low_r;
+  logic signed [BOUND_W-1:0] probe_high_r;
+  logic                      probe_has_lower_r;
+  logic                      probe_has_upper_r;
+  logic                      probe_both_r;
+  bevent_t                   probe_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_valid_r <= 1'b0;
+    end else begin
+      probe_valid_r <= entry_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (entry_valid_r) begin
+      probe_owed_r      <= entry_owed_r;
+      probe_tag_r       <= entry_tag_r;
+      probe_local_r     <= entry_local;
+      probe_ct_r        <= entry_ct;
+      probe_low_r       <= entry_low;
+      probe_high_r      <= entry_high;
+      probe_has_lower_r <= entry_has_lower;
+      probe_has_upper_r <= entry_has_upper;
+      probe_both_r      <= i_coinc_min[entry_parity][1];
+      probe_event_r     <= entry_event_r;
+    end
+  end
+
+  assign o_probe_lower.valid = probe_valid_r && (probe_local_r == LOCAL_W'(0));
+  assign o_probe_lower.tag   = probe_tag_r;
+  assign o_probe_lower.low   = probe_low_r;
+  assign o_probe_lower.high  = probe_high_r;
+  assign o_probe_upper.valid = probe_valid_r && (probe_local_r == LOCAL_W'(LAST_LOCAL));
+  assign o_probe_upper.tag   = probe_tag_r;
+  assign o_probe_upper.low   = probe_low_r;
+  assign o_probe_upper.high  = probe_high_r;
+
+  // ---------------------------------------------------------------------------
+  // Line of copies, oldest at the head
+  // ---------------------------------------------------------------------------
+  logic      [  DEPTH-1:0]              valid_r;
+  logic      [  DEPTH-1:0]              open_r;
+  logic      [  DEPTH-1:0]              owed_r;
+  logic      [  DEPTH-1:0]              fresh_r;
+  logic      [  DEPTH-1:0]              mark_lower_r;
+  logic      [  DEPTH-1:0]              mark_upper_r;
+  logic      [  DEPTH-1:0]              has_lower_r;
+  logic      [  DEPTH-1:0]              has_upper_r;
+  logic      [  DEPTH-1:0]              both_r;
+  logic      [  DEPTH-1:0][  TAG_W-1:0] tag_r;
+  logic      [  DEPTH-1:0][LOCAL_W-1:0] local_r;
+  logic      [  DEPTH-1:0][ CCAL_W-1:0] ct_r;
+  logic      [  DEPTH-1:0][  AGE_W-1:0] stamp_r;
+  logic      [  DEPTH-1:0][PIXEL_W-1:0] pixel_r;
+  logic      [  DEPTH-1:0][CTIME_W-1:0] ctime_r;
+  logic      [  DEPTH-1:0][  TOT_W-1:0] tot_r;
+  pass_ctx_t [  DEPTH-1:0]              ctx_r;
+
+  logic      [INDEX_W-1:0]              head_r;
+  logic      [INDEX_W-1:0]              tail_r;
+  logic      [COUNT_W-1:0]              count_r;
+  logic      [  AGE_W-1:0]              now_r;
+
+  logic      [  DEPTH-1:0]              head_sel;
+  logic      [  DEPTH-1:0]              tail_sel;
+  logic      [  AGE_W-1:0]              head_age;
+  logic                                 line_full;
+  logic                                 head_aged;
+  logic                                 expire;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      head_sel[index] = head_r == INDEX_W'(index);
+      tail_sel[index] = tail_r == INDEX_W'(index);
+    end
+  end
+
+  // The hold ends H cycles after the copy entered. A full line gives up its
+  // oldest copy early, which happens only outside the sensor contract.
+  assign head_age  = now_r - stamp_r[head_r];
+  assign line_full = count_r == COUNT_W'(DEPTH);
+  assign head_aged = valid_r[head_r] && (head_age >= AGE_W'(i_hold));
+  assign expire    = head_aged || (line_full && probe_valid_r);
+
+  // ---------------------------------------------------------------------------
+  // Compare, one stage for every copy
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0] live;
+  logic [DEPTH-1:0] match_below;
+  logic [DEPTH-1:0] match_above;
+  logic [DEPTH-1:0] match_lower;
+  logic [DEPTH-1:0] match_upper;
+  logic             pair_lower;
+  logic             pair_upper;
+
+  function automatic logic in_bounds(logic [CCAL_W-1:0] ct, logic signed [BOUND_W-1:0] low,
+                                     logic signed [BOUND_W-1:0] high);
+    logic signed [BOUND_W-1:0] value;
+    value = $signed({ct[CCAL_W-1], ct});
+    return (value >= low) && (value <= high);
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
+
+      match_below[index] = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r)
+                           && ({1'b0, local_r[index]} + 1'b1 == {1'b0, probe_local_r})
+                           && in_bounds(ct_r[index], probe_low_r, probe_high_r);
+      match_above[index] = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r)
+                           && ({1'b0, local_r[index]} == {1'b0, probe_local_r} + 1'b1)
+                           && in_bounds(ct_r[index], probe_low_r, probe_high_r);
+
+      match_lower[index] = i_probe_lower.valid && live[index]
+                           && (local_r[index] == LOCAL_W'(0))
+                           && (tag_r[index] == i_probe_lower.tag)
+                           && in_bounds(ct_r[index], i_probe_lower.low, i_probe_lower.high);
+      match_upper[index] = i_probe_upper.valid && live[index]
+                           && (local_r[index] == LOCAL_W'(LAST_LOCAL))
+                           && (tag_r[index] == i_probe_upper.tag)
+                           && in_bounds(ct_r[index], i_probe_upper.low, i_probe_upper.high);
+    end
+  end
+
+  // same-cycle partners on the adjacent ports, probe against probe
+  assign pair_lower = o_probe_lower.valid && i_probe_lower.valid
+                      && (probe_tag_r == i_probe_lower.tag)
+                      && in_bounds(
+      probe_ct_r, i_probe_lower.low, i_probe_lower.high
+  );
+  assign pair_upper = o_probe_upper.valid && i_probe_upper.valid
+                      && (probe_tag_r == i_probe_upper.tag)
+                      && in_bounds(
+      probe_ct_r, i_probe_upper.low, i_probe_upper.high
+  );
+
+  logic [  DEPTH-1:0] match_below_r;
+  logic [  DEPTH-1:0] match_above_r;
+  logic [  DEPTH-1:0] match_lower_r;
+  logic [  DEPTH-1:0] match_upper_r;
+  logic               pair_lower_r;
+  logic               pair_upper_r;
+  logic               marked_valid_r;
+  logic [INDEX_W-1:0] marked_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_below_r  <= '0;
+      match_above_r  <= '0;
+      match_lower_r  <= '0;
+      match_upper_r  <= '0;
+      pair_lower_r   <= 1'b0;
+      pair_upper_r   <= 1'b0;
+      marked_valid_r <= 1'b0;
+      marked_index_r <= '0;
+    end else begin
+      match_below_r  <= match_below;
+      match_above_r  <= match_above;
+      match_lower_r  <= match_lower;
+      match_upper_r  <= match_upper;
+      pair_lower_r   <= pair_lower;
+      pair_upper_r   <= pair_upper;
+      marked_valid_r <= probe_valid_r;
+      marked_index_r <= tail_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Marks of both partners
+  // ---------------------------------------------------------------------------
+  logic             probe_mark_lower;
+  logic             probe_mark_upper;
+  logic [DEPTH-1:0] mark_lower_nxt;
+  logic [DEPTH-1:0] mark_upper_nxt;
+  logic [DEPTH-1:0] final_now;
+  logic [DEPTH-1:0] final_nxt;
+
+  assign probe_mark_lower = (|match_below_r) || pair_lower_r || i_hit_lower;
+  assign probe_mark_upper = (|match_above_r) || pair_upper_r || i_hit_upper;
+  assign o_hit_lower      = |match_lower_r;
+  assign o_hit_upper      = |match_upper_r;
+
+  function automatic logic coincident(logic lower, logic upper, logic has_lower, logic has_upper,
+                                      logic both);
+    if (both) begin
+      return (lower || !has_lower) && (upper || !has_upper);
+    end
+    return lower || upper;
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      logic probe_here;
+      probe_here = marked_valid_r && (marked_index_r == INDEX_W'(index));
+      mark_lower_nxt[index] = mark_lower_r[index] || match_above_r[index]
+                              || match_lower_r[index] || (probe_here && probe_mark_lower);
+      mark_upper_nxt[index] = mark_upper_r[index] || match_below_r[index]
+                              || match_upper_r[index] || (probe_here && probe_mark_upper);
+      final_now[index] = coincident(
+        mark_lower_r[index],
+        mark_upper_r[index],
+        has_lower_r[index],
+        has_upper_r[index],
+        both_r[index]
+      );
+      final_nxt[index] = coincident(
+        mark_lower_nxt[index],
+        mark_upper_nxt[index],
+        has_lower_r[index],
+        has_upper_r[index],
+        both_r[index]
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Push, unfiltered event first, then the oldest final copy
+  // ---------------------------------------------------------------------------
+  // The expiring head also takes the marks of its last compare, so a partner
+  // found in its last held cycle still lets it leave.
+  logic    [DEPTH-1:0] request;
+  logic    [DEPTH-1:0] request_old;
+  logic    [DEPTH-1:0] request_pick;
+  logic    [DEPTH-1:0] below_pick;
+  logic    [DEPTH-1:0] pick;
+  logic                line_push;
+  bevent_t             line_event;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      request[index] = valid_r[index] && owed_r[index]
+                       && (final_now[index] || (head_sel[index] && expire && final_nxt[index]));
+      request_old[index] = request[index] && (INDEX_W'(index) >= head_r);
+    end
+    request_pick = (|request_old) ? request_old : request;
+
+    // lowest set bit through a prefix OR
+    below_pick   = request_pick;
+    for (int shift = 1; shift < DEPTH; shift = shift * 2) begin
+      below_pick = below_pick | (below_pick << shift);
+    end
+    pick = request_pick & ~(below_pick << 1);
+  end
+
+  assign line_push = (|request) && !pass_push && !i_fifo_full;
+
+  always_comb begin
+    line_event = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (pick[index]) begin
+        line_event.pixel = line_event.pixel | pixel_r[index];
+        line_event.ctime = line_event.ctime | ctime_r[index];
+        line_event.tot   = line_event.tot | tot_r[index];
+        line_event.ctx   = line_event.ctx | ctx_r[index];
+      end
+    end
+  end
+
+  assign o_push = (pass_push && !i_fifo_full) || line_push;
+
+  always_comb begin
+    if (pass_push) begin
+      o_push_event.pixel = i_event.pixel;
+      o_push_event.ctime = i_event.ctime;
+      o_push_event.tot   = i_event.tot;
+      o_push_event.ctx   = i_event.ctx;
+    end else begin
+      o_push_event = line_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expiry of the head
+  // ---------------------------------------------------------------------------
+  logic head_pushed;
+  logic expire_reject;
+  logic expire_lost;
+
+  assign head_pushed   = line_push && pick[head_r];
+  assign expire_reject = expire && owed_r[head_r] && !final_nxt[head_r];
+  assign expire_lost   = expire && owed_r[head_r] && final_nxt[head_r] && !head_pushed;
+
+  // ---------------------------------------------------------------------------
+  // Retire, close the tag and count its unmatched copies
+  // ---------------------------------------------------------------------------
+  // Copies of the retiring tag are compared until the probe of its last
+  // usable event, one cycle after the retire, and their marks settle one
+  // cycle later. The count then reads settled marks.
+  logic [      2:0]            retire_d_r;
+  logic [      2:0][TAG_W-1:0] retire_tag_d_r;
+  logic [      2:0]            retire_half_d_r;
+  logic [DEPTH-1:0]            retire_reject;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_d_r <= '0;
+    end else begin
+      retire_d_r <= {retire_d_r[1:0], i_retire};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    retire_tag_d_r  <= {retire_tag_d_r[1:0], i_retire_tag};
+    retire_half_d_r <= {retire_half_d_r[1:0], i_retire_half};
+  end
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      retire_reject[index] = retire_d_r[2] && valid_r[index] && owed_r[index] && !open_r[index]
+                             && (tag_r[index] == retire_tag_d_r[2]) && !final_now[index]
+                             && !(head_sel[index] && expire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line update
+  // ---------------------------------------------------------------------------
+  logic closing;
+  logic probe_closed;
+
+  assign closing      = retire_d_r[0];
+  assign probe_closed = closing && (probe_tag_r == retire_tag_d_r[0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r      <= '0;
+      open_r       <= '0;
+      owed_r       <= '0;
+      fresh_r      <= '0;
+      mark_lower_r <= '0;
+      mark_upper_r <= '0;
+      head_r       <= '0;
+      tail_r       <= '0;
+      count_r      <= '0;
+      now_r        <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+
+      for (int index = 0; index < DEPTH; index++) begin
+        // A copy written at the last edge takes only its own probe marks,
+        // because the match bits of its slot belong to a copy that a full
+        // line gave up.
+        if (fresh_r[index]) begin
+          mark_lower_r[index] <= probe_mark_lower && marked_valid_r
+                                 && (marked_index_r == INDEX_W'(index));
+          mark_upper_r[index] <= probe_mark_upper && marked_valid_r
+                                 && (marked_index_r == INDEX_W'(index));
+        end else begin
+          mark_lower_r[index] <= mark_lower_nxt[index];
+          mark_upper_r[index] <= mark_upper_nxt[index];
+        end
+        fresh_r[index] <= 1'b0;
+
+        if (closing && (tag_r[index] == retire_tag_d_r[0])) begin
+          open_r[index] <= 1'b0;
+        end
+        if ((line_push && pick[index]) || retire_reject[index]) begin
+          owed_r[index] <= 1'b0;
+        end
+        if (expire && head_sel[index]) begin
+          valid_r[index] <= 1'b0;
+          owed_r[index]  <= 1'b0;
+        end
+        if (probe_valid_r && tail_sel[index]) begin
+          valid_r[index]      <= 1'b1;
+          open_r[index]       <= !probe_closed;
+          owed_r[index]       <= probe_owed_r;
+          fresh_r[index]      <= 1'b1;
+          mark_lower_r[index] <= 1'b0;
+          mark_upper_r[index] <= 1'b0;
+        end
+      end
+
+      if (expire) begin
+        head_r <= (head_r == INDEX_W'(DEPTH - 1)) ? '0 : head_r + 1'b1;
+      end
+      if (probe_valid_r) begin
+        tail_r <= (tail_r == INDEX_W'(DEPTH - 1)) ? '0 : tail_r + 1'b1;
+      end
+      count_r <= count_r + COUNT_W'(probe_valid_r) - COUNT_W'(expire);
+    end
+  end
+
+  // copy contents, written at entry only
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < DEPTH; index++) begin
+      if (probe_valid_r && tail_sel[index]) begin
+        tag_r[index]       <= probe_tag_r;
+        local_r[index]     <= probe_local_r;
+        ct_r[index]        <= probe_ct_r;
+        stamp_r[index]     <= now_r;
+        has_lower_r[index] <= probe_has_lower_r;
+        has_upper_r[index] <= probe_has_upper_r;
+        both_r[index]      <= probe_both_r;
+        pixel_r[index]     <= probe_event_r.pixel;
+        ctime_r[index]     <= probe_event_r.ctime;
+        tot_r[index]       <= probe_event_r.tot;
+        ctx_r[index]       <= probe_event_r.ctx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reject counts
+  // ---------------------------------------------------------------------------
+  // The retire count is a population count per pixel of the settled line,
+  // taken in one cycle and added one cycle later. A count per pixel and tag
+  // kept up to date would need the same adders for the many copies that one
+  // probe can mark in a cycle.
+  localparam int TREE = 1 << $clog2(DEPTH);
+
+  function automatic logic [REJECT_DEC_W-1:0] popcount(logic [DEPTH-1:0] bits);
+    logic [2*TREE-1:0][REJECT_DEC_W-1:0] node;
+    node = '0;
+    for (int leaf = 0; leaf < DEPTH; leaf++) begin
+      node[TREE+leaf] = REJECT_DEC_W'(bits[leaf]);
+    end
+    for (int parent = TREE - 1; parent >= 1; parent--) begin
+      node[parent] = node[2*parent] + node[2*parent+1];
+    end
+    return node[1];
+  endfunction
+
+  logic [PIX_PER_PORT-1:0][       DEPTH-1:0] reject_of_pixel;
+  logic [PIX_PER_PORT-1:0][REJECT_DEC_W-1:0] retire_count;
+  logic [PIX_PER_PORT-1:0][REJECT_DEC_W-1:0] retire_count_r;
+  logic                                      retire_count_half_r;
+  logic                                      expire_reject_r;
+  logic                                      expire_half_r;
+  logic [     LOCAL_W-1:0]                   expire_local_r;
+
+  always_comb begin
+    for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        reject_of_pixel[pix][index] = retire_reject[index] && (local_r[index] == LOCAL_W'(pix));
+      end
+      retire_count[pix] = popcount(reject_of_pixel[pix]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_count_r  <= '0;
+      expire_reject_r <= 1'b0;
+    end else begin
+      retire_count_r  <= retire_count;
+      expire_reject_r <= expire_reject;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    retire_count_half_r <= retire_half_d_r[2];
+    expire_half_r       <= ctx_r[head_r].half;
+    expire_local_r      <= local_r[head_r];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reject totals per half and pixel, and the decrement
+  // ---------------------------------------------------------------------------
+  logic [1:0][PIX_PER_PORT-1:0][PIX_TOTAL_W-1:0] reject_r;
+  logic [1:0][REJECT_DEC_W-1:0]                  reject_dec_r;
+  logic [1:0][REJECT_DEC_W-1:0]                  reject_dec;
+  logic [1:0]                                    half_clear;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      half_clear[half] = i_pass_start && (i_pass_half == half[0]);
+      reject_dec[half] = '0;
+      if (retire_count_half_r == half[0]) begin
+        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+          reject_dec[half] = reject_dec[half] + retire_count_r[pix];
+        end
+      end
+      if (expire_reject_r && (expire_half_r == half[0])) begin
+        reject_dec[half] = reject_dec[half] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reject_r     <= '0;
+      reject_dec_r <= '0;
+    end else begin
+      reject_dec_r <= reject_dec;
+      for (int half = 0; half < 2; half++) begin
+        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+          logic [PIX_TOTAL_W-1:0] base;
+          logic [  PIX_TOTAL_W:0] sum;
+          base = half_clear[half] ? '0 : reject_r[half][pix];
+          sum  = {1'b0, base};
+          if (retire_count_half_r == half[0]) begin
+            sum = sum + (PIX_TOTAL_W + 1)'(retire_count_r[pix]);
+          end
+          if (expire_reject_r && (expire_half_r == half[0])
+              && (expire_local_r == LOCAL_W'(pix))) begin
+            sum = sum + 1'b1;
+          end
+          reject_r[half][pix] <= sum[PIX_TOTAL_W] ? TOTAL_MAX : sum[PIX_TOTAL_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign o_reject     = reject_r;
+  assign o_reject_dec = reject_dec_r;
+
+  // ---------------------------------------------------------------------------
+  // Final event lost at expiry
+  // ---------------------------------------------------------------------------
+  logic    overrun_r;
+  bevent_t overrun_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_r <= 1'b0;
+    end else begin
+      overrun_r <= expire_lost;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (expire_lost) begin
+      overrun_event_r.pixel <= pixel_r[head_r];
+      overrun_event_r.ctime <= ctime_r[head_r];
+      overrun_event_r.tot   <= tot_r[head_r];
+      overrun_event_r.ctx   <= ctx_r[head_r];
+    end
+  end
+
+  assign o_overrun       = overrun_r;
+  assign o_overrun_event = overrun_event_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH < (1 << REJECT_DEC_W) && PIX_PER_PORT > 1)
+    else $fatal(1, "marker depth or port size out of range");
+  end
+
+  // owed copies in the line, for the accounting assertions
+  int owed_count;
+  always_comb begin
+    owed_count = 0;
+    for (int index = 0; index < DEPTH; index++) begin
+      owed_count += int'(valid_r[index] && owed_r[index]);
+    end
+  end
+
+  a_push_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> !i_fifo_full)
+  else $error("push into a full port FIFO");
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_push && line_push))
+  else $error("two pushes in one cycle");
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick))
+  else $error("push picked two copies");
+  a_pick_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_push |-> |(pick & owed_r & valid_r))
+  else $error("push of a copy that is not owed");
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  else $error("line count above its depth");
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (line_full && probe_valid_r && !head_aged) |-> (32'(i_hold) > 2 * DEPTH))
+  else $error("line full within the hold limit");
+  a_tail_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (probe_valid_r && !expire) |-> !valid_r[tail_r])
+  else $error("copy written over a held copy");
+  a_owed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(|(retire_reject & pick & {DEPTH{line_push}})))
+  else $error("copy both pushed and rejected");
+  a_owed_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_count == $past(
+      owed_count
+  ) + int'($past(
+      probe_valid_r && probe_owed_r
+  )) - int'($past(
+      line_push
+  )) - $countones(
+      $past(retire_reject)
+  ) - int'($past(
+      expire_reject
+  )) - int'($past(
+      expire_lost
+  )))
+  else $error("owed copy left the line without a push, reject or loss");
+  a_entry_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |=> !enter)
+  else $error("two line entries in consecutive cycles");
+`endif
+
+endmodule
