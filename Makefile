@@ -155,14 +155,16 @@ PNR_PARAMS_mlh_peak_ambient := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak_measure := PIX_PER_BANK=16
 PNR_PARAMS_mlh_lane_err    :=
 PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
+# a middle port of the large build, so both neighbor sides are built
+PNR_PARAMS_mlh_coinc       := PORT=1 NUM_PORTS=8 PIX_PER_PORT=16
 PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
 PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
 PNR_PARAMS_mlh_regs        := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 PNR_PARAMS_mlh_hist_bank   := PIX_PER_BANK=16
 # The router of the large build is over 240,000 cells, so the whole router,
-# with its admission stages, crossbar and bank queues, is laid out at two
-# ports, 16 pixels and 16-entry bank queues.
-PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16
+# with its admission stages, markers, crossbar and bank queues, is laid out
+# at two ports, 16 pixels, 16-entry bank queues and 16-copy marker lines.
+PNR_PARAMS_mlh_router      := NUM_PIXELS=16 NUM_PORTS=2 QUEUE_DEPTH=16 LINE_DEPTH=16
 
 PNR_MODULE = $(or $(PNR_MODULE_$(1)),$(1))
 

@@ -10,6 +10,12 @@ lint_off -rule DECLFILENAME -file "*/rtl/models/fakeram7_*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_retire_ctx*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_router.sv" -match "*i_pass_start_info*"
 
+// router: a lost event is recorded by pixel and context, not by its time
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_admit.sv" -match "*lost_event*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_admit.sv" -match "*i_coinc_overrun_event*"
+// coincidence marker: the first flag only matters to admission
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/mlh_coinc.sv" -match "*i_event*"
+
 // shot sequencer: the zoom queue reads the pass type and parity of the
 // ending pass, not its half
 lint_off -rule UNUSEDSIGNAL -file "*rtl/event/mlh_shot_seq.sv" -match "*end_ctx*"

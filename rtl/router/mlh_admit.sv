@@ -18,7 +18,10 @@ module mlh_admit
     input logic [         1:0][5:0] i_threshold,
     input logic [NUM_TAGS-1:0]      i_tag_live,
     input logic [NUM_TAGS-1:0]      i_tag_half,
-    input logic [               1:0] i_link_halves,
+    input logic [NUM_TAGS-1:0]      i_tag_parity,
+    input logic [         1:0]      i_link_halves,
+    input logic [         1:0]      i_coinc_en,
+    input logic [         1:0]      i_half_filtered,
 
     // corrected events
     input logic                                 i_valid,
@@ -30,6 +33,14 @@ module mlh_admit
     input logic               i_link_err,
     input logic [PIXEL_W-1:0] i_link_err_pixel,
 
+    // link state of the adjacent ports
+    input logic               i_port_down_lower,
+    input logic               i_port_down_upper,
+    input logic               i_link_err_lower,
+    input logic [PIXEL_W-1:0] i_link_err_lower_pixel,
+    input logic               i_link_err_upper,
+    input logic [PIXEL_W-1:0] i_link_err_upper_pixel,
+
     // shot retire and pass start
     input logic             i_retire,
     input logic [TAG_W-1:0] i_retire_tag,
@@ -38,10 +49,12 @@ module mlh_admit
     input logic             i_pass_start,
     input logic             i_pass_half,
 
-    // admitted events, to the port FIFO
-    output logic    o_push,
-    output bevent_t o_push_event,
+    // outcome to the coincidence marker, and its lost events
+    output logic    o_usable,
+    output logic    o_deliver,
     input  logic    i_fifo_full,
+    input  logic    i_coinc_overrun,
+    input  bevent_t i_coinc_overrun_event,
 
     // per-half pixel state
     output logic [1:0][PIX_PER_PORT-1:0][DISCARD_W-1:0] o_discards,
@@ -74,6 +87,8 @@ module mlh_admit
 
   localparam logic [7:0] ERR_CODE_OVERRUN = 8'h01;
   localparam logic [DISCARD_W-1:0] DISCARD_MAX = '1;
+  localparam int LAST_LOCAL = PIX_PER_PORT - 1;
+  localparam int BASE = PORT * PIX_PER_PORT;
 
   ps_state_e [PIX_PER_PORT-1:0][NUM_TAGS-1:0] state_r;
   ps_state_e [PIX_PER_PORT-1:0][NUM_TAGS-1:0] state_nxt;
@@ -99,6 +114,39 @@ module mlh_admit
   end
 
   // ---------------------------------------------------------------------------
+  // Adjacent port down in a filtered row
+  // ---------------------------------------------------------------------------
+  // The boundary pixel loses its partners on that side, so its pixel-shot is
+  // marked as if its own port were down.
+  logic [    NUM_TAGS-1:0]               tag_filtered;
+  logic [    NUM_TAGS-1:0]               lower_down;
+  logic [    NUM_TAGS-1:0]               upper_down;
+  logic [             1:0]               lower_down_half;
+  logic [             1:0]               upper_down_half;
+  logic [PIX_PER_PORT-1:0][NUM_TAGS-1:0] pix_down;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      tag_filtered[tag] = i_coinc_en[i_tag_parity[tag]];
+      lower_down[tag]   = i_port_down_lower && tag_usable[tag] && tag_filtered[tag];
+      upper_down[tag]   = i_port_down_upper && tag_usable[tag] && tag_filtered[tag];
+    end
+    for (int half = 0; half < 2; half++) begin
+      lower_down_half[half] = |(lower_down & ~(i_tag_half ^{NUM_TAGS{half[0]}}));
+      upper_down_half[half] = |(upper_down & ~(i_tag_half ^{NUM_TAGS{half[0]}}));
+    end
+    for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+      pix_down[pix] = tag_down;
+      if (pix == 0) begin
+        pix_down[pix] = pix_down[pix] | lower_down;
+      end
+      if (pix == LAST_LOCAL) begin
+        pix_down[pix] = pix_down[pix] | upper_down;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Event classification
   // ---------------------------------------------------------------------------
   logic      [LOCAL_W-1:0] ev_local;
@@ -120,7 +168,7 @@ module mlh_admit
 
   always_comb begin
     ev_state = state_r[ev_local][i_event.tag];
-    if (tag_down[i_event.tag] && !ev_state[1]) begin
+    if (pix_down[ev_local][i_event.tag] && !ev_state[1]) begin
       ev_state = PS_LOST;
     end
 
@@ -149,7 +197,52 @@ module mlh_admit
     end
   end
 
-  assign overrun = i_valid && ev_deliver && i_fifo_full;
+  // ---------------------------------------------------------------------------
+  // Port overrun, own events and events lost in the marker
+  // ---------------------------------------------------------------------------
+  // Filtered events wait in the marker and never meet a full port FIFO here.
+  // A marker loss that meets an overrun of this cycle's event is held one
+  // cycle, which is enough because a port presents one event every two.
+  logic    ev_filtered;
+  logic    event_overrun;
+  logic    held_r;
+  bevent_t held_event_r;
+  logic    held_take;
+  logic    marker_take;
+  bevent_t lost_event;
+
+  assign ev_filtered   = i_coinc_en[i_event.ctx.parity];
+  assign event_overrun = i_valid && ev_deliver && !ev_filtered && i_fifo_full;
+  assign held_take     = held_r && !event_overrun;
+  assign marker_take   = i_coinc_overrun && !event_overrun && !held_r;
+  assign overrun       = event_overrun || held_take || marker_take;
+
+  always_comb begin
+    if (event_overrun) begin
+      lost_event.pixel = i_event.pixel;
+      lost_event.ctime = i_event.ctime;
+      lost_event.tot   = i_event.tot;
+      lost_event.ctx   = i_event.ctx;
+    end else if (held_r) begin
+      lost_event = held_event_r;
+    end else begin
+      lost_event = i_coinc_overrun_event;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= (held_r && event_overrun) || (i_coinc_overrun && !marker_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_coinc_overrun && !marker_take && !(held_r && event_overrun)) begin
+      held_event_r <= i_coinc_overrun_event;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // State update
@@ -158,7 +251,7 @@ module mlh_admit
     for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         state_nxt[pix][tag] = state_r[pix][tag];
-        if (tag_down[tag] && !state_r[pix][tag][1]) begin
+        if (pix_down[pix][tag] && !state_r[pix][tag][1]) begin
           state_nxt[pix][tag] = PS_LOST;
         end
         if (i_valid && ev_usable && (ev_local == LOCAL_W'(pix))
@@ -234,11 +327,29 @@ module mlh_admit
   // ---------------------------------------------------------------------------
   // Overrun and link flags
   // ---------------------------------------------------------------------------
-  logic [1:0][PIX_PER_PORT-1:0] overrun_r;
-  logic [1:0][PIX_PER_PORT-1:0] link_r;
-  logic                         link_in_port;
+  logic [             1:0][PIX_PER_PORT-1:0] overrun_r;
+  logic [             1:0][PIX_PER_PORT-1:0] link_r;
+  logic                                      link_in_port;
+  logic [PIX_PER_PORT-1:0]                   link_pix;
+  logic [PIX_PER_PORT-1:0]                   link_beside;
 
   assign link_in_port = (32'(i_link_err_pixel) >> LOCAL_W) == 32'(PORT);
+
+  // A link error also flags the neighbors of its pixel in halves of a
+  // filtered row, across the port boundary too.
+  always_comb begin
+    for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+      link_pix[pix] = i_link_err && link_in_port
+                      && (i_link_err_pixel[LOCAL_W-1:0] == LOCAL_W'(pix));
+    end
+    link_beside = (link_pix << 1) | (link_pix >> 1);
+    if (i_link_err_lower && (32'(i_link_err_lower_pixel) == 32'(BASE - 1))) begin
+      link_beside[0] = 1'b1;
+    end
+    if (i_link_err_upper && (32'(i_link_err_upper_pixel) == 32'(BASE + PIX_PER_PORT))) begin
+      link_beside[LAST_LOCAL] = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,25 +359,25 @@ module mlh_admit
       for (int half = 0; half < 2; half++) begin
         for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
           overrun_r[half][pix] <= (overrun_r[half][pix] && !half_clear[half])
-                                  || (overrun && (ev_local == LOCAL_W'(pix))
-                                      && (i_event.ctx.half == half[0]));
+                                  || (overrun && (lost_event.pixel[LOCAL_W-1:0] == LOCAL_W'(pix))
+                                      && (lost_event.ctx.half == half[0]));
           link_r[half][pix] <= (link_r[half][pix] && !half_clear[half])
                                || down_half[half]
-                               || (i_link_err && link_in_port && i_link_halves[half]
-                                   && (i_link_err_pixel[LOCAL_W-1:0] == LOCAL_W'(pix)));
+                               || ((pix == 0) && lower_down_half[half])
+                               || ((pix == LAST_LOCAL) && upper_down_half[half])
+                               || (link_pix[pix] && i_link_halves[half])
+                               || (link_beside[pix] && i_link_halves[half]
+                                   && i_half_filtered[half]);
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Admitted event to the port FIFO
+  // Outcome to the coincidence marker
   // ---------------------------------------------------------------------------
-  assign o_push             = i_valid && ev_deliver && !i_fifo_full;
-  assign o_push_event.pixel = i_event.pixel;
-  assign o_push_event.ctime = i_event.ctime;
-  assign o_push_event.tot   = i_event.tot;
-  assign o_push_event.ctx   = i_event.ctx;
+  assign o_usable  = ev_usable;
+  assign o_deliver = i_valid && ev_deliver;
 
   // ---------------------------------------------------------------------------
   // Decrements and statistics pulses
@@ -274,32 +385,35 @@ module mlh_admit
   logic dec_discard_r;
   logic dec_overrun_r;
   logic dec_half_r;
+  logic dec_overrun_half_r;
   logic orphan_r;
   logic down_shot_r;
   logic [COUNT_W-1:0] discard_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_discard_r   <= 1'b0;
-      dec_overrun_r   <= 1'b0;
-      dec_half_r      <= 1'b0;
-      orphan_r        <= 1'b0;
-      down_shot_r     <= 1'b0;
-      discard_count_r <= '0;
+      dec_discard_r      <= 1'b0;
+      dec_overrun_r      <= 1'b0;
+      dec_half_r         <= 1'b0;
+      dec_overrun_half_r <= 1'b0;
+      orphan_r           <= 1'b0;
+      down_shot_r        <= 1'b0;
+      discard_count_r    <= '0;
     end else begin
-      dec_discard_r   <= i_valid && !ev_deliver;
-      dec_overrun_r   <= overrun;
-      dec_half_r      <= i_event.ctx.half;
-      orphan_r        <= i_valid && ev_orphan;
-      down_shot_r     <= i_retire && i_retire_valid_shot && down_seen_r[i_retire_tag];
-      discard_count_r <= discard_sum;
+      dec_discard_r      <= i_valid && !ev_deliver;
+      dec_overrun_r      <= overrun;
+      dec_half_r         <= i_event.ctx.half;
+      dec_overrun_half_r <= lost_event.ctx.half;
+      orphan_r           <= i_valid && ev_orphan;
+      down_shot_r        <= i_retire && i_retire_valid_shot && down_seen_r[i_retire_tag];
+      discard_count_r    <= discard_sum;
     end
   end
 
   assign o_dec_discard      = dec_discard_r;
   assign o_dec_discard_half = dec_half_r;
   assign o_dec_overrun      = dec_overrun_r;
-  assign o_dec_overrun_half = dec_half_r;
+  assign o_dec_overrun_half = dec_overrun_half_r;
   assign o_orphan           = orphan_r;
   assign o_overrun          = dec_overrun_r;
   assign o_down_shot        = down_shot_r;
@@ -321,7 +435,7 @@ module mlh_admit
       err_pending_r  <= '0;
     end else begin
       for (int half = 0; half < 2; half++) begin
-        if (overrun && (i_event.ctx.half == half[0])) begin
+        if (overrun && (lost_event.ctx.half == half[0])) begin
           overrun_seen_r[half] <= 1'b1;
           if (!overrun_seen_r[half] || half_clear[half]) begin
             err_pending_r[half] <= 1'b1;
@@ -343,15 +457,15 @@ module mlh_admit
   // error event payload, not reset
   always_ff @(posedge i_clk) begin
     for (int half = 0; half < 2; half++) begin
-      if (overrun && (i_event.ctx.half == half[0])
+      if (overrun && (lost_event.ctx.half == half[0])
           && (!overrun_seen_r[half] || half_clear[half])) begin
         err_r[half].source   <= ERR_SRC_ROUTER;
         err_r[half].code     <= ERR_CODE_OVERRUN;
-        err_r[half].parity   <= i_event.ctx.parity;
+        err_r[half].parity   <= lost_event.ctx.parity;
         err_r[half].pixel_ok <= 1'b1;
-        err_r[half].pixel    <= i_event.pixel;
+        err_r[half].pixel    <= lost_event.pixel;
         err_r[half].unit     <= 8'(PORT);
-        err_r[half].info     <= {30'd0, i_event.ctx.pass, i_event.ctx.half};
+        err_r[half].info     <= {30'd0, lost_event.ctx.pass, lost_event.ctx.half};
       end
     end
   end
@@ -363,9 +477,10 @@ module mlh_admit
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_push_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_push && i_fifo_full))
-  else $error("push into a full port FIFO");
+  a_lost_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(held_r && event_overrun && i_coinc_overrun))
+  else $error("marker loss dropped from the overrun accounting");
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(ev_deliver && ev_orphan))
   else $error("event both delivered and orphaned");

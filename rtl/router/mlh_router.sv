@@ -4,20 +4,24 @@
 
 module mlh_router
   import mlh_pkg::*;
+  import mlh_coinc_pkg::*;
 #(
     parameter int NUM_PIXELS      = 128,
     parameter int NUM_PORTS       = 8,
     parameter int PORT_FIFO_DEPTH = 16,
-    parameter int QUEUE_DEPTH     = 96
+    parameter int QUEUE_DEPTH     = 96,
+    parameter int LINE_DEPTH      = mlh_coinc_pkg::COINC_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // configuration and shot state
-    input row_cfg_t    [         1:0] i_row_cfg,
-    input logic                       i_stats_clear,
-    input shot_entry_t [NUM_TAGS-1:0] i_shot_table,
-    input logic [1:0]                 i_link_halves,
+    input row_cfg_t    [             1:0]                            i_row_cfg,
+    input logic                                                      i_stats_clear,
+    input shot_entry_t [    NUM_TAGS-1:0]                            i_shot_table,
+    input logic        [             1:0]                            i_link_halves,
+    input logic        [             1:0][NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
+    input logic        [COINC_HOLD_W-1:0]                            i_coinc_hold,
 
     // corrected events
     input logic    [NUM_PORTS-1:0] i_valid,
@@ -42,9 +46,13 @@ module mlh_router
     input  logic    [NUM_BANKS-1:0] i_bq_ready,
 
     // per-half pixel state
-    output logic [1:0][NUM_PIXELS-1:0][DISCARD_W-1:0] o_discards,
-    output logic [1:0][NUM_PIXELS-1:0]                o_pix_overrun,
-    output logic [1:0][NUM_PIXELS-1:0]                o_pix_link,
+    output logic [1:0][NUM_PIXELS-1:0][  DISCARD_W-1:0] o_discards,
+    output logic [1:0][NUM_PIXELS-1:0]                  o_pix_overrun,
+    output logic [1:0][NUM_PIXELS-1:0]                  o_pix_link,
+    output logic [1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0] o_reject,
+
+    // coincidence rejects of each half, in-flight decrement
+    output logic [1:0][REJECT_SUM_W-1:0] o_reject_dec,
 
     // in-flight decrements, port for discards and NUM_PORTS + port for overruns
     output logic [2*NUM_PORTS-1:0] o_inflight_dec,
@@ -55,6 +63,7 @@ module mlh_router
     output logic       [NUM_PORTS-1:0][31:0] o_cnt_down_shots,
     output logic       [         31:0]       o_stat_orphans,
     output logic       [         31:0]       o_stat_discards,
+    output logic       [         31:0]       o_stat_coinc_rejects,
     output logic                             o_irq_overrun,
     output logic                             o_err_valid,
     output err_event_t                       o_err
@@ -72,6 +81,7 @@ module mlh_router
   logic [          1:0][        5:0] threshold;
   logic [ NUM_TAGS-1:0]              tag_live;
   logic [ NUM_TAGS-1:0]              tag_half;
+  logic [ NUM_TAGS-1:0]              tag_parity;
   logic [NUM_BANKS-1:0][LEVEL_W-1:0] queue_level;
 
   assign threshold[0] = i_row_cfg[0].queue_threshold;
@@ -79,8 +89,34 @@ module mlh_router
 
   always_comb begin
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      tag_live[tag] = i_shot_table[tag].live;
-      tag_half[tag] = i_shot_table[tag].ctx.half;
+      tag_live[tag]   = i_shot_table[tag].live;
+      tag_half[tag]   = i_shot_table[tag].ctx.half;
+      tag_parity[tag] = i_shot_table[tag].ctx.parity;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Filter settings
+  // ---------------------------------------------------------------------------
+  logic [1:0]                     coinc_en;
+  logic [1:0][               1:0] coinc_min;
+  logic [1:0][COINC_WINDOW_W-1:0] coinc_window;
+  logic [1:0]                     half_filtered_r;
+
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      coinc_en[parity]     = i_row_cfg[parity].coinc_en;
+      coinc_min[parity]    = i_row_cfg[parity].coinc_min;
+      coinc_window[parity] = i_row_cfg[parity].coinc_window;
+    end
+  end
+
+  // row of each half, taken at its pass start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_filtered_r <= '0;
+    end else if (i_pass_start) begin
+      half_filtered_r[i_pass_start_info.ctx.half] <= coinc_en[i_pass_start_info.ctx.parity];
     end
   end
 
@@ -89,6 +125,16 @@ module mlh_router
   // ---------------------------------------------------------------------------
   logic       [NUM_PORTS-1:0]              push;
   bevent_t    [NUM_PORTS-1:0]              push_event;
+  logic       [NUM_PORTS-1:0]              usable;
+  logic       [NUM_PORTS-1:0]              deliver;
+  logic       [NUM_PORTS-1:0]              coinc_overrun;
+  bevent_t    [NUM_PORTS-1:0]              coinc_overrun_event;
+  logic       [NUM_PORTS-1:0]              port_down_lower;
+  logic       [NUM_PORTS-1:0]              port_down_upper;
+  logic       [NUM_PORTS-1:0]              link_err_lower;
+  logic       [NUM_PORTS-1:0]              link_err_upper;
+  logic       [NUM_PORTS-1:0][PIXEL_W-1:0] link_err_lower_pixel;
+  logic       [NUM_PORTS-1:0][PIXEL_W-1:0] link_err_upper_pixel;
   logic       [NUM_PORTS-1:0]              fifo_full;
   logic       [NUM_PORTS-1:0]              orphan;
   logic       [NUM_PORTS-1:0]              overrun;
@@ -97,6 +143,18 @@ module mlh_router
   logic       [NUM_PORTS-1:0][        1:0] err_pending;
   err_event_t [NUM_PORTS-1:0][        1:0] port_err;
   logic       [NUM_PORTS-1:0][        1:0] err_taken;
+
+  // link state of the adjacent ports, none beyond the row ends
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_down_lower[port]      = (port > 0) && i_port_down[(port+NUM_PORTS-1)%NUM_PORTS];
+      port_down_upper[port]      = (port < NUM_PORTS - 1) && i_port_down[(port+1)%NUM_PORTS];
+      link_err_lower[port]       = (port > 0) && i_link_err[(port+NUM_PORTS-1)%NUM_PORTS];
+      link_err_upper[port]       = (port < NUM_PORTS - 1) && i_link_err[(port+1)%NUM_PORTS];
+      link_err_lower_pixel[port] = i_link_err_pixel[(port+NUM_PORTS-1)%NUM_PORTS];
+      link_err_upper_pixel[port] = i_link_err_pixel[(port+1)%NUM_PORTS];
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_admit
     localparam int BASE = port * PIX_PER_PORT;
@@ -111,22 +169,33 @@ module mlh_router
         .i_threshold(threshold),
         .i_tag_live(tag_live),
         .i_tag_half(tag_half),
+        .i_tag_parity(tag_parity),
         .i_link_halves(i_link_halves),
+        .i_coinc_en(coinc_en),
+        .i_half_filtered(half_filtered_r),
         .i_valid(i_valid[port]),
         .i_event(i_event[port]),
         .i_queue_level(queue_level),
         .i_port_down(i_port_down[port]),
         .i_link_err(i_link_err[port]),
         .i_link_err_pixel(i_link_err_pixel[port]),
+        .i_port_down_lower(port_down_lower[port]),
+        .i_port_down_upper(port_down_upper[port]),
+        .i_link_err_lower(link_err_lower[port]),
+        .i_link_err_lower_pixel(link_err_lower_pixel[port]),
+        .i_link_err_upper(link_err_upper[port]),
+        .i_link_err_upper_pixel(link_err_upper_pixel[port]),
         .i_retire(i_retire),
         .i_retire_tag(i_retire_tag),
         .i_retire_valid_shot(i_retire_valid_shot),
         .i_retire_half(i_retire_ctx.half),
         .i_pass_start(i_pass_start),
         .i_pass_half(i_pass_start_info.ctx.half),
-        .o_push(push[port]),
-        .o_push_event(push_event[port]),
+        .o_usable(usable[port]),
+        .o_deliver(deliver[port]),
         .i_fifo_full(fifo_full[port]),
+        .i_coinc_overrun(coinc_overrun[port]),
+        .i_coinc_overrun_event(coinc_overrun_event[port]),
         .o_discards({o_discards[1][BASE+:PIX_PER_PORT], o_discards[0][BASE+:PIX_PER_PORT]}),
         .o_pix_overrun({
           o_pix_overrun[1][BASE+:PIX_PER_PORT], o_pix_overrun[0][BASE+:PIX_PER_PORT]
@@ -143,6 +212,73 @@ module mlh_router
         .o_err_pending(err_pending[port]),
         .o_err(port_err[port]),
         .i_err_taken(err_taken[port])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coincidence markers, one a port
+  // ---------------------------------------------------------------------------
+  coinc_probe_t [NUM_PORTS-1:0]                        probe_lower;
+  coinc_probe_t [NUM_PORTS-1:0]                        probe_upper;
+  logic         [NUM_PORTS-1:0]                        hit_lower;
+  logic         [NUM_PORTS-1:0]                        hit_upper;
+  logic         [NUM_PORTS-1:0][1:0][REJECT_DEC_W-1:0] port_reject_dec;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_coinc
+    localparam int BASE = port * PIX_PER_PORT;
+    localparam int LOWER = (port + NUM_PORTS - 1) % NUM_PORTS;
+    localparam int UPPER = (port + 1) % NUM_PORTS;
+
+    logic         [1:0][PIX_PER_PORT-1:0][CAL_W-1:0] cal;
+    coinc_probe_t                                    from_lower;
+    coinc_probe_t                                    from_upper;
+    logic                                            hit_from_lower;
+    logic                                            hit_from_upper;
+
+    assign cal[0]         = i_cal[0][BASE+:PIX_PER_PORT];
+    assign cal[1]         = i_cal[1][BASE+:PIX_PER_PORT];
+    assign from_lower     = (port > 0) ? probe_upper[LOWER] : '0;
+    assign from_upper     = (port < NUM_PORTS - 1) ? probe_lower[UPPER] : '0;
+    assign hit_from_lower = (port > 0) && hit_upper[LOWER];
+    assign hit_from_upper = (port < NUM_PORTS - 1) && hit_lower[UPPER];
+
+    mlh_coinc #(
+        .PORT        (port),
+        .NUM_PORTS   (NUM_PORTS),
+        .PIX_PER_PORT(PIX_PER_PORT),
+        .DEPTH       (LINE_DEPTH)
+    ) u_coinc (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_coinc_en     (coinc_en),
+        .i_coinc_min    (coinc_min),
+        .i_coinc_window (coinc_window),
+        .i_cal          (cal),
+        .i_hold         (i_coinc_hold),
+        .i_valid        (i_valid[port]),
+        .i_event        (i_event[port]),
+        .i_usable       (usable[port]),
+        .i_deliver      (deliver[port]),
+        .i_retire       (i_retire),
+        .i_retire_tag   (i_retire_tag),
+        .i_retire_half  (i_retire_ctx.half),
+        .i_pass_start   (i_pass_start),
+        .i_pass_half    (i_pass_start_info.ctx.half),
+        .o_push         (push[port]),
+        .o_push_event   (push_event[port]),
+        .i_fifo_full    (fifo_full[port]),
+        .o_probe_lower  (probe_lower[port]),
+        .o_probe_upper  (probe_upper[port]),
+        .i_probe_lower  (from_lower),
+        .i_probe_upper  (from_upper),
+        .o_hit_lower    (hit_lower[port]),
+        .o_hit_upper    (hit_upper[port]),
+        .i_hit_lower    (hit_from_lower),
+        .i_hit_upper    (hit_from_upper),
+        .o_reject       ({o_reject[1][BASE+:PIX_PER_PORT], o_reject[0][BASE+:PIX_PER_PORT]}),
+        .o_reject_dec   (port_reject_dec[port]),
+        .o_overrun      (coinc_overrun[port]),
+        .o_overrun_event(coinc_overrun_event[port])
     );
   end
 
@@ -168,10 +304,13 @@ module mlh_router
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
-  logic [PORT_CNT_W-1:0] orphan_sum;
-  logic [     SUM_W-1:0] discard_sum;
-  logic [PORT_CNT_W-1:0] orphan_sum_r;
-  logic [     SUM_W-1:0] discard_sum_r;
+  logic [PORT_CNT_W-1:0]                   orphan_sum;
+  logic [     SUM_W-1:0]                   discard_sum;
+  logic [PORT_CNT_W-1:0]                   orphan_sum_r;
+  logic [     SUM_W-1:0]                   discard_sum_r;
+  logic [           1:0][REJECT_SUM_W-1:0] reject_sum;
+  logic [           1:0][REJECT_SUM_W-1:0] reject_sum_r;
+  logic [REJECT_SUM_W:0]                   reject_both;
 
   always_comb begin
     orphan_sum  = '0;
@@ -180,17 +319,39 @@ module mlh_router
       orphan_sum  = orphan_sum + PORT_CNT_W'(orphan[port]);
       discard_sum = discard_sum + SUM_W'(discard_count[port]);
     end
+    for (int half = 0; half < 2; half++) begin
+      reject_sum[half] = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        reject_sum[half] = reject_sum[half] + REJECT_SUM_W'(port_reject_dec[port][half]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       orphan_sum_r  <= '0;
       discard_sum_r <= '0;
+      reject_sum_r  <= '0;
     end else begin
       orphan_sum_r  <= orphan_sum;
       discard_sum_r <= discard_sum;
+      reject_sum_r  <= reject_sum;
     end
   end
+
+  assign o_reject_dec = reject_sum_r;
+  assign reject_both  = {1'b0, reject_sum_r[0]} + {1'b0, reject_sum_r[1]};
+
+  mlh_sat_counter #(
+      .WIDTH(32),
+      .INC_W(REJECT_SUM_W + 1)
+  ) u_stat_coinc_rejects (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_stats_clear),
+      .i_inc  (reject_both),
+      .o_count(o_stat_coinc_rejects)
+  );
 
   mlh_sat_counter #(
       .WIDTH(32),
