@@ -4,8 +4,10 @@ Event Router
 The router takes the corrected events of every port, decides once per
 pixel-shot whether the pixel-shot is admitted, and carries admitted events to
 the eight banks. Each port has its own admission stage (``mlh_admit``) holding
-the state of its 16 pixels. Admitted events enter a port FIFO, and a crossbar
-moves the head of each port FIFO into the elastic queue of its bank
+the state of its 16 pixels. Admitted events enter a port FIFO through the
+port's coincidence marker (``mlh_coinc``, section Coincidence Filter), which
+passes events of unfiltered rows in the same cycle. A crossbar moves the head
+of each port FIFO into the elastic queue of its bank
 (``mlh_bank_queue``). The port FIFOs, the crossbar and the bank queues form
 ``mlh_crossbar``. Each bank queue feeds bin mapping through a valid/ready
 interface. Pixel ``p``
@@ -22,16 +24,21 @@ Interface
 The ports of ``mlh_router`` are listed below. P stands for ``NUM_PORTS`` and
 N for ``NUM_PIXELS``. Every output is registered except ``o_bq_valid`` and
 ``o_bq``, which come from the bank queue registers, and ``o_irq_overrun``,
-which is the OR of registered per-port pulses.
+which is the OR of registered per-port pulses. The ports of the filter are
+described in section Coincidence Filter.
 
 .. table:: Router ports
 
    ============================  ===  ================  ================================================
    Port                          Dir  Width             Description
    ============================  ===  ================  ================================================
-   ``i_row_cfg``                 in   2 sets            ``queue_threshold`` of each row parity is used
-   ``i_shot_table``              in   8 entries         ``live`` and ``ctx.half`` of each tag are used
+   ``i_row_cfg``                 in   2 sets            ``queue_threshold``, ``coinc_en``, ``coinc_min``
+                                                        and ``coinc_window`` of each row parity
+   ``i_shot_table``              in   8 entries         ``live``, ``ctx.half`` and ``ctx.parity`` of each
+                                                        tag are used
    ``i_link_halves``             in   2                 halves that a link error flags
+   ``i_cal``                     in   2 x N x 12        calibration table of each row parity
+   ``i_coinc_hold``              in   10                hold of the run
    ``i_valid``, ``i_event``      in   P, P x cevent     corrected events, at most one a port a cycle
    ``i_port_down``               in   P                 port down, level
    ``i_link_err``                in   P                 link error pulse with ``i_link_err_pixel``
@@ -42,12 +49,15 @@ which is the OR of registered per-port pulses.
    ``o_discards``                out  2 x N x 11        discarded pixel-shots per half and pixel
    ``o_pix_overrun``             out  2 x N             overrun flag per half and pixel
    ``o_pix_link``                out  2 x N             link flag per half and pixel
+   ``o_reject``                  out  2 x N x 16        coincidence reject total per half and pixel
+   ``o_reject_dec``              out  2 x 12            coincidence rejects of each half
    ``o_inflight_dec``            out  2 x P             in-flight decrement pulses
    ``o_inflight_dec_half``       out  2 x P             half of each decrement
    ``o_cnt_overrun``             out  P x 32            overrun statistic per port
    ``o_cnt_down_shots``          out  P x 32            down-shot statistic per port
    ``o_stat_orphans``            out  32                orphan statistic
    ``o_stat_discards``           out  32                discarded pixel-shot statistic
+   ``o_stat_coinc_rejects``      out  32                ``COINC_REJECTS`` statistic
    ``o_irq_overrun``             out  1                 pulse for every cycle with a port overrun
    ``o_err_valid``, ``o_err``    out  1, err_event      error event
    ============================  ===  ================  ================================================
@@ -124,6 +134,14 @@ half of each usable tag. After relock, pixel-shots of tags that were usable
 during the down interval stay LOST until their tag retires. Tags fired after
 relock start IDLE.
 
+In a filtered row the boundary pixels of the adjacent ports are marked too
+(section Coincidence Filter, Down ports and link errors). While port ``k`` is
+down, pixel ``16k - 1`` of port ``k - 1`` and pixel ``16k + 16`` of port
+``k + 1`` are marked LOST for every usable tag whose row parity has
+``coinc_en`` set, and their link flag is set in the half of each such tag.
+The marking follows the same rules as for a port's own pixels, and the
+down-shot statistic of the neighbor port does not count it.
+
 Retire and denominators
 -----------------------
 
@@ -159,7 +177,9 @@ takes effect after the clear.
    ===================  =============  ==============================================
    ``o_discards``       2 x P x 11     retire of a valid shot with the discarded bit
    ``o_pix_overrun``    2 x P          port overrun of an event of the pixel
-   ``o_pix_link``       2 x P          link error naming the pixel, or port down
+   ``o_pix_link``       2 x P          link error naming the pixel or, in a filtered
+                                      half, a neighbor pixel, or port down
+   ``o_reject``         2 x P x 16     coincidence reject (section Coincidence Filter)
    first-overrun mark   2 per port     first port overrun of the half (error event)
    ===================  =============  ==============================================
 
@@ -168,17 +188,28 @@ event. A link error (``i_link_err`` with ``i_link_err_pixel``) sets the flag in
 every half named by ``i_link_halves``, which are the halves with a live tag,
 or the half of the latest pass start when no tag is live (section Shot
 Sequencer, Live tags). A link error whose pixel
-is not served by its port is ignored.
+is not served by its port is ignored. In each of those halves whose latest
+pass start was of a row with ``coinc_en`` set, the link error also sets the
+flag of pixels ``p - 1`` and ``p + 1`` that exist, on the same or the adjacent
+port. The router takes ``coinc_en`` of each half at its pass start.
 
 Port FIFO and overrun
 ---------------------
 
-Each port FIFO holds 16 events. A delivered event that finds its port FIFO
-full is lost. It raises one in-flight decrement with its half, adds one to the
-port's overrun count, sets the pixel's overrun flag for its half and pulses
-``o_irq_overrun``. The first overrun of a port in each half since that half's
-pass start also raises an error event. The pixel-shot stays OPEN and no
-discard is counted for it.
+Each port FIFO holds 16 events. A delivered event of an unfiltered row that
+finds its port FIFO full is lost. It raises one in-flight decrement with its
+half, adds one to the port's overrun count, sets the pixel's overrun flag for
+its half and pulses ``o_irq_overrun``. The first overrun of a port in each
+half since that half's pass start also raises an error event. The pixel-shot
+stays OPEN and no discard is counted for it.
+
+A delivered event of a filtered row waits in the marker and is pushed only
+when the port FIFO has room. It is lost only when its copy leaves the line
+while it still waits, and the marker reports it one cycle later. The loss is
+then counted as a port overrun of that event, with the same decrement, count,
+flag, interrupt and error event. When it meets the overrun of an unfiltered
+event in the same cycle, the unfiltered event is counted first and the
+marker's loss one cycle later.
 
 Crossbar and bank queues
 ------------------------
@@ -203,8 +234,10 @@ targets it, and events of that port to other banks wait behind the head.
 Each bank queue is a 96-entry FIFO. ``o_bq_valid`` is high while the queue is
 not empty, ``o_bq`` is its head, and the head is removed in a cycle with
 ``o_bq_valid`` and ``i_bq_ready`` both high. ``o_bq_valid`` does not depend on
-``i_bq_ready``, and ``o_bq`` holds while it is not taken. An event needs two
-cycles from ``i_valid`` to ``o_bq_valid`` when no other event waits.
+``i_bq_ready``, and ``o_bq`` holds while it is not taken. An event of an
+unfiltered row needs two cycles from ``i_valid`` to ``o_bq_valid`` when no
+other event waits. An event of a filtered row whose partner was already held
+needs six.
 
 In-flight decrements
 --------------------
@@ -223,6 +256,13 @@ after the event was presented, with the event's half on the matching bit of
    ``NUM_PORTS + port``    a port overrun on port ``port``
    ======================  ======================================================
 
+Coincidence rejects are not pulses. ``o_reject_dec`` gives the number of
+rejects of each half, the sum over the ports of the markers' own
+``o_reject_dec``, registered once more, so it follows the markers' count by
+one cycle. An admitted event of a filtered row stays in flight until it is
+pushed, rejected or lost. A discarded or orphaned event of a filtered row
+raises its decrement at admission as before, and its copy in the marker only
+serves as a partner.
 Statistics and error events
 ---------------------------
 
@@ -240,6 +280,8 @@ The statistics below are 32-bit saturating counters cleared by
    ``STAT_ORPHANS``       orphan events of every port
    ``STAT_DISCARDS``      discarded pixel-shots, the sum of every increment of
                           ``o_discards``
+   ``STAT_COINC_REJECTS`` coincidence rejects of every port and half, the sum
+                          of ``o_reject_dec``
    =====================  ======================================================
 
 The span of a shot runs from its fire to the cycle before its retire, which is
@@ -281,6 +323,10 @@ listed below.
    pass start and a flag or count set, one      the clear comes first, the set is kept
    half
    several ports targeting one bank             all are taken, in port order
+   unfiltered push and marker push, one port    the unfiltered event is pushed, the
+                                                marker's waits
+   unfiltered overrun and marker loss, one      the unfiltered event is counted first,
+   port                                         the marker's loss one cycle later
    ===========================================  ==========================================
 
 Queue sizing
@@ -307,6 +353,17 @@ cover a bank queue without room for 32 cycles of port traffic. Overrun
 therefore cannot happen inside the sensor contract and the load above. The
 lane stall of 25% does not reach the router, because readout works on the
 other half.
+
+A marker can release waiting events of a filtered row at one a cycle, twice
+the port rate, when one probe makes many copies final at once. The average
+rate into a bank stays the same, but a burst of 64 events on one pixel can
+reach its bank queue at one a cycle. The queue then grows by about 32 events
+over the burst, plus about 6 from the other ports and the Poisson spread.
+With the threshold at 48 the level stays below 96. At the largest threshold
+(63) with a level of 62 the 34 entries above it are not enough, and the bank
+queue can fill and stall the port FIFOs that target it. Filtered events that
+then find their port FIFO full wait in the marker and are not lost, but an
+event of an unfiltered row on the same port can be lost to a port overrun.
 
 The storage is 96 x 33 bits a bank queue (3,168 bits) and 16 x 33 bits a port
 FIFO, all in flops. A bank queue is held as rows of ``NUM_PORTS`` entries, so
