@@ -136,6 +136,10 @@ module mlh_coinc
   logic                      probe_owed_r;
   logic        [  TAG_W-1:0] probe_tag_r;
   logic        [LOCAL_W-1:0] probe_local_r;
+  logic        [LOCAL_W-1:0] probe_below_r;
+  logic        [LOCAL_W-1:0] probe_above_r;
+  logic                      probe_below_ok_r;
+  logic                      probe_above_ok_r;
   logic signed [ CCAL_W-1:0] probe_ct_r;
   logic signed [BOUND_W-1:0] probe_low_r;
   logic signed [BOUND_W-1:0] probe_high_r;
@@ -157,6 +161,10 @@ module mlh_coinc
       probe_owed_r      <= entry_owed_r;
       probe_tag_r       <= entry_tag_r;
       probe_local_r     <= entry_local;
+      probe_below_r     <= entry_local - 1'b1;
+      probe_above_r     <= entry_local + 1'b1;
+      probe_below_ok_r  <= entry_local != LOCAL_W'(0);
+      probe_above_ok_r  <= entry_local != LOCAL_W'(LAST_LOCAL);
       probe_ct_r        <= entry_ct;
       probe_low_r       <= entry_low;
       probe_high_r      <= entry_high;
@@ -241,25 +249,30 @@ module mlh_coinc
     return (value >= low) && (value <= high);
   endfunction
 
+  // The neighbor probe of a copy is chosen by its pixel, so every copy has
+  // one compare against its own port's probe and one against a neighbor's.
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
+      logic         is_first;
+      logic         is_last;
+      logic         own_hit;
+      logic         side_hit;
+      coinc_probe_t side;
+
+      is_first = local_r[index] == LOCAL_W'(0);
+      is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
       live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
 
-      match_below[index] = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r)
-                           && ({1'b0, local_r[index]} + 1'b1 == {1'b0, probe_local_r})
-                           && in_bounds(ct_r[index], probe_low_r, probe_high_r);
-      match_above[index] = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r)
-                           && ({1'b0, local_r[index]} == {1'b0, probe_local_r} + 1'b1)
-                           && in_bounds(ct_r[index], probe_low_r, probe_high_r);
+      own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
+          in_bounds(ct_r[index], probe_low_r, probe_high_r);
+      match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
+      match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
 
-      match_lower[index] = i_probe_lower.valid && live[index]
-                           && (local_r[index] == LOCAL_W'(0))
-                           && (tag_r[index] == i_probe_lower.tag)
-                           && in_bounds(ct_r[index], i_probe_lower.low, i_probe_lower.high);
-      match_upper[index] = i_probe_upper.valid && live[index]
-                           && (local_r[index] == LOCAL_W'(LAST_LOCAL))
-                           && (tag_r[index] == i_probe_upper.tag)
-                           && in_bounds(ct_r[index], i_probe_upper.low, i_probe_upper.high);
+      side = is_first ? i_probe_lower : i_probe_upper;
+      side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
+                 && in_bounds(ct_r[index], side.low, side.high);
+      match_lower[index] = side_hit && is_first;
+      match_upper[index] = side_hit && is_last;
     end
   end
 
