@@ -206,6 +206,7 @@ module mlh_coinc
   pass_ctx_t [  DEPTH-1:0]              ctx_r;
 
   logic      [INDEX_W-1:0]              head_r;
+  logic      [INDEX_W-1:0]              head_nxt;
   logic      [INDEX_W-1:0]              tail_r;
   logic      [COUNT_W-1:0]              count_r;
   logic      [  AGE_W-1:0]              now_r;
@@ -230,6 +231,7 @@ module mlh_coinc
   assign line_full = count_r == COUNT_W'(DEPTH);
   assign head_aged = valid_r[head_r] && (head_age >= AGE_W'(i_hold));
   assign expire    = head_aged || (line_full && probe_valid_r);
+  assign head_nxt  = !expire ? head_r : (head_r == INDEX_W'(DEPTH - 1)) ? '0 : head_r + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Compare, one stage for every copy
@@ -368,49 +370,94 @@ module mlh_coinc
   end
 
   // ---------------------------------------------------------------------------
-  // Push, unfiltered event first, then the oldest final copy
+  // Output stage, oldest final copy first
   // ---------------------------------------------------------------------------
-  // The expiring head also takes the marks of its last compare, so a partner
+  // A final copy is taken into a two-entry output stage a cycle before its
+  // push, so that the pick over the whole line ends in a register. The
+  // expiring head also takes the marks of its last compare, so a partner
   // found in its last held cycle still lets it leave.
-  logic    [DEPTH-1:0] request;
-  logic    [DEPTH-1:0] request_old;
-  logic    [DEPTH-1:0] request_pick;
-  logic    [DEPTH-1:0] below_pick;
-  logic    [DEPTH-1:0] pick;
-  logic                line_push;
-  bevent_t             line_event;
+  localparam int STAGE_DEPTH = 2;
+
+  logic    [      DEPTH-1:0] old_mask_r;
+  logic    [      DEPTH-1:0] request;
+  logic    [      DEPTH-1:0] request_old;
+  logic    [      DEPTH-1:0] pick_old;
+  logic    [      DEPTH-1:0] pick_all;
+  logic    [      DEPTH-1:0] pick;
+  logic                      rescue;
+  logic                      take;
+  logic    [      DEPTH-1:0] take_sel;
+  bevent_t                   take_event;
+
+  bevent_t [STAGE_DEPTH-1:0] stage_r;
+  logic                      stage_rd_r;
+  logic                      stage_wr_r;
+  logic    [            1:0] stage_count_r;
+  logic                      pop;
+
+  function automatic logic [DEPTH-1:0] lowest(logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] below;
+    below = bits;
+    for (int shift = 1; shift < DEPTH; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~(below << 1);
+  endfunction
 
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
-      request[index] = valid_r[index] && owed_r[index]
-                       && (final_now[index] || (head_sel[index] && expire && final_nxt[index]));
-      request_old[index] = request[index] && (INDEX_W'(index) >= head_r);
+      request[index] = valid_r[index] && owed_r[index] && final_now[index];
     end
-    request_pick = (|request_old) ? request_old : request;
+    request_old = request & old_mask_r;
+    pick_old    = lowest(request_old);
+    pick_all    = lowest(request);
+    pick        = (|request_old) ? pick_old : pick_all;
 
-    // lowest set bit through a prefix OR
-    below_pick   = request_pick;
-    for (int shift = 1; shift < DEPTH; shift = shift * 2) begin
-      below_pick = below_pick | (below_pick << shift);
-    end
-    pick = request_pick & ~(below_pick << 1);
+    rescue      = expire && owed_r[head_r] && final_nxt[head_r] && !final_now[head_r];
+    take        = (stage_count_r < 2'(STAGE_DEPTH)) && (rescue || (|request));
+    take_sel    = rescue ? head_sel : pick;
   end
 
-  assign line_push = (|request) && !pass_push && !i_fifo_full;
-
   always_comb begin
-    line_event = '0;
+    take_event = '0;
     for (int index = 0; index < DEPTH; index++) begin
-      if (pick[index]) begin
-        line_event.pixel = line_event.pixel | pixel_r[index];
-        line_event.ctime = line_event.ctime | ctime_r[index];
-        line_event.tot   = line_event.tot | tot_r[index];
-        line_event.ctx   = line_event.ctx | ctx_r[index];
+      if (take_sel[index]) begin
+        take_event.pixel = take_event.pixel | pixel_r[index];
+        take_event.ctime = take_event.ctime | ctime_r[index];
+        take_event.tot   = take_event.tot | tot_r[index];
+        take_event.ctx   = take_event.ctx | ctx_r[index];
       end
     end
   end
 
-  assign o_push = (pass_push && !i_fifo_full) || line_push;
+  assign pop = (stage_count_r != '0) && !pass_push && !i_fifo_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_rd_r    <= 1'b0;
+      stage_wr_r    <= 1'b0;
+      stage_count_r <= '0;
+    end else begin
+      if (take) begin
+        stage_wr_r <= !stage_wr_r;
+      end
+      if (pop) begin
+        stage_rd_r <= !stage_rd_r;
+      end
+      stage_count_r <= stage_count_r + 2'(take) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      stage_r[stage_wr_r] <= take_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Push, unfiltered event first
+  // ---------------------------------------------------------------------------
+  assign o_push = (pass_push && !i_fifo_full) || pop;
 
   always_comb begin
     if (pass_push) begin
@@ -419,20 +466,18 @@ module mlh_coinc
       o_push_event.tot   = i_event.tot;
       o_push_event.ctx   = i_event.ctx;
     end else begin
-      o_push_event = line_event;
+      o_push_event = stage_r[stage_rd_r];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Expiry of the head
   // ---------------------------------------------------------------------------
-  logic head_pushed;
   logic expire_reject;
   logic expire_lost;
 
-  assign head_pushed   = line_push && pick[head_r];
   assign expire_reject = expire && owed_r[head_r] && !final_nxt[head_r];
-  assign expire_lost   = expire && owed_r[head_r] && final_nxt[head_r] && !head_pushed;
+  assign expire_lost = expire && owed_r[head_r] && final_nxt[head_r] && !(take && take_sel[head_r]);
 
   // ---------------------------------------------------------------------------
   // Retire, close the tag and count its unmatched copies
@@ -484,6 +529,7 @@ module mlh_coinc
       mark_lower_r <= '0;
       mark_upper_r <= '0;
       head_r       <= '0;
+      old_mask_r   <= '1;
       tail_r       <= '0;
       count_r      <= '0;
       now_r        <= '0;
@@ -508,7 +554,7 @@ module mlh_coinc
         if (closing && (tag_r[index] == retire_tag_d_r[0])) begin
           open_r[index] <= 1'b0;
         end
-        if ((line_push && pick[index]) || retire_reject[index]) begin
+        if ((take && take_sel[index]) || retire_reject[index]) begin
           owed_r[index] <= 1'b0;
         end
         if (expire && head_sel[index]) begin
@@ -525,8 +571,9 @@ module mlh_coinc
         end
       end
 
-      if (expire) begin
-        head_r <= (head_r == INDEX_W'(DEPTH - 1)) ? '0 : head_r + 1'b1;
+      head_r <= head_nxt;
+      for (int index = 0; index < DEPTH; index++) begin
+        old_mask_r[index] <= INDEX_W'(index) >= head_nxt;
       end
       if (probe_valid_r) begin
         tail_r <= (tail_r == INDEX_W'(DEPTH - 1)) ? '0 : tail_r + 1'b1;
@@ -557,10 +604,11 @@ module mlh_coinc
   // ---------------------------------------------------------------------------
   // Reject counts
   // ---------------------------------------------------------------------------
-  // The retire count is a population count per pixel of the settled line,
-  // taken in one cycle and added one cycle later. A count per pixel and tag
-  // kept up to date would need the same adders for the many copies that one
-  // probe can mark in a cycle.
+  // The retire count is a population count per pixel of the settled line.
+  // The copies to reject are registered first and counted in the next cycle,
+  // which is safe because a held copy that is not expiring keeps its slot. A
+  // count per pixel and tag kept up to date would need the same adders for
+  // the many copies that one probe can mark in a cycle.
   localparam int TREE = 1 << $clog2(DEPTH);
 
   function automatic logic [REJECT_DEC_W-1:0] popcount(logic [DEPTH-1:0] bits);
@@ -575,6 +623,8 @@ module mlh_coinc
     return node[1];
   endfunction
 
+  logic [       DEPTH-1:0]                   retire_reject_r;
+  logic                                      retire_reject_half_r;
   logic [PIX_PER_PORT-1:0][       DEPTH-1:0] reject_of_pixel;
   logic [PIX_PER_PORT-1:0][REJECT_DEC_W-1:0] retire_count;
   logic [PIX_PER_PORT-1:0][REJECT_DEC_W-1:0] retire_count_r;
@@ -586,7 +636,7 @@ module mlh_coinc
   always_comb begin
     for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
       for (int index = 0; index < DEPTH; index++) begin
-        reject_of_pixel[pix][index] = retire_reject[index] && (local_r[index] == LOCAL_W'(pix));
+        reject_of_pixel[pix][index] = retire_reject_r[index] && (local_r[index] == LOCAL_W'(pix));
       end
       retire_count[pix] = popcount(reject_of_pixel[pix]);
     end
@@ -594,18 +644,21 @@ module mlh_coinc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      retire_reject_r <= '0;
       retire_count_r  <= '0;
       expire_reject_r <= 1'b0;
     end else begin
+      retire_reject_r <= retire_reject;
       retire_count_r  <= retire_count;
       expire_reject_r <= expire_reject;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    retire_count_half_r <= retire_half_d_r[2];
-    expire_half_r       <= ctx_r[head_r].half;
-    expire_local_r      <= local_r[head_r];
+    retire_reject_half_r <= retire_half_d_r[2];
+    retire_count_half_r  <= retire_reject_half_r;
+    expire_half_r        <= ctx_r[head_r].half;
+    expire_local_r       <= local_r[head_r];
   end
 
   // ---------------------------------------------------------------------------
@@ -674,7 +727,7 @@ module mlh_coinc
   end
 
   always_ff @(posedge i_clk) begin
-    if (expire_lost) begin
+    if (expire) begin
       overrun_event_r.pixel <= pixel_r[head_r];
       overrun_event_r.ctime <= ctime_r[head_r];
       overrun_event_r.tot   <= tot_r[head_r];
@@ -707,14 +760,17 @@ module mlh_coinc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> !i_fifo_full)
   else $error("push into a full port FIFO");
   a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_push && line_push))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_push && pop))
   else $error("two pushes in one cycle");
-  a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick))
-  else $error("push picked two copies");
-  a_pick_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_push |-> |(pick & owed_r & valid_r))
-  else $error("push of a copy that is not owed");
+  a_take_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_sel))
+  else $error("output stage took two copies");
+  a_take_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> |(take_sel & owed_r & valid_r))
+  else $error("output stage took a copy that is not owed");
+  a_stage_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_count_r <= 2'(STAGE_DEPTH))
+  else $error("output stage over its depth");
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
   else $error("line count above its depth");
@@ -728,15 +784,15 @@ module mlh_coinc
   else $error("copy written over a held copy");
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(|(retire_reject & pick & {DEPTH{line_push}})))
-  else $error("copy both pushed and rejected");
+    !(|(retire_reject & take_sel & {DEPTH{take}})))
+  else $error("copy both taken and rejected");
   a_owed_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_count == $past(
       owed_count
   ) + int'($past(
       probe_valid_r && probe_owed_r
   )) - int'($past(
-      line_push
+      take
   )) - $countones(
       $past(retire_reject)
   ) - int'($past(
