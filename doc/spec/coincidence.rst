@@ -106,7 +106,8 @@ until it has been held ``H`` cycles or its tag retires. The marker pushes at
 most one event a cycle into the port FIFO. An event of an unfiltered row is
 pushed in the cycle it arrives, and a filtered event waits for a free cycle.
 An admitted event whose partner was already held is pushed no later than the
-fourth cycle after it left admission when no other event waits. Of the
+fifth cycle after the cycle in which admission classified it, when no other
+event waits. Of the
 filtered events whose marks are final, the one that entered first leaves
 first. A filtered event can therefore overtake an older one whose mark is not
 yet final, and filtered events of a port do not keep their arrival order.
@@ -130,10 +131,10 @@ gives the count of rejects of each half in one cycle, so a retire that
 rejects many events at once is counted in one cycle, and the pass end covers
 the marker with no flush of the line.
 
-A final event that still waits for the port FIFO when its copy expires is
-lost as a port overrun (section Event Router, Port FIFO and overrun). This
-cannot happen inside the sensor contract, because the marker pushes one
-event a cycle and a copy is held at least 464 cycles.
+A final event that still waits in the line when its copy expires is lost as
+a port overrun (section Event Router, Port FIFO and overrun). This cannot
+happen inside the sensor contract, because the marker pushes one event a
+cycle and a copy is held at least 464 cycles.
 
 A reset clears the marker with the rest of the router. Copies, marks and
 reject totals are lost.
@@ -247,7 +248,9 @@ pixel has one neighbor.
                  enters the line at the edge that ends ``c2``
    c3            both partners of every match take their mark at the edge
                  that ends ``c3``
-   c4            earliest push of an admitted event whose mark is final
+   c4            an admitted event whose mark is final can be taken into the
+                 output stage
+   c5            earliest push
    c3 to c0+H+1  the copy is open to the probes of later events
    c0+H+2        the copy leaves the line at the edge that ends this cycle
    ============  ============================================================
@@ -266,9 +269,15 @@ holds a mark. A pushed event leaves the marker, and its copy stays as a
 partner until it expires.
 
 In each cycle the marker pushes at most one event. An unfiltered delivered
-event is pushed in its cycle ``c0`` and goes first. Otherwise the oldest
-admitted filtered event whose mark is final is pushed, provided the port FIFO
-is not full. A filtered event never finds the port FIFO full.
+event is pushed in its cycle ``c0`` and goes first. Otherwise the head of the
+output stage is pushed, provided the port FIFO is not full. A filtered event
+never finds the port FIFO full.
+
+The output stage holds two events. In every cycle in which it held fewer than
+two at the start of the cycle, it takes the oldest admitted copy whose mark is
+final (the one nearest the head of the line), and its event leaves the line.
+An event in the output stage is never lost. The copy stays in the line as a
+partner until it expires.
 
 A retire pulse in cycle ``r`` is taken as follows. Copies of the retiring tag
 are compared for the last time in ``r + 1``, which is the compare of the
@@ -276,18 +285,18 @@ tag's last usable event, and are closed at the edge that ends ``r + 1``,
 also the copy of that last event, which enters the line at the same edge. The
 marks they hold at the edge that ends ``r + 2`` are final. In ``r + 3``
 every admitted copy of the tag that is still owed and not coincident becomes
-a reject. The reject totals change at the edge that ends ``r + 4``, and
-``o_reject_dec`` carries the count in ``r + 5``.
+a reject. The reject totals change at the edge that ends ``r + 5``, and
+``o_reject_dec`` carries the count in ``r + 6``.
 
 A copy that leaves the line in cycle ``c0 + H + 2`` is taken as follows, with
 the marks of its last compare included. If it is admitted, still owed and not
 coincident, it is a reject, its total changes at the edge that ends
 ``c0 + H + 3`` and ``o_reject_dec`` carries it in ``c0 + H + 4``. If it is
-admitted, still owed and final, it is the oldest waiting event and is pushed
-in that cycle unless the port FIFO is full or an unfiltered event is pushed.
-Otherwise it is lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission
-counts it as a port overrun. A copy counted at a retire is not counted again
-when it leaves.
+admitted, still owed and final, it is the oldest waiting event and is taken
+into the output stage in that cycle unless the stage is full. Otherwise it is
+lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission counts it as a
+port overrun. A copy counted at a retire is not counted again when it
+leaves.
 
 The totals of a half are cleared by ``i_pass_start``. A reject that lands in
 the cycle of the clear of its half is counted after the clear. Totals and

@@ -237,7 +237,7 @@ not empty, ``o_bq`` is its head, and the head is removed in a cycle with
 ``i_bq_ready``, and ``o_bq`` holds while it is not taken. An event of an
 unfiltered row needs two cycles from ``i_valid`` to ``o_bq_valid`` when no
 other event waits. An event of a filtered row whose partner was already held
-needs six.
+needs seven.
 
 In-flight decrements
 --------------------
