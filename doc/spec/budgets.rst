@@ -120,3 +120,36 @@ the pace of the DMA, one beat of eight bins a cycle. The 2,048 words then take
 4,096 cycles, which also cover the padding. With the seed wait, the threshold
 wait and the pipeline that is 4,591 cycles (10.2 us), and with the largest
 drain about 13.4 us, so a row with a fine dump keeps the row target.
+
+Coincidence marker
+------------------
+
+Each port has one marker, whose line holds 240 copies (``COINC_HOLD_MAX / 2``).
+A copy holds about 70 bits, all in flops, and every copy has two window
+compares of 19 bits, one against its own port's probe and one against the
+probe of the adjacent port that its pixel borders. The figures of one marker
+of a middle port of the large build, synthesized alone at the slow corner by
+``make synth UNIT=mlh_coinc``, are listed below. They were taken on a machine
+under a load average of about 15 from other jobs, which changes only the run
+time (26 s of CPU).
+
+.. table:: One coincidence marker, 240 copies
+
+   ==============================  ===============
+   Figure                          Value
+   ==============================  ===============
+   Cells                           133,051
+   Flops                           20,167
+   Area                            17,927 um2
+   Slack estimate at 2,222 ps      +481 ps
+   ==============================  ===============
+
+The large build has eight markers, so the markers alone come to about eight
+times these figures, some 1.06 million cells and 143,000 um2, well beyond
+every other unit. This is the cost of comparing every held copy in every
+cycle. The router's layout unit is built with 16-copy lines for that reason.
+
+A filtered row adds a few cycles to the drain of a pass. A final event is
+pushed five cycles after admission instead of in the same cycle, and the
+reject count of a retire reaches the in-flight count seven cycles after the
+retire pulse, where an admission discard takes one.
