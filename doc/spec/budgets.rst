@@ -145,9 +145,10 @@ time (26 s of CPU).
    ==============================  ===============
 
 The large build has eight markers, so the markers alone come to about eight
-times these figures, some 1.06 million cells and 143,000 um2, well beyond
-every other unit. This is the cost of comparing every held copy in every
-cycle. The router's layout unit is built with 16-copy lines for that reason.
+times these figures, some 1.06 million cells and 143,000 um2, over four
+times the rest of the router (over 240,000 cells). This is the cost of
+comparing every held copy in every cycle. The router's layout unit is built
+with 16-copy lines for that reason.
 
 A filtered row adds a few cycles to the drain of a pass. A final event is
 pushed five cycles after admission instead of in the same cycle, and the
