@@ -353,7 +353,8 @@ module mlh_top
 
   mlh_router #(
     .NUM_PIXELS (NUM_PIXELS),
-    .NUM_PORTS  (NUM_PORTS)
+    .NUM_PORTS  (NUM_PORTS),
+    .LINE_DEPTH (COINC_HOLD_MAX / 2)
   ) u_router (
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
@@ -366,6 +367,8 @@ module mlh_top
     .i_link_err          (link_err),
     .i_link_err_pixel    (link_err_pixel),
     .i_link_halves       (live_halves),
+    .i_cal               (cal),
+    .i_coinc_hold        (glb_cfg.coinc_hold),
     .i_retire            (retire),
     .i_retire_tag        (retire_tag),
     .i_retire_valid_shot (retire_valid_shot),
@@ -378,23 +381,19 @@ module mlh_top
     .o_discards          (discards),
     .o_pix_overrun       (pix_overrun),
     .o_pix_link          (pix_link),
+    .o_reject            (reject),
+    .o_reject_dec        (reject_dec),
     .o_inflight_dec      (inflight_dec[2*NUM_PORTS-1:0]),
     .o_inflight_dec_half (inflight_dec_half[2*NUM_PORTS-1:0]),
     .o_cnt_overrun       (cnt_overrun),
     .o_cnt_down_shots    (cnt_down_shots),
     .o_stat_orphans      (stats.orphans),
     .o_stat_discards     (stats.discards),
+    .o_stat_coinc_rejects (stats.coinc_rejects),
     .o_irq_overrun       (irq_event.overrun),
     .o_err_valid         (err_valid[NUM_PORTS+1]),
     .o_err               (err[NUM_PORTS+1])
   );
-
-  // The router of this release has no coincidence marker yet. Its reject
-  // totals, decrements and statistic are held at zero, which is what an
-  // unfiltered run gives.
-  assign reject              = '0;
-  assign reject_dec          = '0;
-  assign stats.coinc_rejects = '0;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_stats
     assign port_stats[port].overrun    = cnt_overrun[port];
