@@ -6,19 +6,19 @@ module mlh_regs_check
   import mlh_pkg::*;
   import mlh_regmap_pkg::*;
 #(
-    parameter int NUM_PIXELS = 128,
+    parameter int NUM_PIXELS     = 128,
     parameter int NUM_ECHOES     = 4,
     parameter int COINC_HOLD_MAX = 480
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_start,
-    input  row_cfg_t                             i_row_cfg,
-    input  logic     [COINC_HOLD_W-1:0]          i_coinc_hold,
-    input  logic     [NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
-    output logic                                 o_busy,
-    output logic                                 o_done,
-    output logic     [ NUM_RULES-1:0]            o_rules
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_start,
+    input  row_cfg_t                               i_row_cfg,
+    input  logic     [COINC_HOLD_W-1:0]            i_coinc_hold,
+    input  logic     [  NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
+    output logic                                   o_busy,
+    output logic                                   o_done,
+    output logic     [   NUM_RULES-1:0]            o_rules
 );
 
   localparam int PIX_IDX_W = $clog2(NUM_PIXELS);

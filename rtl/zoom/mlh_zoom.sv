@@ -311,12 +311,12 @@ module mlh_zoom
   assign write      = stage_valid_r[NSTAGE];
 
   always_comb begin
-    entry              = '0;
-    entry.coarse_denom = done_pixel.denom;
-    entry.ambient      = done_pixel.ambient;
+    entry               = '0;
+    entry.coarse_denom  = done_pixel.denom;
+    entry.ambient       = done_pixel.ambient;
     entry.coarse_reject = done_pixel.reject;
-    entry.coarse_oow   = done_pixel.oow;
-    entry.coarse_flags = done_pixel.flags;
+    entry.coarse_oow    = done_pixel.oow;
+    entry.coarse_flags  = done_pixel.flags;
     for (int win = 0; win < NWIN; win++) begin
       if (done_pixel.live[win]) begin
         entry.windows[win].valid = 1'b1;
