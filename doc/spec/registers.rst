@@ -180,8 +180,11 @@ beat.
 
 ``coinc_hold`` is the one global setting that does not act when written. The
 value on ``o_glb_cfg.coinc_hold`` is taken from the register at the clock edge
-that completes a write of ``CTRL`` with ``RUN_START`` set while ``RUN_BUSY``
-is clear, and holds until the next such write. After reset both hold 472.
+at which ``o_run_start`` is high and ``i_run_busy`` is low, which is the edge
+at which the shot sequencer begins a run, and it holds until the next such
+edge. It therefore changes in the first cycle of the run. A start that the
+sequencer ignores because a run is in progress leaves it unchanged. After
+reset both hold 472.
 
 Row set
 -------

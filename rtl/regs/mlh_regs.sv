@@ -114,7 +114,7 @@ module mlh_regs
   logic          [             1:0][  NUM_PIXELS-1:0][ CAL_W-1:0] active_cal_r;
   glb_cfg_t                                                       glb_r;
   logic          [COINC_HOLD_W-1:0]                               run_hold_r;
-  logic                                                           run_start_write;
+  logic                                                           run_start_take;
 
   commit_state_e                                                  commit_state_r;
   logic                                                           refused_r;
@@ -394,15 +394,16 @@ module mlh_regs
     end
   end
 
-  // The hold of a run is taken at its start and kept until the next start, so
-  // a write of GLB_COINC during a run does not reach the router.
-  assign run_start_write = wr_ctl && (addr_q == REG_CTRL) && strb_q[0] &&
-                           wdata_q[CTRL_RUN_START] && !i_run_busy;
+  // The hold is taken at the edge where the run start pulse meets an idle
+  // sequencer, which is the edge at which the sequencer begins the run. A run
+  // that ends at the edge completing the CTRL write still lets the next one
+  // start, so RUN_BUSY at that earlier edge would miss it.
+  assign run_start_take = run_start_r && !i_run_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_hold_r <= RST_COINC_HOLD;
-    end else if (run_start_write) begin
+    end else if (run_start_take) begin
       run_hold_r <= glb_r.coinc_hold;
     end
   end
@@ -588,7 +589,7 @@ module mlh_regs
     locked |-> !(wr_row || wr_walk || wr_cal));
   a_hold_at_run_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !run_start_write |=> $stable(run_hold_r))
+    !run_start_take |=> $stable(run_hold_r))
   else $error("run hold changed outside a run start");
   for (genvar parity = 0; parity < 2; parity++) begin : g_active_check
     localparam int SET_W = $bits(row_cfg_t) + NUM_PIXELS * CAL_W + WALK_ENTRIES * WALK_W;

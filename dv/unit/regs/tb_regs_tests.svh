@@ -979,26 +979,38 @@ task automatic hold_write(input logic [31:0] value);
   hold_model   = glb_model[3];
 endtask
 
-// A CTRL write, with the hold taken when it starts a run from idle
-task automatic hold_start(input logic [31:0] value, input logic [3:0] strb, input bit busy,
-                          input string what);
+// A CTRL write, with the hold taken when its start pulse finds the sequencer
+// idle. RUN_BUSY is given for the completing cycle and for the pulse cycle.
+task automatic hold_start_busy(input logic [31:0] value, input logic [3:0] strb,
+                               input bit busy_done, input bit busy_pulse, input string what);
+  logic [31:0] unused;
   bit err;
   bit taken;
-  run_busy = busy;
+  run_busy = busy_done;
   hold_changes.delete();
-  wr(A_CTRL, value, strb, err);
-  cycles(2);
+  apb_xfer(1'b1, A_CTRL, value, strb, unused, err);
+  run_busy = busy_done;
+  @(negedge clk);
+  run_busy = busy_pulse;
+  psel     = 1'b0;
+  penable  = 1'b0;
+  cycles(3);
   check(!err, {what, ": CTRL write refused"});
-  taken = value[0] && strb[0] && !busy;
+  taken = value[0] && strb[0] && !busy_pulse;
   if (taken && run_hold_model != hold_model[9:0]) begin
-    check(hold_changes.size() == 1 && hold_changes[0] == last_done + 1,
-          {what, ": hold not taken at the completing edge"});
+    check(hold_changes.size() == 1 && hold_changes[0] == last_done + 2,
+          {what, ": hold not taken at the edge that begins the run"});
   end else begin
     check(hold_changes.size() == 0, {what, ": hold changed"});
   end
   if (taken) run_hold_model = hold_model[9:0];
   check_glb_port();
   run_busy = 1'b0;
+endtask
+
+task automatic hold_start(input logic [31:0] value, input logic [3:0] strb, input bit busy,
+                          input string what);
+  hold_start_busy(value, strb, busy, busy, what);
 endtask
 
 task automatic test_coinc();
@@ -1022,6 +1034,12 @@ task automatic test_coinc();
   hold_write(32'd480);
   hold_start(32'h9, 4'hF, 1'b1, "start with statistics clear while busy");
   hold_start(32'h9, 4'hF, 1'b0, "start with statistics clear");
+
+  // the run ends at the completing edge, so the pulse finds the sequencer idle
+  hold_write(32'd470);
+  hold_start_busy(32'h1, 4'hF, 1'b1, 1'b0, "start as the run ends");
+  hold_write(32'd471);
+  hold_start_busy(32'h1, 4'hF, 1'b0, 1'b1, "start as another start begins a run");
 
   // row fields go to the active set through a commit
   for (int i = 0; i < NROW; i++) base_row[i] = row_reset(i);
