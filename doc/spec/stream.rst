@@ -287,6 +287,9 @@ stall. After
 the last item only the records of the last group, the error records and the
 trailer remain. With a quarter of the cycles stalled, the unit testbench saw
 the trailer accepted at most 42 cycles (93 ns) after the last item.
+With the totals beat, the tests ``of_totals`` and ``of_il_totals`` of
+``make test``, with a quarter of the cycles stalled and error records in most
+packets, saw at most 55 cycles (122 ns).
 
 After reset ``o_tvalid`` is low, both queues and their lost counts are empty,
 no row is queued and the next beat is a header.
