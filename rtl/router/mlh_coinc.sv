@@ -227,9 +227,36 @@ module mlh_coinc
 
   // The hold ends H cycles after the copy entered. A full line gives up its
   // oldest copy early, which happens only outside the sensor contract.
-  assign head_age  = now_r - stamp_r[head_r];
+  // head copy, selected by the decoded head pointer
+  logic                  head_valid;
+  logic                  head_owed;
+  logic    [  AGE_W-1:0] head_stamp;
+  logic    [LOCAL_W-1:0] head_local;
+  bevent_t               head_event;
+
+  always_comb begin
+    head_valid = 1'b0;
+    head_owed  = 1'b0;
+    head_stamp = '0;
+    head_local = '0;
+    head_event = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (head_sel[index]) begin
+        head_valid       = head_valid | valid_r[index];
+        head_owed        = head_owed | owed_r[index];
+        head_stamp       = head_stamp | stamp_r[index];
+        head_local       = head_local | local_r[index];
+        head_event.pixel = head_event.pixel | pixel_r[index];
+        head_event.ctime = head_event.ctime | ctime_r[index];
+        head_event.tot   = head_event.tot | tot_r[index];
+        head_event.ctx   = head_event.ctx | ctx_r[index];
+      end
+    end
+  end
+
+  assign head_age  = now_r - head_stamp;
   assign line_full = count_r == COUNT_W'(DEPTH);
-  assign head_aged = valid_r[head_r] && (head_age >= AGE_W'(i_hold));
+  assign head_aged = head_valid && (head_age >= AGE_W'(i_hold));
   assign expire    = head_aged || (line_full && probe_valid_r);
   assign head_nxt  = !expire ? head_r : (head_r == INDEX_W'(DEPTH - 1)) ? '0 : head_r + 1'b1;
 
@@ -413,7 +440,7 @@ module mlh_coinc
     pick_all    = lowest(request);
     pick        = (|request_old) ? pick_old : pick_all;
 
-    rescue      = expire && owed_r[head_r] && final_nxt[head_r] && !final_now[head_r];
+    rescue      = expire && head_owed && |(final_nxt & ~final_now & head_sel);
     take        = (stage_count_r < 2'(STAGE_DEPTH)) && (rescue || (|request));
     take_sel    = rescue ? head_sel : pick;
   end
@@ -476,8 +503,9 @@ module mlh_coinc
   logic expire_reject;
   logic expire_lost;
 
-  assign expire_reject = expire && owed_r[head_r] && !final_nxt[head_r];
-  assign expire_lost = expire && owed_r[head_r] && final_nxt[head_r] && !(take && take_sel[head_r]);
+  assign expire_reject = expire && head_owed && !(|(final_nxt & head_sel));
+  assign expire_lost = expire && head_owed && (|(final_nxt & head_sel))
+                       && !(take && (|(take_sel & head_sel)));
 
   // ---------------------------------------------------------------------------
   // Retire, close the tag and count its unmatched copies
@@ -657,8 +685,8 @@ module mlh_coinc
   always_ff @(posedge i_clk) begin
     retire_reject_half_r <= retire_half_d_r[2];
     retire_count_half_r  <= retire_reject_half_r;
-    expire_half_r        <= ctx_r[head_r].half;
-    expire_local_r       <= local_r[head_r];
+    expire_half_r        <= head_event.ctx.half;
+    expire_local_r       <= head_local;
   end
 
   // ---------------------------------------------------------------------------
@@ -728,10 +756,7 @@ module mlh_coinc
 
   always_ff @(posedge i_clk) begin
     if (expire) begin
-      overrun_event_r.pixel <= pixel_r[head_r];
-      overrun_event_r.ctime <= ctime_r[head_r];
-      overrun_event_r.tot   <= tot_r[head_r];
-      overrun_event_r.ctx   <= ctx_r[head_r];
+      overrun_event_r <= head_event;
     end
   end
 
@@ -780,7 +805,7 @@ module mlh_coinc
   else $error("line full within the hold limit");
   a_tail_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (probe_valid_r && !expire) |-> !valid_r[tail_r])
+    (probe_valid_r && !expire) |-> !(|(valid_r & tail_sel)))
   else $error("copy written over a held copy");
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
