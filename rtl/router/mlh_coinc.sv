@@ -358,6 +358,10 @@ module mlh_coinc
   logic [DEPTH-1:0] final_now;
   logic [DEPTH-1:0] final_nxt;
 
+  // The marks after the matches of the last compare decide an expiring
+  // copy. They leave out the probe's own marks, because a probe was written
+  // one cycle ago and is never the head while the hold is 2 or more.
+
   assign probe_mark_lower = (|match_below_r) || pair_lower_r || i_hit_lower;
   assign probe_mark_upper = (|match_above_r) || pair_upper_r || i_hit_upper;
   assign o_hit_lower      = |match_lower_r;
@@ -387,8 +391,8 @@ module mlh_coinc
         both_r[index]
       );
       final_nxt[index] = coincident(
-        mark_lower_nxt[index],
-        mark_upper_nxt[index],
+        mark_lower_r[index] || match_above_r[index] || match_lower_r[index],
+        mark_upper_r[index] || match_below_r[index] || match_upper_r[index],
         has_lower_r[index],
         has_upper_r[index],
         both_r[index]
