@@ -225,8 +225,6 @@ module mlh_coinc
     end
   end
 
-  // The hold ends H cycles after the copy entered. A full line gives up its
-  // oldest copy early, which happens only outside the sensor contract.
   // head copy, selected by the decoded head pointer
   logic                  head_valid;
   logic                  head_owed;
@@ -254,6 +252,8 @@ module mlh_coinc
     end
   end
 
+  // The hold ends H cycles after the copy entered. A full line gives up its
+  // oldest copy early, which happens only outside the sensor contract.
   assign head_age  = now_r - head_stamp;
   assign line_full = count_r == COUNT_W'(DEPTH);
   assign head_aged = head_valid && (head_age >= AGE_W'(i_hold));
@@ -358,10 +358,6 @@ module mlh_coinc
   logic [DEPTH-1:0] final_now;
   logic [DEPTH-1:0] final_nxt;
 
-  // The marks after the matches of the last compare decide an expiring
-  // copy. They leave out the probe's own marks, because a probe was written
-  // one cycle ago and is never the head while the hold is 2 or more.
-
   assign probe_mark_lower = (|match_below_r) || pair_lower_r || i_hit_lower;
   assign probe_mark_upper = (|match_above_r) || pair_upper_r || i_hit_upper;
   assign o_hit_lower      = |match_lower_r;
@@ -390,6 +386,10 @@ module mlh_coinc
         has_upper_r[index],
         both_r[index]
       );
+      // The marks after the matches of the last compare decide an expiring
+      // copy. They leave out the probe's own marks, because a probe was
+      // written one cycle ago and is never the head while the hold is 2 or
+      // more.
       final_nxt[index] = coincident(
         mark_lower_r[index] || match_above_r[index] || match_lower_r[index],
         mark_upper_r[index] || match_below_r[index] || match_upper_r[index],
