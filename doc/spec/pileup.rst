@@ -23,9 +23,15 @@ a cycle, and an item is held while ``i_ready`` is low. An item leaves the input
 buffer when the pipeline can move and, for the first item of a used fine window,
 once the reads of the coarse record for that window are done (section Fine-pass
 seed), which holds it at the head of the buffer for six cycles. With ``i_ready``
-high an item appears on ``o_valid`` 31 cycles after the cycle in which it left
-the buffer, which is 32 cycles after it was taken when the buffer was empty.
-Nothing is dropped.
+high an item of an unfiltered row appears on ``o_valid`` 31 cycles after the
+cycle in which it left the buffer, which is 32 cycles after it was taken when
+the buffer was empty. An item of a filtered row (section Filtered rows) takes
+four cycles more, 35 and 36. Nothing is dropped.
+
+To keep the order, an item of an unfiltered row does not leave the buffer
+while an item of a filtered row is in one of the first four stages after it,
+so the first item after a filtered readout can wait up to four cycles. A run
+with no filtered row never waits and keeps the latency above.
 
 The fields that are constant over a pixel (``lpix``, ``ctx``, the pixel
 context and ``D << G``) are kept once a pixel, in one of eight records, while
@@ -226,6 +232,91 @@ A pixel with ``D`` = 0 is not corrected. Every bin gives ``c_i`` = 0,
 ``no_denom`` is set on every item of the pixel and ``live_clamp`` is clear.
 The peak detector gives such a pixel no candidates and no echoes.
 
+Filtered rows
+-------------
+
+A row is filtered when ``row_cfg[ctx.parity].coinc_en`` is set. The
+coincidence filter drops the detections that found no partner, but they made
+their SPADs dead all the same. The lane therefore adds the pixel's
+coincidence rejects to the dead-span sum, spread uniformly over the coarse
+range, and divides out the live fraction of the neighbors that the filter
+also needed. A filtered row never has a dead span of 0, because commit rule
+13 refuses it. The quantities below add to those of the sections above.
+
+.. table:: Quantities of a filtered row
+
+   ============  ==============================================================
+   Name          Value
+   ============  ==============================================================
+   ``B``         ``coarse_bins`` of the row, taken as 128 when smaller and 512
+                 when larger
+   ``R``         coarse reject total of the pixel, ``ctx.reject`` in a coarse
+                 pass and ``z.coarse_reject`` in a fine pass, 0 in an
+                 unfiltered row
+   ``m_i``       steps of the dead span of bin ``i`` that lie in the coarse
+                 range, ``min(i, L) << cs`` in a coarse pass and
+                 ``min(X, t_i)`` in a fine pass
+   ``M``         power of the neighbor fraction, 1 when ``coinc_min`` is
+                 below 2 or the pixel is 0 or ``NUM_PIXELS - 1``, otherwise 2
+   ============  ==============================================================
+
+The pixel is ``8 x lpix + bank``. In a fine pass ``R`` is the coarse total of
+the same row, and the rejects it gives are scaled to the fine denominator by
+``rho`` like the coarse seeds. The neighbors' live fraction is taken equal to
+the pixel's own, ``live_i / S``.
+
+The reject density per coarse bin ``d`` uses the reciprocal of ``B``, so no
+divider is needed. The rejects in the dead span of bin ``i``, ``a_i``, are
+rounded to the nearest integer::
+
+   (q_B, l_B) = reciprocal of B
+   d          = (R x q_B) >> (21 - l_B)                         UQ9.16, < 2^25
+   a_i        = (d x m_i + 2^(15 + cs)) >> (16 + cs)            < 2^17
+
+``a_i`` enters the live count through ``sigma_i`` as shown below. In a coarse
+pass it counts as it stands, and in a fine pass it joins the coarse seed before
+the scaling by ``rho``, since both are coarse counts::
+
+   sigma_i = a_i                                                coarse pass
+   sigma_i = min(((e_i + a_i) x rho + 32,768) >> 16, 2^24 - 1)  fine pass
+
+In a coarse pass ``m_i`` is a multiple of ``2^cs``, so ``a_i = (d x min(i, L)
++ 2^15) >> 16``. In an unfiltered row ``R`` is 0, so ``a_i`` is 0 and both
+forms give the ``sigma_i`` of section Fine-pass seed.
+
+The live count ``live_i`` and its reciprocal ``(q, l)`` are formed as in
+section Live count and correction, and ``c_i^0`` is the corrected bin given
+there. A filtered row multiplies it ``M`` times more by the ratio ``r_i =
+S / live_i``, in UQ8.16, and saturates after every product::
+
+   r_i     = min((S x q) >> (21 - l), 2^24 - 1)
+   c_i^1   = min((c_i^0 x r_i) >> 16, 2^28 - 1)
+   c_i^2   = min((c_i^1 x r_i) >> 16, 2^28 - 1)
+   c_i     = c_i^M
+
+All shifts truncate. Note that ``r_i`` is at least ``2^16``, because
+``live_i`` never exceeds ``S`` and ``q`` is never below the true reciprocal,
+so every product is at least its input and a saturated value stays saturated.
+The result is therefore the same as saturating once at the end. A bin with
+``bin_ok`` clear, or a pixel with ``D`` = 0, gives ``c_i`` = 0 as before, and
+``live_clamp`` is set as before. A clamped live count of 1 gives ``r_i =
+min(S << 16, 2^24 - 1)``.
+
+As an example, take a coarse pass with ``D`` = 1,000, one SPAD, ``B`` = 300
+bins of 2 ns (``cs`` = 5), ``L`` = 16 and ``R`` = 3,000. Then ``q_B`` =
+3,579,140, ``l_B`` = 7 and ``d`` = 655,360, which is 10 rejects a bin. Bin 20
+has ``m_20 = 16 << 5``, so ``a_20`` = 160. With ``h_20`` = 50 and ``E_20`` =
+200 the live count is 640, ``c_20^0`` = 20,000 (78.125) and ``r_20`` =
+102,400 (1.5625), which give ``c_20`` = 31,250 for ``M`` = 1 and 48,828 for
+``M`` = 2. Bin 5 of the same pixel with ``h_5`` = 50 and ``E_5`` = 200 has
+``m_5 = 5 << 5``, ``a_5`` = 50, a live count of 750, ``c_5^0`` = 17,066,
+``r_5`` = 87,381 and ``c_5`` = 22,754 for ``M`` = 1.
+
+In a fine pass with ``D = C`` = 1,000, the same ``d``, ``cs`` = 5, fine bins of
+two steps and a fine dead span of 64 bins (``X`` = 128), every bin of a window
+that starts at step 3,200 has ``m_i`` = 128 and ``a_i`` = 40, which is added to
+``e_i``.
+
 Zero denominator event
 ----------------------
 
@@ -260,7 +351,7 @@ Modules
 
 ``mlh_pileup`` holds the input buffer, the stall control, the registered row
 settings, the pixel records, the carried item fields, the output and the zero
-denominator event. Its three submodules are listed below, and their ports are
+denominator event. Its submodules are listed below, and their ports are
 connected by name.
 
 .. table:: Modules of the lane
@@ -275,6 +366,9 @@ connected by name.
    ``mlh_pileup_live``    seed ratio, live count and correction, with the
                           reciprocals of the lane (section Live count and
                           correction)
+   ``mlh_pileup_reject``  reciprocal of ``B``, reject density and reject terms
+                          (section Filtered rows)
+   ``mlh_pileup_frac``    neighbor fraction products (section Filtered rows)
    =====================  ========================================================
 
 Reciprocal
