@@ -170,6 +170,7 @@ The coarse result of the pixel is given below.
    ``cands[j].strength``       ``y_i``
    ``ambient``                 ``a``
    ``denom``                   ``D`` of the pixel context
+   ``reject``, ``oow``         ``reject`` and ``oow`` of the pixel context
    ``flags.no_denom``          ``D = 0``
    ``flags.live_clamp``        any item of the pixel had ``live_clamp``
    ``flags.ambient_fallback``  fallback was used
@@ -230,6 +231,10 @@ ambient and ``d_i = max(c_i - a_f, 0)``.
    ``denom``                          ``D``
    ``noise``                          ``min(a_f x n, 2^28 - 1)``
    ``ambient``                        ``min(z.ambient >> 4, 65,535)``, UQ12.4
+   ``totals.coarse_reject``,          ``z.coarse_reject`` and ``z.coarse_oow``
+   ``totals.coarse_oow``
+   ``totals.fine_reject``,            ``reject`` and ``oow`` of the fine pixel
+   ``totals.fine_oow``                context
    ``flags``                          see below
    =================================  ===========================================
 

@@ -282,6 +282,8 @@ module mlh_peak_ambient
     result.lpix   = snap_meta_r.lpix;
     result.parity = snap_pass_r.parity;
     result.denom  = snap_meta_r.ctx.denom;
+    result.reject = snap_meta_r.ctx.reject;
+    result.oow    = snap_meta_r.ctx.oow;
     for (int slot = 0; slot < NUM_CANDS; slot++) begin
       if (kept_r[slot]) begin
         result.cands[slot] = '{

@@ -12,8 +12,8 @@ module mlh_peak_measure
     input logic i_rst_n,
     input logic i_en,
 
-    input peak_cfg_t   [             1:0]                                 i_cfg,
-    input zoom_pixel_t [             1:0][PIX_PER_BANK-1:0]               i_zoom,
+    input peak_cfg_t   [1:0]                                                  i_cfg,
+    input zoom_pixel_t [1:0][PIX_PER_BANK-1:0]                                i_zoom,
     input logic        [1:0][PIX_PER_BANK-1:0][MAX_WINDOWS-1:0][TOTSUM_W-1:0] i_tot_sum,
 
     input logic                            i_filt_valid,
@@ -340,6 +340,10 @@ module mlh_peak_measure
     meas.flags.discarded = w_zoom_r.coarse_flags.discarded | w_meta_r.ctx.discarded;
     meas.flags.overrun = w_zoom_r.coarse_flags.overrun | w_meta_r.ctx.overrun;
     meas.flags.link_err = w_zoom_r.coarse_flags.link_err | w_meta_r.ctx.link_err;
+    meas.totals.coarse_reject = w_zoom_r.coarse_reject;
+    meas.totals.coarse_oow = w_zoom_r.coarse_oow;
+    meas.totals.fine_reject = w_meta_r.ctx.reject;
+    meas.totals.fine_oow = w_meta_r.ctx.oow;
   end
 
   mlh_fifo #(

@@ -263,6 +263,8 @@ module tb_peak;
     ex.lpix = LPIX_W'(lpix);
     ex.parity = parity;
     ex.denom = ctx.denom;
+    ex.reject = ctx.reject;
+    ex.oow = ctx.oow;
     if (ctx.denom != 0) begin
       foreach (list[s]) begin
         if (list[s].y >= thr) begin
@@ -353,6 +355,10 @@ module tb_peak;
       ex.win_start = z.windows[w].start;
       ex.fine_width = cfg.fine_width;
       ex.denom = ctx.denom;
+      ex.totals.coarse_reject = z.coarse_reject;
+      ex.totals.coarse_oow = z.coarse_oow;
+      ex.totals.fine_reject = ctx.reject;
+      ex.totals.fine_oow = ctx.oow;
       ex.noise = CBIN_W'((af * n > (1 << 28) - 1) ? (1 << 28) - 1 : af * n);
       ex.ambient = AMBIENT_W'((z.ambient >> 4) > 65535 ? 65535 : (z.ambient >> 4));
       ex.flags = z.coarse_flags;
