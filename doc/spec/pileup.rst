@@ -266,7 +266,12 @@ the same row, and the rejects it gives are scaled to the fine denominator by
 the pixel's own, ``live_i / S``.
 
 The reject density per coarse bin ``d`` uses the reciprocal of ``B``, so no
-divider is needed. The rejects in the dead span of bin ``i``, ``a_i``, are
+divider is needed. The lane forms the reciprocal of ``B`` of each row parity
+from its registered row settings, one parity a cycle, and holds it. A change
+of ``coarse_bins`` therefore reaches the lane after 14 cycles, which is long
+before the first item of the row, and the reciprocal is not cleared by a
+reset. The first item of a filtered row must leave the buffer at least 14
+cycles after the row set was last changed. The rejects in the dead span of bin ``i``, ``a_i``, are
 rounded to the nearest integer::
 
    (q_B, l_B) = reciprocal of B
@@ -351,8 +356,8 @@ Modules
 
 ``mlh_pileup`` holds the input buffer, the stall control, the registered row
 settings, the pixel records, the carried item fields, the output and the zero
-denominator event. Its submodules are listed below, and their ports are
-connected by name.
+denominator event, and the reciprocal of ``B`` for each row parity. Its three
+submodules are listed below, and their ports are connected by name.
 
 .. table:: Modules of the lane
 
@@ -363,12 +368,9 @@ connected by name.
                           sum)
    ``mlh_pileup_seed``    coarse record, its reads for a fine window and the seed
                           pipeline (sections Coarse record and Fine-pass seed)
-   ``mlh_pileup_live``    seed ratio, live count and correction, with the
-                          reciprocals of the lane (section Live count and
-                          correction)
-   ``mlh_pileup_reject``  reciprocal of ``B``, reject density and reject terms
-                          (section Filtered rows)
-   ``mlh_pileup_frac``    neighbor fraction products (section Filtered rows)
+   ``mlh_pileup_live``    seed ratio, reject terms, live count, correction and
+                          neighbor fraction, with the reciprocals of the lane
+                          (sections Live count and correction, Filtered rows)
    =====================  ========================================================
 
 Reciprocal

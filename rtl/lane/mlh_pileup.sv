@@ -52,6 +52,14 @@ module mlh_pileup
   localparam int ST_PQ = ST_PQ_P + 1;
   localparam int ST_OUT = ST_PQ + 1;
 
+  // A filtered row takes FRAC_STAGES more for the neighbor fraction. An item
+  // of an unfiltered row must not leave the buffer while a filtered one sits
+  // in the first HOLD_STAGES, or it would reach the output first.
+  localparam int FRAC_STAGES = 4;
+  localparam int ST_END = ST_OUT + FRAC_STAGES;
+  localparam int HOLD_STAGES = FRAC_STAGES;
+  localparam int FINE_SPAN_W = FINE_BINS_W + 3;
+
   typedef struct packed {
     lane_item_t item;
     pix_ctx_t   ctx;
@@ -59,16 +67,20 @@ module mlh_pileup
 
   // row settings in the form the lane uses
   typedef struct packed {
-    logic [SPAN_W-1:0]     coarse_span;
-    logic [SPAN_W-1:0]     fine_span;
-    logic [2:0]            coarse_spads_log2;
-    logic [2:0]            fine_spads_log2;
-    logic [2:0]            shift_cs;           // coarse bin is 2^shift_cs steps
-    logic [3:0]            word_shift;         // record word is 2^word_shift steps
-    logic signed [V_W-1:0] dead_steps;
-    logic signed [V_W-1:0] odd_dead_steps;     // dead span less one fine bin
-    logic signed [V_W-1:0] v_step;
-    logic                  fine_whole;         // no fine dead span
+    logic [SPAN_W-1:0]        coarse_span;
+    logic [SPAN_W-1:0]        fine_span;
+    logic [2:0]               coarse_spads_log2;
+    logic [2:0]               fine_spads_log2;
+    logic [2:0]               shift_cs;           // coarse bin is 2^shift_cs steps
+    logic [3:0]               word_shift;         // record word is 2^word_shift steps
+    logic signed [V_W-1:0]    dead_steps;
+    logic signed [V_W-1:0]    odd_dead_steps;     // dead span less one fine bin
+    logic signed [V_W-1:0]    v_step;
+    logic                     fine_whole;         // no fine dead span
+    logic [1:0]               fine_width;
+    logic                     coinc_en;
+    logic                     coinc_two;          // two neighbors with a partner
+    logic [COARSE_BINS_W-1:0] range_bins;         // B, 128 to 512
   } lane_set_t;
 
   // fields of one item, carried to the output
@@ -80,16 +92,19 @@ module mlh_pileup
     logic                     first;
     logic                     last;
     logic                     pix_last;
+    logic [1:0]               power;     // neighbor fraction power, 0 unfiltered
     logic [RECORD_W-1:0]      slot;      // pixel record
   } carry_t;
 
   // fields that are constant over a pixel, kept once a pixel
   typedef struct packed {
-    logic [LPIX_W-1:0] lpix;
-    pass_ctx_t         pass;
-    pix_ctx_t          ctx;
-    logic              no_denom;
-    logic [15:0]       spads;     // D << G
+    logic [LPIX_W-1:0]      lpix;
+    pass_ctx_t              pass;
+    pix_ctx_t               ctx;
+    logic                   no_denom;
+    logic [15:0]            spads;     // D << G
+    logic                   filtered;
+    logic [PIX_TOTAL_W-1:0] reject;    // R, coarse reject total
   } pixel_rec_t;
 
   // ---------------------------------------------------------------------------
@@ -122,18 +137,28 @@ module mlh_pileup
   // ---------------------------------------------------------------------------
   // Stall control
   // ---------------------------------------------------------------------------
-  logic [ST_OUT:1] valid_r;
-
+  logic [ST_END:1] valid_r;
+  logic [ST_END:1] filtered_r;
   logic            fetch_ok;
+  logic            order_hold;
+  logic            out_short;
+  logic            out_long;
+  logic            head_filtered;
 
-  assign enable  = !valid_r[ST_OUT] || i_ready;
-  assign buf_pop = enable && !buf_empty && fetch_ok;
+  assign out_short  = valid_r[ST_OUT] && !filtered_r[ST_OUT];
+  assign out_long   = valid_r[ST_END];
+  assign order_hold = !head_filtered && |(valid_r[HOLD_STAGES:1] & filtered_r[HOLD_STAGES:1]);
+  assign enable     = !(out_short || out_long) || i_ready;
+  assign buf_pop    = enable && !buf_empty && fetch_ok && !order_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r    <= '0;
+      filtered_r <= '0;
     end else if (enable) begin
-      valid_r <= {valid_r[ST_OUT-1:1], buf_pop};
+      valid_r    <= {valid_r[ST_END-1:1], buf_pop};
+      filtered_r <= {filtered_r[ST_END-1:1], head_filtered};
+      valid_r[ST_OUT+1] <= valid_r[ST_OUT] && filtered_r[ST_OUT];
     end
   end
 
@@ -159,7 +184,8 @@ module mlh_pileup
       input logic [COARSE_BINS_W-1:0] coarse_dead_span,
       input logic [FINE_BINS_W-1:0] fine_dead_span, input logic [SPADS_LOG_W-1:0] coarse_spads_log2,
       input logic [SPADS_LOG_W-1:0] fine_spads_log2, input logic [1:0] coarse_width,
-      input logic [1:0] fine_width);
+      input logic [1:0] fine_width, input logic coinc_en, input logic [1:0] coinc_min,
+      input logic [COARSE_BINS_W-1:0] coarse_bins);
     lane_set_t result;
     logic [3:0] fine_shift;
     fine_shift               = 4'(fine_width);
@@ -173,6 +199,16 @@ module mlh_pileup
     result.odd_dead_steps    = result.dead_steps - (V_W'(1) <<< fine_shift);
     result.v_step            = V_W'(2) <<< fine_shift;
     result.fine_whole        = (fine_dead_span == '0);
+    result.fine_width        = fine_width;
+    result.coinc_en          = coinc_en;
+    result.coinc_two         = (coinc_min >= 2'd2);
+    result.range_bins        = coarse_bins;
+    if (coarse_bins < COARSE_BINS_W'(COARSE_BINS_MIN)) begin
+      result.range_bins = COARSE_BINS_W'(COARSE_BINS_MIN);
+    end
+    if (coarse_bins > COARSE_BINS_W'(COARSE_BINS_MAX)) begin
+      result.range_bins = COARSE_BINS_W'(COARSE_BINS_MAX);
+    end
     if (coarse_dead_span > COARSE_BINS_W'(DEAD_MAX)) begin
       result.coarse_span = SPAN_W'(DEAD_MAX);
     end
@@ -196,13 +232,62 @@ module mlh_pileup
           i_row_cfg[parity].coarse_spads_log2,
           i_row_cfg[parity].fine_spads_log2,
           i_row_cfg[parity].coarse_width,
-          i_row_cfg[parity].fine_width
+          i_row_cfg[parity].fine_width,
+          i_row_cfg[parity].coinc_en,
+          i_row_cfg[parity].coinc_min,
+          i_row_cfg[parity].coarse_bins
       );
     end
   end
 
   assign span       = fine ? set.fine_span : set.coarse_span;
   assign spads_log2 = fine ? set.fine_spads_log2 : set.coarse_spads_log2;
+
+  // neighbor fraction power, once more at the row ends
+  localparam int LAST_LPIX = PIX_PER_BANK - 1;
+
+  logic       row_end;
+  logic [1:0] head_power;
+
+  assign row_end       = (BANK == 0 && head.lpix == '0)
+                      || (BANK == NUM_BANKS - 1 && head.lpix == LPIX_W'(LAST_LPIX));
+  assign head_filtered = set.coinc_en;
+  assign head_power = !set.coinc_en ? 2'd0 : (set.coinc_two && !row_end) ? 2'd2 : 2'd1;
+
+  // ---------------------------------------------------------------------------
+  // Reciprocal of B
+  // ---------------------------------------------------------------------------
+  // One reciprocal serves both row parities on alternate cycles. B changes
+  // only at a row start, long before the items of that row arrive.
+  logic                                bins_phase_r;
+  logic [RECIP_LAT-1:0]                bins_phase_pipe_r;
+  logic [RECIP_Q_W-1:0]                bins_q;
+  logic [RECIP_L_W-1:0]                bins_shift;
+  logic [          1:0][RECIP_Q_W-1:0] bins_q_r;
+  logic [          1:0][RECIP_L_W-1:0] bins_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bins_phase_r      <= 1'b0;
+      bins_phase_pipe_r <= '0;
+    end else begin
+      bins_phase_r      <= !bins_phase_r;
+      bins_phase_pipe_r <= {bins_phase_pipe_r[RECIP_LAT-2:0], bins_phase_r};
+    end
+  end
+
+  mlh_recip u_recip_bins (
+      .i_clk  (i_clk),
+      .i_en   (1'b1),
+      .i_x    (RECIP_X_W'(set_r[bins_phase_r].range_bins)),
+      .o_q    (bins_q),
+      .o_shift(bins_shift)
+  );
+
+  always_ff @(posedge i_clk) begin
+    bins_q_r[bins_phase_pipe_r[RECIP_LAT-1]]     <= bins_q;
+    bins_shift_r[bins_phase_pipe_r[RECIP_LAT-1]] <= bins_shift;
+  end
 
   // ---------------------------------------------------------------------------
   // Dead-span sums
@@ -269,6 +354,10 @@ module mlh_pileup
     pixel_in.ctx      = buf_head.ctx;
     pixel_in.no_denom = (buf_head.ctx.denom == '0);
     pixel_in.spads    = 16'(buf_head.ctx.denom) << spads_log2;
+    pixel_in.filtered = set.coinc_en;
+    if (set.coinc_en) begin
+      pixel_in.reject = fine ? zoom.coarse_reject : buf_head.ctx.reject;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -288,7 +377,7 @@ module mlh_pileup
   // ---------------------------------------------------------------------------
   // Carried fields
   // ---------------------------------------------------------------------------
-  carry_t [ST_OUT:ST_DEAD] carry_r;
+  carry_t [ST_END:ST_DEAD] carry_r;
   carry_t                  carry_in;
 
   always_comb begin
@@ -300,13 +389,14 @@ module mlh_pileup
     carry_in.first    = head.first;
     carry_in.last     = head.last;
     carry_in.pix_last = head.pix_last;
+    carry_in.power    = head_power;
     carry_in.slot     = slot_now;
   end
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
       carry_r[ST_DEAD] <= carry_in;
-      for (int stage = ST_DEAD + 1; stage <= ST_OUT; stage++) begin
+      for (int stage = ST_DEAD + 1; stage <= ST_END; stage++) begin
         carry_r[stage] <= carry_r[stage-1];
       end
     end
@@ -315,8 +405,19 @@ module mlh_pileup
   // ---------------------------------------------------------------------------
   // Seed ratio, live count and correction
   // ---------------------------------------------------------------------------
-  logic [NB-1:0][CBIN_W-1:0] cbin_r;
-  logic [NB-1:0]             clamp_out_r;
+  logic       [     NB-1:0][CBIN_W-1:0] cbin_r;
+  logic       [     NB-1:0]             clamp_out_r;
+  logic       [     NB-1:0][CBIN_W-1:0] frac_cbin;
+  logic       [     NB-1:0]             frac_clamp;
+  pixel_rec_t                           rho_pixel;
+  pixel_rec_t                           reject_pixel;
+  logic       [SHOTS_W-1:0]             rho_denom;
+
+  // A coarse item takes a ratio of one, so that its reject terms count as
+  // they stand.
+  assign rho_pixel    = pixel_r[carry_r[ST_RHO_P-1].slot];
+  assign rho_denom    = (rho_pixel.pass.pass == PASS_FINE) ? rho_pixel.ctx.denom : SHOTS_W'(1);
+  assign reject_pixel = pixel_r[carry_r[ST_DEAD].slot];
 
   mlh_pileup_live u_live (
       .i_clk          (i_clk),
@@ -325,8 +426,18 @@ module mlh_pileup
       .i_fine         (fine),
       .i_coarse_denom (zoom.coarse_denom),
       .i_dead         (dead),
+      .i_word         (head.word),
+      .i_win_start    (zoom.windows[head.window].start),
+      .i_span         (span),
+      .i_fine_steps   (FINE_SPAN_W'(set.dead_steps)),
+      .i_fine_width   (set.fine_width),
+      .i_shift_cs     (set.shift_cs),
+      .i_reject_en    (reject_pixel.filtered),
+      .i_reject_total (reject_pixel.reject),
+      .i_bins_q       (bins_q_r[reject_pixel.pass.parity]),
+      .i_bins_shift   (bins_shift_r[reject_pixel.pass.parity]),
       .i_seed         (seed_now),
-      .i_rho_denom    (pixel_r[carry_r[ST_RHO_P-1].slot].ctx.denom),
+      .i_rho_denom    (rho_denom),
       .i_live_valid   (valid_r[ST_LIVE]),
       .i_live_bin_ok  (carry_r[ST_LIVE-1].bin_ok),
       .i_live_no_denom(pixel_r[carry_r[ST_LIVE-1].slot].no_denom),
@@ -335,8 +446,11 @@ module mlh_pileup
       .i_product_raw  (carry_r[ST_PQ_P-2].raw),
       .i_out_bin_ok   (carry_r[ST_OUT-1].bin_ok),
       .i_out_no_denom (pixel_r[carry_r[ST_OUT-1].slot].no_denom),
+      .i_out_power    (carry_r[ST_OUT].power),
       .o_cbins        (cbin_r),
-      .o_clamp        (clamp_out_r)
+      .o_clamp        (clamp_out_r),
+      .o_frac_cbins   (frac_cbin),
+      .o_frac_clamp   (frac_clamp)
   );
 
   // ---------------------------------------------------------------------------
@@ -345,13 +459,13 @@ module mlh_pileup
   carry_t     at_out;
   pixel_rec_t out_pixel;
 
-  assign at_out    = carry_r[ST_OUT];
+  assign at_out    = out_long ? carry_r[ST_END] : carry_r[ST_OUT];
   assign out_pixel = pixel_r[at_out.slot];
-  assign o_valid = valid_r[ST_OUT];
+  assign o_valid   = out_short || out_long;
 
   always_comb begin
     o_item            = '0;
-    o_item.cbins      = cbin_r;
+    o_item.cbins      = out_long ? frac_cbin : cbin_r;
     o_item.bin_ok     = at_out.bin_ok;
     o_item.raw        = at_out.raw;
     o_item.lpix       = out_pixel.lpix;
@@ -361,7 +475,7 @@ module mlh_pileup
     o_item.last       = at_out.last;
     o_item.pix_last   = at_out.pix_last;
     o_item.no_denom   = out_pixel.no_denom;
-    o_item.live_clamp = |clamp_out_r;
+    o_item.live_clamp = out_long ? |frac_clamp : |clamp_out_r;
     o_item.ctx        = out_pixel.pass;
     o_ctx             = out_pixel.ctx;
   end
@@ -399,7 +513,7 @@ module mlh_pileup
   // fields that other stages use
   logic unused_bits;
 
-  assign unused_bits = ^{i_row_cfg, set, zoom, at_out, out_pixel, buf_level};
+  assign unused_bits = ^{i_row_cfg, set, zoom, at_out, out_pixel, buf_level, rho_pixel, reject_pixel};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -410,7 +524,7 @@ module mlh_pileup
 
   always_comb begin
     slot_busy = 1'b0;
-    for (int stage = ST_DEAD; stage < ST_OUT; stage++) begin
+    for (int stage = ST_DEAD; stage < ST_END; stage++) begin
       if (valid_r[stage] && carry_r[stage].slot == slot_now) begin
         slot_busy = 1'b1;
       end
@@ -427,6 +541,12 @@ module mlh_pileup
   a_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop && pixel_first |-> !slot_busy)
     else $error("pixel record overwritten while an item of its pixel is in flight");
+  a_one_exit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(out_short && out_long))
+    else $error("unfiltered and filtered items reached the output together");
+  a_long_filtered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[ST_END] |-> filtered_r[ST_END] && carry_r[ST_END].power != 2'd0)
+    else $error("unfiltered item in the neighbor fraction stages");
   // verilog_format: on
 `endif
 

@@ -6,17 +6,31 @@ module mlh_pileup_live
   import mlh_pkg::*;
   import mlh_lane_pkg::*;
 #(
-    localparam int NB  = BINS_PER_WORD,
-    localparam int E_W = BIN_W + BIN_IDX_W + 1  // seed
+    localparam int NB          = BINS_PER_WORD,
+    localparam int E_W         = BIN_W + BIN_IDX_W + 1,  // seed
+    localparam int SPAN_W      = $clog2(DEAD_MAX + 1),
+    localparam int FINE_SPAN_W = FINE_BINS_W + 3         // fine dead span in steps
 ) (
     input logic i_clk,
     input logic i_rst_n,  // assertions only
     input logic i_en,     // pipeline advances
 
     // head of the input buffer, at its pop
-    input logic                           i_fine,
-    input logic [SHOTS_W-1:0]             i_coarse_denom,  // of the head's zoom entry
-    input logic [     NB-1:0][SEED_W-1:0] i_dead,
+    input logic                               i_fine,
+    input logic [    SHOTS_W-1:0]             i_coarse_denom,  // of the head's zoom entry
+    input logic [         NB-1:0][SEED_W-1:0] i_dead,
+    input logic [  BIN_IDX_W-2:0]             i_word,
+    input logic [    STAMP_W-1:0]             i_win_start,     // of the head's window
+    input logic [     SPAN_W-1:0]             i_span,          // L of the head's pass
+    input logic [FINE_SPAN_W-1:0]             i_fine_steps,    // X, fine dead span in steps
+    input logic [            1:0]             i_fine_width,
+    input logic [            2:0]             i_shift_cs,      // coarse bin is 2^shift_cs steps
+
+    // reject total and reciprocal of B of the item one stage after the pop
+    input logic                   i_reject_en,     // the row is filtered
+    input logic [PIX_TOTAL_W-1:0] i_reject_total,  // R
+    input logic [  RECIP_Q_W-1:0] i_bins_q,
+    input logic [  RECIP_L_W-1:0] i_bins_shift,
 
     // seed of each bin, from the seed pipeline at its stage
     input logic [NB-1:0][E_W-1:0] i_seed,
@@ -31,10 +45,15 @@ module mlh_pileup_live
     input logic [     NB-1:0][BIN_W-1:0] i_product_raw,
     input logic [     NB-1:0]            i_out_bin_ok,
     input logic                          i_out_no_denom,
+    input logic [        1:0]            i_out_power,      // neighbor fraction power M
 
     // corrected bins and live clamp flags of the item at the output stage
     output logic [NB-1:0][CBIN_W-1:0] o_cbins,
-    output logic [NB-1:0]             o_clamp
+    output logic [NB-1:0]             o_clamp,
+
+    // the same after the neighbor fraction, FRAC_STAGES later
+    output logic [NB-1:0][CBIN_W-1:0] o_frac_cbins,
+    output logic [NB-1:0]             o_frac_clamp
 );
 
   localparam int LIVE_W = SEED_W + 5;
@@ -45,6 +64,7 @@ module mlh_pileup_live
   // stage of each step, counted from the input buffer
   localparam int ST_DEAD = 1;
   localparam int ST_SEED = 4;
+  localparam int ST_REJECT = 6;
   localparam int ST_RHO_P = ST_DEAD + RECIP_LAT + 1;
   localparam int ST_RHO = ST_RHO_P + 1;
   localparam int ST_SEED_P = ST_RHO + 1;
@@ -56,6 +76,111 @@ module mlh_pileup_live
     logic        no_denom;
     logic [15:0] spads;     // D << G
   } live_pixel_t;
+
+  // ---------------------------------------------------------------------------
+  // Reject terms of a filtered row
+  // ---------------------------------------------------------------------------
+  localparam int M_W = FINE_SPAN_W;  // dead-span steps in the range, coarse as bins
+  localparam int DENS_W = 25;  // rejects per coarse bin, UQ9.16
+  localparam int DENS_WIDE_W = PIX_TOTAL_W + RECIP_Q_W + 15;
+  localparam int A_PROD_W = DENS_W + M_W;
+  localparam int A_W = PIX_TOTAL_W + 1;
+
+  // head fields, stage 1
+  logic [  BIN_IDX_W-2:0] rj_word_r;
+  logic [    STAMP_W-1:0] rj_start_r;
+  logic [     SPAN_W-1:0] rj_span_r;
+  logic [FINE_SPAN_W-1:0] rj_steps_r;
+  logic [            1:0] rj_fine_width_r;
+  logic [            2:0] rj_cs_r;
+  logic                   rj_fine_r;
+
+  // density and span steps, stages 2 to 6
+  localparam int DENS_SUM_W = PIX_TOTAL_W + RECIP_Q_W;
+
+  logic [NB-1:0][M_W-1:0] span_steps;
+  logic [4:2][NB-1:0][M_W-1:0] span_steps_r;
+  logic [5:2][2:0] round_shift_r;  // cs in a fine pass, 0 in a coarse one
+  logic [PIX_TOTAL_W+12-1:0] dens_low_r;
+  logic [PIX_TOTAL_W+11-1:0] dens_high_r;
+  logic [DENS_SUM_W-1:0] dens_sum_r;
+  logic [3:2][RECIP_L_W-1:0] dens_shift_r;
+  logic [3:2] dens_en_r;
+  logic [DENS_WIDE_W-1:0] dens_wide;
+  logic [DENS_W-1:0] dens_r;
+  logic [NB-1:0][A_PROD_W-1:0] reject_prod_r;
+  logic [NB-1:0][A_PROD_W+8-1:0] reject_round;
+  logic [NB-1:0][A_W-1:0] reject_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      rj_word_r       <= i_word;
+      rj_start_r      <= i_win_start;
+      rj_span_r       <= i_span;
+      rj_steps_r      <= i_fine_steps;
+      rj_fine_width_r <= i_fine_width;
+      rj_cs_r         <= i_shift_cs;
+      rj_fine_r       <= i_fine;
+    end
+  end
+
+  // steps of the dead span inside the range, min(i, L) in a coarse pass and
+  // min(X, t_i) in a fine one
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      logic [BIN_IDX_W-1:0] bin;
+      logic [  STAMP_W+1:0] start_step;
+      bin = {rj_word_r, 1'(b)};
+      start_step = (STAMP_W + 2)'(rj_start_r) + ((STAMP_W + 2)'(bin) << rj_fine_width_r);
+      if (rj_fine_r) begin
+        span_steps[b] = (start_step < (STAMP_W + 2)'(rj_steps_r)) ? M_W'(start_step) : rj_steps_r;
+      end else begin
+        span_steps[b] = (bin < BIN_IDX_W'(rj_span_r)) ? M_W'(bin) : M_W'(rj_span_r);
+      end
+    end
+  end
+
+  assign dens_wide = DENS_WIDE_W'(dens_sum_r) << dens_shift_r[3];
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      reject_round[b] = (A_PROD_W + 8)'(reject_prod_r[b])
+                      + ((A_PROD_W + 8)'(1) << (5'd15 + 5'(round_shift_r[5])));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      span_steps_r[2]    <= span_steps;
+      span_steps_r[4:3]  <= span_steps_r[3:2];
+      round_shift_r[2]   <= rj_fine_r ? rj_cs_r : 3'd0;
+      round_shift_r[5:3] <= round_shift_r[4:2];
+      dens_shift_r[2]    <= i_bins_shift;
+      dens_shift_r[3]    <= dens_shift_r[2];
+      dens_en_r[2]       <= i_reject_en;
+      dens_en_r[3]       <= dens_en_r[2];
+
+      // stage 2, R x q_B in two parts
+      dens_low_r         <= i_reject_total * i_bins_q[11:0];
+      dens_high_r        <= i_reject_total * i_bins_q[RECIP_Q_W-1:12];
+
+      // stage 3, sum of the parts
+      dens_sum_r         <= DENS_SUM_W'(dens_low_r) + {dens_high_r, 12'd0};
+
+      // stage 4, d = (R x q_B) >> (21 - l_B)
+      dens_r             <= dens_en_r[3] ? dens_wide[21+DENS_W-1:21] : '0;
+
+      // stage 5, d x m
+      for (int b = 0; b < NB; b++) begin
+        reject_prod_r[b] <= dens_r * span_steps_r[4][b];
+      end
+
+      // stage 6, a = (d x m + 2^(15 + cs)) >> (16 + cs)
+      for (int b = 0; b < NB; b++) begin
+        reject_r[b] <= A_W'(reject_round[b] >> (5'd16 + 5'(round_shift_r[5])));
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Carried sums
@@ -80,7 +205,13 @@ module mlh_pileup_live
       end
       seed_r[ST_SEED] <= i_seed;
       for (int stage = ST_SEED + 1; stage < ST_SEED_P; stage++) begin
-        seed_r[stage] <= seed_r[stage-1];
+        if (stage == ST_REJECT + 1) begin
+          for (int b = 0; b < NB; b++) begin
+            seed_r[stage][b] <= seed_r[stage-1][b] + E_W'(reject_r[b]);
+          end
+        end else begin
+          seed_r[stage] <= seed_r[stage-1];
+        end
       end
     end
   end
@@ -259,10 +390,103 @@ module mlh_pileup_live
   assign o_cbins = cbin_r;
   assign o_clamp = clamp_out_r;
 
+  // ---------------------------------------------------------------------------
+  // Ratio r = S / live, (S x q) >> (21 - l), UQ8.16
+  // ---------------------------------------------------------------------------
+  localparam int RATIO_SUM_W = 15 + RECIP_Q_W;
+  localparam int RATIO_WIDE_W = RATIO_SUM_W + 15;
+  localparam int FRAC_R_W = 24;
+
+  logic [  14:0]                   ratio_spads_r;
+  logic [NB-1:0][       15+12-1:0] ratio_low_r;
+  logic [NB-1:0][       15+11-1:0] ratio_high_r;
+  logic [NB-1:0][ RATIO_SUM_W-1:0] ratio_sum_r;
+  logic [NB-1:0][RATIO_WIDE_W-1:0] ratio_wide;
+  logic [NB-1:0][    FRAC_R_W-1:0] ratio_r;
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      ratio_wide[b] = RATIO_WIDE_W'(ratio_sum_r[b]) << out_shift_r[b];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      ratio_spads_r <= product_spads_r[14:0];
+      for (int b = 0; b < NB; b++) begin
+        ratio_low_r[b]  <= ratio_spads_r * live_q[b][11:0];
+        ratio_high_r[b] <= ratio_spads_r * live_q[b][RECIP_Q_W-1:12];
+        ratio_sum_r[b]  <= RATIO_SUM_W'(ratio_low_r[b]) + {ratio_high_r[b], 12'd0};
+        if (ratio_wide[b][RATIO_WIDE_W-1:21+FRAC_R_W] != '0) begin
+          ratio_r[b] <= '1;
+        end else begin
+          ratio_r[b] <= ratio_wide[b][21+FRAC_R_W-1:21];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Neighbor fraction, c x r >> 16 once or twice
+  // ---------------------------------------------------------------------------
+  // A row with M = 1 runs the second product by one (2^16), so that every
+  // filtered item takes the same FRAC_STAGES.
+  localparam int FRAC_SUM_W = CBIN_W + FRAC_R_W;
+
+  logic [NB-1:0][  FRAC_R_W-1:0] frac_ratio_r;
+  logic [NB-1:0][  FRAC_R_W-1:0] frac_ratio_2_r;
+  logic                          frac_two_r;
+  logic [NB-1:0][ CBIN_W+12-1:0] frac_low_r;
+  logic [NB-1:0][ CBIN_W+12-1:0] frac_high_r;
+  logic [NB-1:0][ CBIN_W+12-1:0] frac_low_2_r;
+  logic [NB-1:0][ CBIN_W+12-1:0] frac_high_2_r;
+  logic [NB-1:0][FRAC_SUM_W-1:0] frac_sum;
+  logic [NB-1:0][FRAC_SUM_W-1:0] frac_sum_2;
+  logic [NB-1:0][    CBIN_W-1:0] frac_c1_r;
+  logic [NB-1:0][    CBIN_W-1:0] frac_c2_r;
+  logic [   3:0][        NB-1:0] frac_clamp_r;
+
+  // product >> 16, saturated
+  function automatic logic [CBIN_W-1:0] frac_saturate(input logic [FRAC_SUM_W-16-1:0] upper);
+    if (upper[FRAC_SUM_W-16-1:CBIN_W] != '0) return '1;
+    return upper[CBIN_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      frac_sum[b]   = FRAC_SUM_W'(frac_low_r[b]) + (FRAC_SUM_W'(frac_high_r[b]) << 12);
+      frac_sum_2[b] = FRAC_SUM_W'(frac_low_2_r[b]) + (FRAC_SUM_W'(frac_high_2_r[b]) << 12);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      frac_two_r   <= (i_out_power == 2'd2);
+      frac_clamp_r <= {frac_clamp_r[2:0], clamp_out_r};
+      for (int b = 0; b < NB; b++) begin
+        // first product
+        frac_low_r[b]     <= cbin_r[b] * ratio_r[b][11:0];
+        frac_high_r[b]    <= cbin_r[b] * ratio_r[b][FRAC_R_W-1:12];
+        frac_ratio_r[b]   <= ratio_r[b];
+        frac_c1_r[b]      <= frac_saturate(frac_sum[b][FRAC_SUM_W-1:16]);
+        frac_ratio_2_r[b] <= frac_two_r ? frac_ratio_r[b] : FRAC_R_W'(1 << 16);
+
+        // second product, by r or by one
+        frac_low_2_r[b]   <= frac_c1_r[b] * frac_ratio_2_r[b][11:0];
+        frac_high_2_r[b]  <= frac_c1_r[b] * frac_ratio_2_r[b][FRAC_R_W-1:12];
+        frac_c2_r[b]      <= frac_saturate(frac_sum_2[b][FRAC_SUM_W-1:16]);
+      end
+    end
+  end
+
+  assign o_frac_cbins = frac_c2_r;
+  assign o_frac_clamp = frac_clamp_r[3];
+
   // fields that other stages use
   logic unused_bits;
 
-  assign unused_bits = ^{i_rst_n, i_live_valid, product_spads_r, rho_wide, seed_round};
+  assign unused_bits = ^{i_rst_n, i_live_valid, product_spads_r, rho_wide, seed_round, dens_wide,
+                         reject_round, ratio_wide, frac_sum, frac_sum_2};
 
   // ---------------------------------------------------------------------------
   // Assertions

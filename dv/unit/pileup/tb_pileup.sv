@@ -5,7 +5,10 @@
 // exactly, dr4 fine pass with heavy discards, seed_leave coarse events that
 // leave the dead span inside the window, random random pixels, reset random
 // pixels with a reset in mid-traffic followed by new pixels from the first
-// cycle after it, interleave readouts in the order of interleaved row pairs.
+// cycle after it, interleave readouts in the order of interleaved row pairs,
+// filtered random pixels of filtered and unfiltered rows mixed, filtered_hand
+// the worked examples of the filtered-row rule. PILEUP_LAST_BANK puts the
+// lane on bank 7, so that local pixel 15 is the last pixel of the row.
 
 module tb_pileup;
 
@@ -14,6 +17,11 @@ module tb_pileup;
   import mlh_pkg::*;
 
   localparam int PPB = 16;
+`ifdef PILEUP_LAST_BANK
+  localparam int BANK = 7;
+`else
+  localparam int BANK = 5;
+`endif
 
   logic                       clk = 1'b0;
   logic                       rst_n;
@@ -35,7 +43,7 @@ module tb_pileup;
 
   mlh_pileup #(
       .PIX_PER_BANK(PPB),
-      .BANK        (5)
+      .BANK        (BANK)
   ) dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -73,22 +81,28 @@ module tb_pileup;
     pix_ctx_t   ctx;
   } stim_t;
 
-  stim_t      stim_q          [  $];
-  cbin_item_t exp_q           [  $];
-  pix_ctx_t   exp_ctx_q       [  $];
-  longint     exp_live_q      [  $];  // live count of the even and odd bin, for checks
+  stim_t stim_q[$];
+  cbin_item_t exp_q[$];
+  pix_ctx_t exp_ctx_q[$];
+  longint exp_live_q[$];  // live count of the even and odd bin, for checks
 
   // coarse record of each parity and local pixel: raw bins of its last coarse block
-  int         record          [2][PPB][512];
-  bit         record_known    [2][PPB];
-  int         exp_err_q       [  $];  // pixel first items with D = 0, {fine, parity, lpix}
+  int record[2][PPB][512];
+  bit record_known[2][PPB];
+  int exp_err_q[$];  // pixel first items with D = 0, {fine, parity, lpix}
 
-  int         errors = 0;
-  string      test_name;
-  int         checked = 0;
-  int         clamps = 0;
-  int         mode_checks = 0;
-  int         parity_seeds = 0;  // fine bins whose seed the other parity's record would change
+  int errors = 0;
+  string test_name;
+  int checked = 0;
+  int clamps = 0;
+  int mode_checks = 0;
+  int parity_seeds = 0;  // fine bins whose seed the other parity's record would change
+  int powers[3] = '{0, 0, 0};  // filtered blocks by power M
+  int reject_pixels = 0;  // filtered blocks with a reject total
+  bit [1:0] filtered_rows = '0;  // row parities that random_cfg filters
+  int unfiltered_blocks = 0;
+  int forced_min;
+  int order_holds = 0;  // cycles an unfiltered head waited behind a filtered item
 
   // one block (pixel or window) of bins h, with its configuration
   task automatic add_block(input bit fine, input bit parity, input int lpix, input int window,
@@ -101,6 +115,9 @@ module tb_pileup;
     longint   s;
     longint   seed                    [];
     longint   dead                    [];
+    longint   reject                  [];
+    bit       filtered;
+    int       power;
     int       words = (nbins + 1) / 2;
     dead = new[2 * words];
     seed = new[2 * words];
@@ -111,6 +128,43 @@ module tb_pileup;
     d = ctx.denom;
     s = d << g;
     foreach (seed[i]) seed[i] = 0;
+
+    // reject terms of a filtered row, a[i]
+    reject = new[2 * words];
+    foreach (reject[i]) reject[i] = 0;
+    filtered = cfg.coinc_en;
+    power = 0;
+    if (filtered) begin
+      longint qb;
+      int     lb;
+      longint dens;
+      longint r_total = fine ? zoom[parity][lpix].coarse_reject : ctx.reject;
+      int     b_bins = int'(cfg.coarse_bins);
+      int     cs = 4 + int'(cfg.coarse_width);
+      int     fw = int'(cfg.fine_width);
+      int     x = int'(cfg.fine_dead_span) << fw;
+      int     pixel = 8 * lpix + BANK;
+      if (b_bins < 128) b_bins = 128;
+      if (b_bins > 512) b_bins = 512;
+      recip(b_bins, qb, lb);
+      dens = (r_total * qb) >> (21 - lb);
+      foreach (reject[i]) begin
+        longint m;
+        if (fine) begin
+          int t = int'(zoom[parity][lpix].windows[window].start) + (i << fw);
+          m = (t < x) ? t : x;
+        end else begin
+          m = longint'((i < span) ? i : span) << cs;
+        end
+        reject[i] = (dens * m + (longint'(1) << (15 + cs))) >> (16 + cs);
+      end
+      power = (cfg.coinc_min >= 2 && pixel != 0 && pixel != 8 * PPB - 1) ? 2 : 1;
+      powers[power]++;
+      if (r_total != 0) reject_pixels++;
+    end else begin
+      unfiltered_blocks++;
+    end
+    if (!fine) foreach (seed[i]) seed[i] = reject[i];
     if (fine) begin
       longint qc;
       int     lc;
@@ -133,9 +187,13 @@ module tb_pileup;
         e = zoom[parity][lpix].windows[window].valid ?
             coarse_before(parity, lpix, s_start, cs) - coarse_before(parity, lpix, u, cs) : 0;
         if (record_known[!parity][lpix] && zoom[parity][lpix].windows[window].valid &&
-            e != coarse_before(!parity, lpix, s_start, cs) - coarse_before(!parity, lpix, u, cs))
+            e != coarse_before(
+                !parity, lpix, s_start, cs
+            ) - coarse_before(
+                !parity, lpix, u, cs
+            ))
           parity_seeds++;
-        seed[i] = (e * rho + 32768) >> 16;
+        seed[i] = ((e + reject[i]) * rho + 32768) >> 16;
         if (seed[i] > (1 << 24) - 1) seed[i] = (1 << 24) - 1;
       end
     end
@@ -196,6 +254,14 @@ module tb_pileup;
         c = (hv * s * q) >> (29 - l);
         if (c > (1 << 28) - 1) c = (1 << 28) - 1;
         if (!ok || d == 0) c = 0;
+        if (filtered) begin
+          longint ratio = (s * q) >> (21 - l);
+          if (ratio > (1 << 24) - 1) ratio = (1 << 24) - 1;
+          for (int k = 0; k < power; k++) begin
+            c = (c * ratio) >> 16;
+            if (c > (1 << 28) - 1) c = (1 << 28) - 1;
+          end
+        end
         ex.cbins[b] = CBIN_W'(c);
         exp_live_q.push_back(live);
       end
@@ -247,6 +313,23 @@ module tb_pileup;
       2:       row_cfg[parity].fine_dead_span = FINE_BINS_W'($urandom_range(64, 127));
       default: row_cfg[parity].fine_dead_span = FINE_BINS_W'($urandom_range(2, 63));
     endcase
+
+    // A filtered row has both dead spans set, since a commit refuses 0.
+    row_cfg[parity].coinc_en = filtered_rows[parity];
+    if (row_cfg[parity].coinc_en) begin
+      if (row_cfg[parity].coarse_dead_span == 0) row_cfg[parity].coarse_dead_span = 16;
+      if (row_cfg[parity].fine_dead_span == 0) row_cfg[parity].fine_dead_span = 8;
+      row_cfg[parity].coinc_min = $urandom_range(0, 9) == 0 ? 2'($urandom_range(0, 3)) :
+          2'($urandom_range(1, 2));
+      if ($value$plusargs("coinc_min=%d", forced_min)) row_cfg[parity].coinc_min = 2'(forced_min);
+      case ($urandom_range(
+          0, 5
+      ))
+        0:       row_cfg[parity].coarse_bins = COARSE_BINS_W'($urandom_range(0, 1023));
+        1:       row_cfg[parity].coarse_bins = 512;
+        default: row_cfg[parity].coarse_bins = COARSE_BINS_W'($urandom_range(128, 512));
+      endcase
+    end
   endfunction
 
   function automatic int random_count(input int level);
@@ -269,6 +352,16 @@ module tb_pileup;
       2:       ctx.denom = 1024;
       default: ctx.denom = SHOTS_W'($urandom_range(16, 1024));
     endcase
+    if (filtered_rows != '0) begin
+      case ($urandom_range(
+          0, 5
+      ))
+        0:       ctx.reject = '0;
+        1:       ctx.reject = '1;
+        2:       ctx.reject = PIX_TOTAL_W'($urandom_range(0, 65535));
+        default: ctx.reject = PIX_TOTAL_W'($urandom_range(0, 8 * int'(ctx.denom) + 1));
+      endcase
+    end
     return ctx;
   endfunction
 
@@ -352,15 +445,15 @@ module tb_pileup;
     int       coarse             [] = new[256];
     int       h                  [] = new[64];
     foreach (coarse[i]) coarse[i] = 0;
-    coarse[192] = 600;
-    coarse[150] = 3000;
-    ctx.denom = 1000;
-    row_cfg[1].coarse_spads_log2   = 3'd0;
-    row_cfg[1].coarse_dead_span    = 0;
-    row_cfg[1].fine_spads_log2     = 3'd0;
-    row_cfg[1].fine_dead_span      = 64;
-    row_cfg[1].fine_width          = 2'd1;
-    row_cfg[1].coarse_width        = 2'd0;
+    coarse[192]                  = 600;
+    coarse[150]                  = 3000;
+    ctx.denom                    = 1000;
+    row_cfg[1].coarse_spads_log2 = 3'd0;
+    row_cfg[1].coarse_dead_span  = 0;
+    row_cfg[1].fine_spads_log2   = 3'd0;
+    row_cfg[1].fine_dead_span    = 64;
+    row_cfg[1].fine_width        = 2'd1;
+    row_cfg[1].coarse_width      = 2'd0;
     add_block(1'b0, 1'b1, lpix, 0, 256, coarse, ctx, 1'b1, 1'b1);
     zoom[1][lpix].coarse_denom     = 1000;
     zoom[1][lpix].windows[0].valid = 1'b1;
@@ -371,6 +464,70 @@ module tb_pileup;
     h[20] = 10;
     seed_leave_start = exp_q.size();
     add_block(1'b1, 1'b1, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
+  endtask
+
+  // Worked examples of the filtered-row rule: a coarse pass with D = 1,000,
+  // one SPAD, B = 300 bins of 2 ns, L = 16 and R = 3,000, so d is 10
+  // rejects a bin. Bin 20 with h = 50 and E = 200 gives 31,250 for M = 1
+  // and 48,828 for M = 2, bin 5 with the same gives 22,754 for M = 1. A
+  // fine window at step 3,200 with 2-step bins and X = 128 adds a = 40 to
+  // every seed, so an empty record gives a live count of 960.
+  int hand_index[$];
+  int hand_bin  [$];
+  int hand_value[$];
+
+  task automatic filtered_hand_pixel(input bit parity, input int lpix, input int coinc_min);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[300];
+    int       fine_h             [] = new[32];
+    int       base;
+    row_cfg[parity].coinc_en          = 1'b1;
+    row_cfg[parity].coinc_min         = 2'(coinc_min);
+    row_cfg[parity].coarse_bins       = 300;
+    row_cfg[parity].coarse_width      = 2'd1;
+    row_cfg[parity].coarse_spads_log2 = 3'd0;
+    row_cfg[parity].coarse_dead_span  = 16;
+    row_cfg[parity].fine_spads_log2   = 3'd0;
+    row_cfg[parity].fine_dead_span    = 64;
+    row_cfg[parity].fine_width        = 2'd1;
+    ctx.denom                         = 1000;
+    ctx.reject                        = 3000;
+    foreach (h[i]) h[i] = 0;
+    h[19]  = 200;
+    h[20]  = 50;
+    h[100] = 200;
+    h[101] = 50;
+    base   = exp_q.size();
+    add_block(1'b0, parity, lpix, 0, 300, h, ctx, 1'b1, 1'b1);
+    hand_index.push_back(base + 10);
+    hand_bin.push_back(0);
+    hand_value.push_back(coinc_min == 2 ? 48828 : 31250);
+    if (coinc_min == 1) begin
+      foreach (h[i]) h[i] = 0;
+      h[4] = 200;
+      h[5] = 50;
+      base = exp_q.size();
+      add_block(1'b0, parity, lpix, 0, 300, h, ctx, 1'b1, 1'b1);
+      hand_index.push_back(base + 2);
+      hand_bin.push_back(1);
+      hand_value.push_back(22754);
+    end
+
+    // fine window with an empty coarse record before it
+    foreach (h[i]) h[i] = 0;
+    add_block(1'b0, parity, lpix, 0, 300, h, ctx, 1'b1, 1'b1);
+    zoom[parity][lpix]                  = '0;
+    zoom[parity][lpix].coarse_denom     = 1000;
+    zoom[parity][lpix].coarse_reject    = 3000;
+    zoom[parity][lpix].windows[0].valid = 1'b1;
+    zoom[parity][lpix].windows[0].start = 3200;
+    foreach (fine_h[i]) fine_h[i] = 0;
+    base = exp_live_q.size();
+    add_block(1'b1, parity, lpix, 0, 32, fine_h, ctx, 1'b1, 1'b1);
+    for (int k = base; k < exp_live_q.size(); k++) begin
+      if (exp_live_q[k] != 960) $error("model: fine live count %0d, 960 expected", exp_live_q[k]);
+      mode_checks++;
+    end
   endtask
 
   // Readouts in the order of an interleaved pair: Z(r), Z(r+1), R(r), R(r+1),
@@ -453,7 +610,20 @@ module tb_pileup;
       "seed_leave": seed_leave_pixel(0);
       "random", "reset": begin
         random_zoom();
-        for (int p = 0; p < 40; p++) random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
+        for (int p = 0; p < 40; p++)
+        random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
+      end
+      "filtered": begin
+        filtered_rows = 2'b01;
+        random_cfg(0);
+        random_cfg(1);
+        random_zoom();
+        for (int p = 0; p < 60; p++)
+        random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
+      end
+      "filtered_hand": begin
+        filtered_hand_pixel(1'b0, 0, 1);
+        filtered_hand_pixel(1'b1, 1, 2);
       end
       "interleave": begin
         random_zoom();
@@ -463,7 +633,8 @@ module tb_pileup;
       end
       default: $fatal(1, "no mode selected, +test=NAME expected");
     endcase
-    repeat (3) @(posedge clk);
+    // The reciprocal of B needs 14 cycles after the row set is applied.
+    repeat (test_name.substr(0, 7) == "filtered" ? 16 : 3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     while (stim_q.size() > 0) begin
@@ -501,6 +672,7 @@ module tb_pileup;
 
   always @(posedge clk) begin
     cycles++;
+    if (rst_n && dut.order_hold && !dut.buf_empty) order_holds++;
     if (rst_n) begin
       if (out_valid && out_ready) begin
         automatic cbin_item_t ex = exp_q.pop_front();
@@ -512,6 +684,17 @@ module tb_pileup;
         end else if (out_ctx !== ec) begin
           errors++;
           if (errors < 10) $error("item %0d: context %p, expected %p", checked, out_ctx, ec);
+        end
+        if (hand_index.size() > 0 && checked - 1 == hand_index[0]) begin
+          if (out_item.cbins[hand_bin[0]] != CBIN_W'(hand_value[0])) begin
+            errors++;
+            $error("worked example: item %0d bin %0d gives %0d, %0d expected", hand_index[0],
+                   hand_bin[0], out_item.cbins[hand_bin[0]], hand_value[0]);
+          end
+          mode_checks++;
+          void'(hand_index.pop_front());
+          void'(hand_bin.pop_front());
+          void'(hand_value.pop_front());
         end
         if (test_name == "seed_leave") begin
           // Worked by hand from the definition: bin 4 has u = 3,080, half of
@@ -555,8 +738,8 @@ module tb_pileup;
           want.code     = 8'd1;
           want.parity   = key[7];
           want.pixel_ok = 1'b1;
-          want.pixel    = PIXEL_W'(8 * (key & 8'h7f) + 5);
-          want.unit     = 8'd5;
+          want.pixel    = PIXEL_W'(8 * (key & 8'h7f) + BANK);
+          want.unit     = 8'(BANK);
           want.info     = 32'(key >> 8);
           if (err !== want) begin
             errors++;
@@ -579,10 +762,24 @@ module tb_pileup;
           end
           mode_checks++;
         end
+        if (test_name == "filtered" &&
+            (powers[1] + powers[2] == 0 || unfiltered_blocks == 0 || reject_pixels == 0)) begin
+          errors++;
+          $error("filtered blocks by power %p, %0d with rejects, %0d unfiltered", powers,
+                 reject_pixels, unfiltered_blocks);
+        end
+        if (test_name == "filtered_hand" && hand_index.size() != 0) begin
+          errors++;
+          $error("%0d worked examples not reached", hand_index.size());
+        end
         if (errors == 0 && checked > 0 && stalls > 0) $display("TEST PASSED");
         else $error("TEST FAILED, %0d errors, %0d items, %0d stalls", errors, checked, stalls);
-        $display("items %0d, clamped bins %0d, mode checks %0d, resets %0d, error events %0d, parity seeds %0d",
-                 checked, clamps, mode_checks, resets, err_checked, parity_seeds);
+        $display(
+            "items %0d, clamped bins %0d, mode checks %0d, resets %0d, error events %0d, parity seeds %0d",
+            checked, clamps, mode_checks, resets, err_checked, parity_seeds);
+        $display(
+            "filtered blocks by power %0d %0d, with rejects %0d, unfiltered blocks %0d, order holds %0d",
+            powers[1], powers[2], reject_pixels, unfiltered_blocks, order_holds);
         $finish;
       end
       if (cycles > 400000) begin
