@@ -254,8 +254,9 @@ also needed. A filtered row never has a dead span of 0, because commit rule
                  pass and ``z.coarse_reject`` in a fine pass, 0 in an
                  unfiltered row
    ``m_i``       steps of the dead span of bin ``i`` that lie in the coarse
-                 range, ``min(i, L) << cs`` in a coarse pass and
-                 ``min(X, t_i)`` in a fine pass
+                 range, ``min(i, L) << cs`` in a coarse pass,
+                 ``min(X, t_i)`` in a fine window with
+                 ``z.windows[window].valid`` set and 0 in one with it clear
    ``M``         power of the neighbor fraction, 1 when ``coinc_min`` is
                  below 2 or the pixel is 0 or ``NUM_PIXELS - 1``, otherwise 2
    ============  ==============================================================

@@ -428,6 +428,7 @@ module mlh_pileup
       .i_dead         (dead),
       .i_word         (head.word),
       .i_win_start    (zoom.windows[head.window].start),
+      .i_win_valid    (zoom.windows[head.window].valid),
       .i_span         (span),
       .i_fine_steps   (FINE_SPAN_W'(set.dead_steps)),
       .i_fine_width   (set.fine_width),

@@ -21,6 +21,7 @@ module mlh_pileup_live
     input logic [         NB-1:0][SEED_W-1:0] i_dead,
     input logic [  BIN_IDX_W-2:0]             i_word,
     input logic [    STAMP_W-1:0]             i_win_start,     // of the head's window
+    input logic                               i_win_valid,
     input logic [     SPAN_W-1:0]             i_span,          // L of the head's pass
     input logic [FINE_SPAN_W-1:0]             i_fine_steps,    // X, fine dead span in steps
     input logic [            1:0]             i_fine_width,
@@ -89,6 +90,7 @@ module mlh_pileup_live
   // head fields, stage 1
   logic [  BIN_IDX_W-2:0] rj_word_r;
   logic [    STAMP_W-1:0] rj_start_r;
+  logic                   rj_valid_r;
   logic [     SPAN_W-1:0] rj_span_r;
   logic [FINE_SPAN_W-1:0] rj_steps_r;
   logic [            1:0] rj_fine_width_r;
@@ -116,6 +118,7 @@ module mlh_pileup_live
     if (i_en) begin
       rj_word_r       <= i_word;
       rj_start_r      <= i_win_start;
+      rj_valid_r      <= i_win_valid;
       rj_span_r       <= i_span;
       rj_steps_r      <= i_fine_steps;
       rj_fine_width_r <= i_fine_width;
@@ -125,14 +128,16 @@ module mlh_pileup_live
   end
 
   // steps of the dead span inside the range, min(i, L) in a coarse pass and
-  // min(X, t_i) in a fine one
+  // min(X, t_i) in a used fine window
   always_comb begin
     for (int b = 0; b < NB; b++) begin
       logic [BIN_IDX_W-1:0] bin;
       logic [  STAMP_W+1:0] start_step;
       bin = {rj_word_r, 1'(b)};
       start_step = (STAMP_W + 2)'(rj_start_r) + ((STAMP_W + 2)'(bin) << rj_fine_width_r);
-      if (rj_fine_r) begin
+      if (rj_fine_r && !rj_valid_r) begin
+        span_steps[b] = '0;
+      end else if (rj_fine_r) begin
         span_steps[b] = (start_step < (STAMP_W + 2)'(rj_steps_r)) ? M_W'(start_step) : rj_steps_r;
       end else begin
         span_steps[b] = (bin < BIN_IDX_W'(rj_span_r)) ? M_W'(bin) : M_W'(rj_span_r);

@@ -153,6 +153,7 @@ module tb_pileup;
         if (fine) begin
           int t = int'(zoom[parity][lpix].windows[window].start) + (i << fw);
           m = (t < x) ? t : x;
+          if (!zoom[parity][lpix].windows[window].valid) m = 0;
         end else begin
           m = longint'((i < span) ? i : span) << cs;
         end
