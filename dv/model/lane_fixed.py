@@ -56,7 +56,30 @@ class Template:
         return a * self.w1 + ((cfg['k_thresh'] * isqrt(a * self.w2 * 256)) >> 8)
 
 
-def correct(h, denom, spads_log2, dead_span, sigma=None):
+def power_of(cfg, pixel):
+    """Power of the neighbor live fraction, 0 in an unfiltered row."""
+    if not cfg.get('coinc_en', 0):
+        return 0
+    if cfg.get('coinc_min', 1) < 2 or pixel in (0, cfg.get('num_pixels', 128) - 1):
+        return 1
+    return 2
+
+
+def reject_density(cfg, reject):
+    """Coincidence rejects a coarse bin, UQ9.16."""
+    if not cfg.get('coinc_en', 0):
+        return 0
+    q, shift = recip(min(max(cfg['coarse_bins'], 128), 512))
+    return (reject * q) >> (21 - shift)
+
+
+def reject_term(cfg, density, steps):
+    """Rejects in a dead span of the given steps, rounded to nearest."""
+    cs = 4 + cfg['coarse_width']
+    return (density * steps + (1 << (15 + cs))) >> (16 + cs)
+
+
+def correct(h, denom, spads_log2, dead_span, sigma=None, power=0):
     """Corrected bins, dead-span sums and the live clamp of one block."""
     sigma = sigma or [0] * len(h)
     span = min(dead_span, 128)
@@ -78,15 +101,24 @@ def correct(h, denom, spads_log2, dead_span, sigma=None):
             live = 1
             clamp = True
         q, shift = recip(live)
-        c.append(min((count * total * q) >> (29 - shift), CBIN_MAX))
+        value = min((count * total * q) >> (29 - shift), CBIN_MAX)
+        ratio = min((total * q) >> (21 - shift), SIGMA_MAX)
+        for _ in range(power):
+            value = min((value * ratio) >> 16, CBIN_MAX)
+        c.append(value)
     return c, dead, clamp
 
 
-def coarse(cfg, hist, denom, num_echoes, ctx_flags=0):
+def coarse(cfg, hist, denom, num_echoes, ctx_flags=0, pixel=1, reject=0):
     count = min(cfg['coarse_bins'], 512)
     h = [int(v) for v in hist[:count]] + [0] * max(0, count - len(hist))
     tpl = Template(cfg)
-    c, dead, clamp = correct(h, denom, cfg['coarse_spads_log2'], cfg['coarse_dead_span'])
+    reject = reject if cfg.get('coinc_en', 0) else 0
+    density = reject_density(cfg, reject)
+    span = min(cfg['coarse_dead_span'], 128)
+    sigma = [reject_term(cfg, density, min(i, span) << (4 + cfg['coarse_width'])) for i in range(count)]
+    c, dead, clamp = correct(h, denom, cfg['coarse_spads_log2'], cfg['coarse_dead_span'], sigma,
+                             power_of(cfg, pixel))
     y = [tpl.at(c, count, i) for i in range(count)]
 
     held = []
@@ -126,7 +158,7 @@ def coarse(cfg, hist, denom, num_echoes, ctx_flags=0):
     for count_k in h:
         prefix.append(prefix[-1] + count_k)
     result = dict(cands=cands, ambient=ambient, threshold=thr, denom=denom, flags=flags, cbin=c, filt=y,
-                  raw=h, prefix=prefix)
+                  raw=h, prefix=prefix, pixel=pixel, reject=reject)
     result['windows'] = place(cfg, result, num_echoes)
     return result
 
@@ -180,14 +212,26 @@ def seeds(cfg, zoom, window, count):
     return out
 
 
+def reject_terms(cfg, zoom, window, count):
+    """Coarse rejects in the dead span of each fine bin, 0 outside a placed window."""
+    start = zoom['windows'][window]
+    density = reject_density(cfg, zoom.get('reject', 0))
+    if start is None or density == 0:
+        return [0] * count
+    span = cfg['fine_dead_span'] << cfg['fine_width']
+    return [reject_term(cfg, density, min(span, start + (i << cfg['fine_width']))) for i in range(count)]
+
+
 def measure(cfg, zoom, window, h, tot_sum, denom, a_f, thr, rho):
     tpl = Template(cfg)
     count = min(cfg['fine_bins'], 64)
     h = [int(v) for v in h[:count]] + [0] * max(0, count - len(h))
     start = zoom['windows'][window]
     seed = seeds(cfg, zoom, window, count)
-    sigma = [min((e * rho + 32768) >> 16, SIGMA_MAX) for e in seed]
-    c, _, clamp = correct(h, denom, cfg['fine_spads_log2'], cfg['fine_dead_span'], sigma)
+    rejects = reject_terms(cfg, zoom, window, count)
+    sigma = [min(((e + a) * rho + 32768) >> 16, SIGMA_MAX) for e, a in zip(seed, rejects)]
+    c, _, clamp = correct(h, denom, cfg['fine_spads_log2'], cfg['fine_dead_span'], sigma,
+                          power_of(cfg, zoom.get('pixel', 1)))
     y = [tpl.at(c, count, i) for i in range(-1, count + 1)]
     p = max(range(count), key=lambda i: (y[i + 1], -i))
     ramb = a_f * tpl.w1
@@ -200,7 +244,7 @@ def measure(cfg, zoom, window, h, tot_sum, denom, a_f, thr, rho):
              width=sum(1 for v in c if 2 * v >= c[p] + a_f) if c[p] > a_f else 0,
              at_edge=p in (0, count - 1), tot_sum=tot_sum, tot_count=sum(h),
              noise=min(a_f * tpl.n, CBIN_MAX), start=start or 0, seed=seed,
-             cbin=c, filt=y[1:-1], ambient=a_f)
+             cbin=c, filt=y[1:-1], ambient=a_f, rejects=rejects)
     return m, clamp
 
 

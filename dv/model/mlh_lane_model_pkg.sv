@@ -47,6 +47,11 @@ package mlh_lane_model_pkg;
     bit interp_parabola = 1'b0;
     int walk[LM_WALK];
 
+    // coincidence filter of the row, and the row length that sets the end pixels
+    bit coinc_en = 1'b0;
+    int coinc_min = 1;
+    int num_pixels = 128;
+
     function new();
       foreach (walk[i]) walk[i] = 0;
     endfunction
@@ -71,6 +76,10 @@ package mlh_lane_model_pkg;
     int           raw            [    LM_COARSE_BINS];
     longint       prefix         [LM_COARSE_BINS + 1];
     bit           no_denom_event;
+
+    // pixel and its coarse reject total, read again by the fine pass
+    int           pixel;
+    longint       reject;
 
     longint       cbin           [    LM_COARSE_BINS];
     longint       filt           [    LM_COARSE_BINS];
@@ -106,6 +115,7 @@ package mlh_lane_model_pkg;
     bit           saturated;
 
     longint       seed        [LM_FINE_BINS];
+    longint       reject_term [LM_FINE_BINS];
     longint       cbin        [LM_FINE_BINS];
     longint       filt        [LM_FINE_BINS];
 
@@ -186,6 +196,34 @@ package mlh_lane_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Filtered rows
+  // ---------------------------------------------------------------------------
+  // power of the neighbor live fraction, 0 in an unfiltered row
+  function automatic int lm_power(mlh_lane_cfg cfg, int pixel);
+    if (!cfg.coinc_en) return 0;
+    if (cfg.coinc_min < 2 || pixel == 0 || pixel == cfg.num_pixels - 1) return 1;
+    return 2;
+  endfunction
+
+  // reject density a coarse bin, UQ9.16
+  function automatic longint lm_reject_density(mlh_lane_cfg cfg, longint reject);
+    longint range_bins;
+    longint q;
+    int     l;
+    if (!cfg.coinc_en) return 0;
+    range_bins = lm_min(lm_max(cfg.coarse_bins, 128), 512);
+    lm_recip(range_bins, q, l);
+    return (reject * q) >>> (21 - l);
+  endfunction
+
+  // rejects in a dead span of the given steps, rounded to nearest
+  function automatic longint lm_reject_term(mlh_lane_cfg cfg, longint density, longint steps);
+    int cs;
+    cs = 4 + cfg.coarse_width;
+    return (density * steps + (64'd1 << (15 + cs))) >>> (16 + cs);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
   class mlh_lane_model;
@@ -245,11 +283,12 @@ package mlh_lane_model_pkg;
     function bit correct(input int bin_count, input int denom, input int spads_log2,
                          input int dead_span, const ref longint sigma[LM_COARSE_BINS],
                          const ref int h[LM_COARSE_BINS], ref longint c[LM_COARSE_BINS],
-                         ref longint dead[LM_COARSE_BINS]);
+                         ref longint dead[LM_COARSE_BINS], input int power = 0);
       longint s;
       longint e;
       longint live;
       longint q;
+      longint ratio;
       int     l;
       int     span;
       bit     clamp;
@@ -273,6 +312,10 @@ package mlh_lane_model_pkg;
         end
         lm_recip(live, q, l);
         c[i] = lm_min((longint'(h[i]) * s * q) >>> (29 - l), LM_CBIN_MAX);
+
+        // neighbor live fraction, taken equal to the pixel's own
+        ratio = lm_min((s * q) >>> (21 - l), LM_SIGMA_MAX);
+        for (int k = 0; k < power; k++) c[i] = lm_min((c[i] * ratio) >>> 16, LM_CBIN_MAX);
       end
       return clamp;
     endfunction
@@ -281,7 +324,7 @@ package mlh_lane_model_pkg;
     // Coarse pass
     // -------------------------------------------------------------------------
     function mlh_lane_coarse coarse(mlh_lane_cfg cfg, int hist[LM_COARSE_BINS], int denom,
-                                    bit [7:0] ctx_flags);
+                                    bit [7:0] ctx_flags, int pixel = 1, longint reject = 0);
       mlh_lane_coarse result = new();
       int             bin_count;
       int             h              [LM_COARSE_BINS];
@@ -299,13 +342,22 @@ package mlh_lane_model_pkg;
       int             outside;
       bit             fallback;
       bit             clamp;
+      longint         density;
+      longint         span;
 
       template(cfg);
       bin_count = (cfg.coarse_bins > LM_COARSE_BINS) ? LM_COARSE_BINS : cfg.coarse_bins;
       foreach (h[i]) h[i] = (i < bin_count) ? hist[i] : 0;
-      foreach (sigma[i]) sigma[i] = 0;
+      result.pixel  = pixel;
+      result.reject = cfg.coinc_en ? reject : 0;
+
+      // rejects spread over the coarse range, in whole coarse bins of the span
+      density = lm_reject_density(cfg, result.reject);
+      span = lm_min(cfg.coarse_dead_span, 128);
+      foreach (sigma[i])
+      sigma[i] = lm_reject_term(cfg, density, lm_min(i, span) << (4 + cfg.coarse_width));
       clamp = correct(bin_count, denom, cfg.coarse_spads_log2, cfg.coarse_dead_span, sigma, h,
-                      result.cbin, dead);
+                      result.cbin, dead, lm_power(cfg, pixel));
 
       // coarse record for the fine seeds
       result.prefix[0] = 0;
@@ -546,12 +598,15 @@ package mlh_lane_model_pkg;
       bit     clamp;
       int     p;
       int     reach;
+      longint density;
 
       foreach (h[i]) h[i] = (i < bin_count) ? hist[i] : 0;
+      density = lm_reject_density(cfg, zoom.reject);
 
       // coarse events before the window still in the dead span of each bin
       foreach (sigma[i]) sigma[i] = 0;
       foreach (echo.seed[i]) echo.seed[i] = 0;
+      foreach (echo.reject_term[i]) echo.reject_term[i] = 0;
       for (int i = 0; i < bin_count; i++) begin
         longint start;
         longint t;
@@ -564,9 +619,15 @@ package mlh_lane_model_pkg;
           u = lm_min(lm_max(t - (longint'(cfg.fine_dead_span) << cfg.fine_width), 0), start);
         echo.seed[i] = coarse_before(zoom, start, cfg.coarse_width) -
             coarse_before(zoom, u, cfg.coarse_width);
-        sigma[i] = lm_min((echo.seed[i] * rho + 32768) >>> 16, LM_SIGMA_MAX);
+
+        // coarse rejects in the span join the seed before the scaling
+        echo.reject_term[i] = lm_reject_term(
+            cfg, density, lm_min(longint'(cfg.fine_dead_span) << cfg.fine_width, t));
+        sigma[i] = lm_min(((echo.seed[i] + echo.reject_term[i]) * rho + 32768) >>> 16,
+                          LM_SIGMA_MAX);
       end
-      clamp = correct(bin_count, denom, cfg.fine_spads_log2, cfg.fine_dead_span, sigma, h, c, dead);
+      clamp = correct(bin_count, denom, cfg.fine_spads_log2, cfg.fine_dead_span, sigma, h, c, dead,
+                      lm_power(cfg, zoom.pixel));
       foreach (echo.cbin[i]) echo.cbin[i] = (i < bin_count) ? c[i] : 0;
 
       // filter, with the padded bins -1 and N at either end

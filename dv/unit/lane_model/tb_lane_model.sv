@@ -7,6 +7,7 @@ module tb_lane_model;
   import mlh_lane_model_pkg::*;
 
   localparam string CASE_FILE = "dv/tests/cases/lane_model_cases.txt";
+  localparam string COINC_FILE = "dv/tests/cases/lane_model_coinc_cases.txt";
 
   int            errors;
   int            checks;
@@ -367,10 +368,44 @@ module tb_lane_model;
     check("seed example e_63", 0, record.window[0].seed[63]);
   endtask
 
+  // coarse example of the filtered-row rule, 300 bins of 2 ns, one SPAD
+  task automatic case_coinc_example();
+    mlh_lane_cfg    cfg;
+    mlh_lane_coarse coarse;
+    int             hist   [LM_COARSE_BINS];
+    cfg                   = base_cfg();
+    cfg.coarse_bins       = 300;
+    cfg.coarse_width      = 1;
+    cfg.coarse_spads_log2 = 0;
+    cfg.coarse_dead_span  = 16;
+    cfg.coinc_en          = 1'b1;
+    cfg.coinc_min         = 1;
+    hist                  = '{default: 0};
+    hist[0]               = 200;
+    hist[5]               = 50;
+    hist[19]              = 150;
+    hist[20]              = 50;
+    check("filtered density", 655360, lm_reject_density(cfg, 3000));
+    check("filtered a_20", 160, lm_reject_term(cfg, 655360, 16 << 5));
+    check("filtered a_5", 50, lm_reject_term(cfg, 655360, 5 << 5));
+    check("filtered fine a_i", 40, lm_reject_term(cfg, 655360, 128));
+    coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
+    check("filtered c_20, power 1", 31250, coarse.cbin[20]);
+    check("filtered c_5, power 1", 22754, coarse.cbin[5]);
+    cfg.coinc_min = 2;
+    coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
+    check("filtered c_20, power 2", 48828, coarse.cbin[20]);
+    coarse = model.coarse(cfg, hist, 1000, 8'h00, 127, 3000);
+    check("filtered c_20, row end", 31250, coarse.cbin[20]);
+    cfg.coinc_en = 1'b0;
+    coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
+    check("unfiltered c_20", 16000, coarse.cbin[20]);
+  endtask
+
   // ===========================================================================
   // Cases of the generated file, expected values from the Python twin
   // ===========================================================================
-  task automatic run_file();
+  task automatic run_file(string path, bit coinc);
     int             fd;
     int             cases;
     int             done;
@@ -390,18 +425,20 @@ module tb_lane_model;
     int             tot        [    LM_WINDOWS];
     int             fine_denom;
     int             fine_flags;
+    int             pixel;
+    int             reject;
 
-    fd = $fopen(CASE_FILE, "r");
+    fd = $fopen(path, "r");
     if (fd == 0) begin
       errors++;
-      $error("cannot open %s", CASE_FILE);
+      $error("cannot open %s", path);
       return;
     end
     void'($fgets(line, fd));
     void'($fscanf(fd, "%s %d", word, cases));
     if (word != "cases" || cases <= 0) begin
       errors++;
-      $error("%s: no case count", CASE_FILE);
+      $error("%s: no case count", path);
       return;
     end
     done = 0;
@@ -434,6 +471,12 @@ module tb_lane_model;
       for (int k = 0; k < LM_TAPS; k++) void'($fscanf(fd, "%d", cfg.taps[k]));
       void'($fscanf(fd, "%s", word));
       for (int k = 0; k < LM_WALK; k++) void'($fscanf(fd, "%d", cfg.walk[k]));
+      pixel  = 1;
+      reject = 0;
+      if (coinc) begin
+        void'($fscanf(fd, "%s %d %d %d %d", word, cfg.coinc_min, cfg.num_pixels, pixel, reject));
+        cfg.coinc_en = 1'b1;
+      end
 
       hist = '{default: 0};
       void'($fscanf(fd, "%s %d %d", word, denom, flags));
@@ -444,7 +487,7 @@ module tb_lane_model;
         for (int i = 0; i < LM_FINE_BINS; i++) void'($fscanf(fd, "%d", fine_hist[w][i]));
       end
 
-      coarse = model.coarse(cfg, hist, denom, 8'(flags));
+      coarse = model.coarse(cfg, hist, denom, 8'(flags), pixel, reject);
       record = model.fine(cfg, coarse, fine_hist, tot, fine_denom, 8'(fine_flags));
 
       void'($fscanf(fd, "%s", word));
@@ -509,14 +552,14 @@ module tb_lane_model;
       void'($fscanf(fd, "%s", word));
       if (word != "end") begin
         errors++;
-        $error("%s: case %0d does not end where expected", CASE_FILE, id);
+        $error("%s: case %0d does not end where expected", path, id);
         break;
       end
       done++;
     end
     $fclose(fd);
     check("cases read", cases, done);
-    $display("lane model: %0d generated cases, %0d checks", done, checks);
+    $display("lane model: %0d generated cases of %s, %0d checks", done, path, checks);
   endtask
 
   // ===========================================================================
@@ -528,7 +571,10 @@ module tb_lane_model;
     void'($value$plusargs("test=%s", test_name));
     case (test_name)
       "cases": begin
-        run_file();
+        run_file(CASE_FILE, 1'b0);
+      end
+      "coinc_cases": begin
+        run_file(COINC_FILE, 1'b1);
       end
       "directed": begin
         model = new(4);
@@ -542,6 +588,7 @@ module tb_lane_model;
         case_suppression();
         case_saturation();
         case_seed_example();
+        case_coinc_example();
         $display("lane model: %0d directed checks", checks);
       end
       default: $fatal(1, "no case selected, +test=NAME expected");
