@@ -11,7 +11,9 @@ the Coates-corrected coarse histogram.
 The fine windows lie where the zoom controller placed them, which is an
 integer rule on the coarse candidates, so their starts come from the integer
 lane model. Pile-up correction, filter, ambient, peak and interpolation are
-floating point.
+floating point. In a filtered row the correction also counts the pixel's
+coarse coincidence rejects, spread evenly over the coarse range, and divides
+out the neighbors' live fraction, as the lanes do.
 
 Exit status: 0 pass, 1 a check missed, 2 the files could not be measured. With
 --measure a missed target exits 0, so a measurement test fails only when it
@@ -49,6 +51,10 @@ class Row:
         self.ambient_min = 32
         self.min_signal = 1
         self.k_thresh = 1024
+        self.coinc_en = 0
+        self.coinc_min = 1
+        self.coinc_window = 0
+        self.totals = {}
 
 
 def parse(path):
@@ -72,6 +78,11 @@ def parse(path):
                 row.k_thresh = int(words[1])
             elif kind == 'taps':
                 row.taps = [int(w) for w in words[1:]]
+            elif kind == 'coinc':
+                row.coinc_en, row.coinc_min, row.coinc_window = map(int, words[1:4])
+            elif kind == 'totals':
+                # coarse reject, fine reject, coarse out-of-window, fine out-of-window
+                row.totals[int(words[1])] = tuple(int(w) for w in words[2:6])
             elif kind == 'coarse':
                 row.coarse[int(words[1])] = np.array(words[2:], dtype=float)
             elif kind == 'fine':
@@ -101,7 +112,25 @@ def lane_cfg(row):
                 coarse_dead_span=cfg['coarse_dead'], fine_dead_span=cfg['fine_dead'],
                 ambient_min_bins=row.ambient_min, min_signal=row.min_signal,
                 num_taps=cfg['num_taps'], taps=row.taps + [0] * 8, k_thresh=row.k_thresh,
-                interp_parabola=cfg['parabola'], walk=[0] * 64)
+                interp_parabola=cfg['parabola'], walk=[0] * 64, coinc_en=row.coinc_en,
+                coinc_min=row.coinc_min, num_pixels=cfg['num_pixels'])
+
+
+def coarse_reject(row, pixel):
+    """Coarse coincidence reject total of a pixel, 0 in an unfiltered row."""
+    if not row.coinc_en:
+        return 0
+    if pixel not in row.totals:
+        raise ValueError(f'filtered row without the totals of pixel {pixel}')
+    return row.totals[pixel][0]
+
+
+def neighbor_power(row, pixel):
+    if not row.coinc_en:
+        return 0
+    if row.coinc_min < 2 or pixel in (0, row.cfg['num_pixels'] - 1):
+        return 1
+    return 2
 
 
 # -----------------------------------------------------------------------------
@@ -116,8 +145,9 @@ def matched_filter(bins, taps):
                                origin=centre - (len(taps) // 2))
 
 
-def coates(hist, denom, spads, dead, seed=None):
-    """Corrected bins h x D x SPADS / live, live clamped at one."""
+def coates(hist, denom, spads, dead, seed=None, power=0):
+    """Corrected bins h x D x SPADS / live, live clamped at one, times the
+    neighbors' inverse live fraction to the given power."""
     total = float(denom * spads)
     sums = np.concatenate(([0.0], np.cumsum(hist)))
     index = np.arange(len(hist))
@@ -125,7 +155,30 @@ def coates(hist, denom, spads, dead, seed=None):
     if seed is not None:
         before = before + seed
     live = np.maximum(total - before, 1.0)
-    return hist * total / live
+    return hist * total / live * (total / live) ** power
+
+
+def coarse_rejects(row, pixel):
+    """Coarse rejects in the dead span of each coarse bin, uniform over the range."""
+    cfg = row.cfg
+    density = coarse_reject(row, pixel) / min(max(cfg['coarse_bins'], 128), 512)
+    index = np.arange(cfg['coarse_bins'])
+    return density * np.minimum(index, min(cfg['coarse_dead'], 128))
+
+
+def fine_rejects(row, pixel, start):
+    """Coarse rejects in the dead span of each fine bin, in coarse counts."""
+    cfg = row.cfg
+    density = coarse_reject(row, pixel) / min(max(cfg['coarse_bins'], 128), 512)
+    fwid = 1 << cfg['fine_width']
+    times = start + np.arange(cfg['fine_bins']) * fwid
+    return density * np.minimum(cfg['fine_dead'] * fwid, times) / (16 << cfg['coarse_width'])
+
+
+def coarse_corrected(row, pixel, raw):
+    cfg = row.cfg
+    return coates(raw, max(cfg['coarse_valid'], 1), 1 << cfg['coarse_spads_log2'], cfg['coarse_dead'],
+                  coarse_rejects(row, pixel), neighbor_power(row, pixel))
 
 
 def coarse_before(raw, step, cstep):
@@ -148,6 +201,7 @@ def fine_seed(row, pixel, start):
         lower = np.zeros(len(times))
     raw = row.coarse[pixel]
     seed = coarse_before(raw, np.float64(start), cstep) - coarse_before(raw, lower.astype(float), cstep)
+    seed = seed + fine_rejects(row, pixel, start)
     return seed * cfg['fine_valid'] / max(cfg['coarse_valid'], 1)
 
 
@@ -193,7 +247,7 @@ def fine_reference(row, pixel, start, hist, ambient_coarse):
     cstep = 16 << cfg['coarse_width']
     ratio = cfg['fine_valid'] / max(cfg['coarse_valid'], 1)
     corrected = coates(hist, cfg['fine_valid'], 1 << cfg['fine_spads_log2'], cfg['fine_dead'],
-                       fine_seed(row, pixel, start))
+                       fine_seed(row, pixel, start), neighbor_power(row, pixel))
     ambient = ambient_coarse * fwid / cstep * ratio
 
     filtered = matched_filter(corrected, row.taps)
@@ -246,7 +300,7 @@ def check_row(row, tally):
 
     for pixel, raw in row.coarse.items():
         tally.pixels += 1
-        corrected = coates(raw, max(cfg['coarse_valid'], 1), 1 << cfg['coarse_spads_log2'], cfg['coarse_dead'])
+        corrected = coarse_corrected(row, pixel, raw)
         ambient = coarse_ambient(row, corrected)
         if pixel in row.pixels and cfg['coarse_valid'] > 0:
             seen = row.pixels[pixel][0] / 16.0
@@ -257,7 +311,8 @@ def check_row(row, tally):
                 tally.ambient_bad += 1
                 tally.note(f'pixel {pixel} ambient: model {ambient:.3f}, seen {seen:.3f} counts a bin')
 
-        zoom = lane_fixed.coarse(lanes, [int(v) for v in raw], cfg['coarse_valid'], NUM_ECHOES)
+        zoom = lane_fixed.coarse(lanes, [int(v) for v in raw], cfg['coarse_valid'], NUM_ECHOES, 0, pixel,
+                                 coarse_reject(row, pixel))
         dumped = row.fine.get(pixel, {})
         windows = []
         for w, start in enumerate(zoom['windows']):
@@ -386,10 +441,47 @@ def saturated_ambient(seen):
     return tally.ambient_capped == 1 and tally.ambient_bad == 0
 
 
+def filtered_rule_agrees(rng):
+    """The floating-point rule of a filtered row against the integer lanes,
+    on both neighbor powers, an end pixel and a fine window."""
+    worst = 0.0
+    for coinc_min, pixel in ((1, 5), (2, 5), (2, 0)):
+        row = Row()
+        row.cfg = dict(coarse_bins=256, coarse_width=1, fine_bins=64, fine_width=1, coarse_valid=512,
+                       fine_valid=480, coarse_spads_log2=4, fine_spads_log2=4, coarse_dead=4,
+                       fine_dead=32, num_taps=3, parabola=0, num_pixels=32)
+        row.coinc_en, row.coinc_min = 1, coinc_min
+        raw = rng.poisson(np.linspace(60.0, 20.0, 256)).astype(float)
+        row.totals[pixel] = (int(4 * raw.sum()), 0, 0, 0)
+        lanes = lane_cfg(row)
+        zoom = lane_fixed.coarse(lanes, [int(v) for v in raw], 512, NUM_ECHOES, 0, pixel,
+                                 row.totals[pixel][0])
+        fixed = np.array(zoom['cbin'][:256]) / 256.0
+        floating = coarse_corrected(row, pixel, raw)
+        worst = max(worst, float(np.max(np.abs(fixed - floating) / np.maximum(floating, 1.0))))
+
+        zoom['windows'] = [3000, None, None, None]
+        fine_hist = rng.poisson(np.full(64, 8.0)).astype(float)
+        row.coarse[pixel] = raw
+        q, shift = lane_fixed.recip(512)
+        rho = (480 * q) >> (21 - shift)
+        m, _ = lane_fixed.measure(lanes, zoom, 0, [int(v) for v in fine_hist], 0, 480, 0, 0, rho)
+        floating = coates(fine_hist, 480, 16, 32, fine_seed(row, pixel, 3000), neighbor_power(row, pixel))
+        worst = max(worst, float(np.max(np.abs(np.array(m['cbin']) / 256.0 - floating)
+                                        / np.maximum(floating, 1.0))))
+    return worst
+
+
 def selftest(folder):
     if not saturated_ambient(65535) or saturated_ambient(40000):
         print('accuracy self-test failed: ambient beyond the field maximum')
         return 1
+    worst = filtered_rule_agrees(np.random.default_rng(11))
+    # rounding of the integer reject terms and seeds stays well under a count
+    if worst > 0.01:
+        print(f'accuracy self-test failed: filtered rule differs from the integer lanes by {worst:.4f}')
+        return 1
+    print(f'accuracy self-test: filtered rule within {worst:.5f} of the integer lanes')
     rng = np.random.default_rng(7)
     good = f'{folder}/accuracy_selftest_good.txt'
     bad = f'{folder}/accuracy_selftest_bad.txt'
