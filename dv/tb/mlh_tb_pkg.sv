@@ -239,6 +239,13 @@ package mlh_tb_pkg;
       targets[pixel].push_back(t);
     endfunction
 
+    // one target over a span of pixels, its time moving by slope steps a pixel;
+    // a slope of zero is a wall
+    function void add_span(int first, int last, real time_steps, real slope, real signal);
+      for (int p = first; p <= last && p < num_pixels; p++)
+      add_target(p, time_steps + slope * real'(p - first), signal);
+    endfunction
+
     function void clear_targets();
       foreach (targets[p]) targets[p].delete();
     endfunction

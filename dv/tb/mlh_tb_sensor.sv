@@ -40,6 +40,10 @@ module mlh_tb_sensor
   event_t             sent                           [        $];
   longint             cycle = 0;
 
+  // Pixel order of a port within a shot, as a rank by pixel. A port without
+  // an order sends its events in the order they become ready.
+  int                 pixel_rank                     [NUM_PORTS] [int];
+
   // per port state
   int                 queue_of                       [NUM_PORTS] [$];
   event_t             events                         [        $];
@@ -70,6 +74,47 @@ module mlh_tb_sensor
     rng = new(value);
   endfunction
 
+  // The listed pixels go first, in list order, and the rest of the port
+  // follows in pixel order. A shot's events then wait for those ahead of them,
+  // so the port backlog of a shot must stay inside the sensor contract.
+  function automatic void order_pixels(int port, int pixels[$]);
+    pixel_rank[port].delete();
+    foreach (pixels[i]) pixel_rank[port][pixels[i]] = i;
+  endfunction
+
+  function automatic void send_first(int port, int pixel);
+    int order[$];
+    order.push_back(pixel);
+    order_pixels(port, order);
+  endfunction
+
+  function automatic void send_last(int port, int pixel);
+    int order[$];
+    for (int p = port * TB_PIX_PER_PORT; p < (port + 1) * TB_PIX_PER_PORT; p++)
+    if (p != pixel) order.push_back(p);
+    order.push_back(pixel);
+    order_pixels(port, order);
+  endfunction
+
+  function automatic void clear_order();
+    foreach (pixel_rank[p]) pixel_rank[p].delete();
+  endfunction
+
+  function automatic int rank_of(int port, int pixel);
+    return pixel_rank[port].exists(pixel) ? pixel_rank[port][pixel] : TB_PIX_PER_PORT + pixel;
+  endfunction
+
+  // queue order of an ordered port: shot, then pixel rank, then readiness
+  function automatic bit goes_after(event_t a, event_t e);
+    int ra;
+    int re;
+    if (a.shot != e.shot) return a.shot > e.shot;
+    ra = rank_of(e.port, a.pixel);
+    re = rank_of(e.port, e.pixel);
+    if (ra != re) return ra > re;
+    return a.ready_cycle > e.ready_cycle;
+  endfunction
+
   function automatic int events_of_pixel(int pixel, int shot);
     int n;
     n = 0;
@@ -88,7 +133,9 @@ module mlh_tb_sensor
     idx  = events.size();
     events.push_back(e);
     pos = queue_of[port].size();
-    while (pos > 0 && events[queue_of[port][pos-1]].ready_cycle > e.ready_cycle) pos--;
+    if (pixel_rank[port].size() == 0)
+      while (pos > 0 && events[queue_of[port][pos-1]].ready_cycle > e.ready_cycle) pos--;
+    else while (pos > 0 && goes_after(events[queue_of[port][pos-1]], e)) pos--;
     queue_of[port].insert(pos, idx);
   endfunction
 
