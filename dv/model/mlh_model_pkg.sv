@@ -23,6 +23,7 @@ package mlh_model_pkg;
   localparam logic [11:0] REG_GLB_LINK = 12'h020;
   localparam logic [11:0] REG_GLB_ROWS = 12'h024;
   localparam logic [11:0] REG_GLB_DMA_BASE = 12'h028;
+  localparam logic [11:0] REG_GLB_COINC = 12'h02C;
   localparam logic [11:0] REG_ROW_COARSE = 12'h040;
   localparam logic [11:0] REG_ROW_FINE = 12'h044;
   localparam logic [11:0] REG_ROW_TIMING = 12'h048;
@@ -34,6 +35,7 @@ package mlh_model_pkg;
   localparam logic [11:0] REG_ROW_TAPS_LO = 12'h060;
   localparam logic [11:0] REG_ROW_TAPS_HI = 12'h064;
   localparam logic [11:0] REG_ROW_DUMP = 12'h068;
+  localparam logic [11:0] REG_ROW_COINC = 12'h06C;
   localparam logic [11:0] REG_WALK = 12'h400;
   localparam logic [11:0] REG_STATS = 12'h600;
   localparam logic [11:0] REG_CAL = 12'h800;
@@ -90,6 +92,7 @@ package mlh_model_pkg;
   localparam int STAT_INVALID_EVENTS = 76;
   localparam int STAT_ECHOES = 77;
   localparam int STAT_PASS_WAIT = 78;
+  localparam int STAT_COINC_REJECTS = 79;
 
   localparam int IRQ_ROW_DONE = 0;
   localparam int IRQ_RUN_DONE = 1;
@@ -124,6 +127,13 @@ package mlh_model_pkg;
 
   localparam int COUNT_MAX = 4095;
   localparam int TOT_SUM_MAX = 4194303;
+  localparam int PIX_TOTAL_MAX = 65535;
+
+  // coincidence filter settings and their reset values
+  localparam int COINC_HOLD_MIN = 464;
+  localparam int COINC_HOLD_MAX = 480;
+  localparam int COINC_HOLD_RESET = 472;
+  localparam logic [31:0] ROW_COINC_RESET = 32'h0000_1010;
   localparam int ERR_QUEUE_DEPTH = 16;
 
   // Pipeline offsets from the pins, in cycles. The spec gives the lookup two
@@ -165,6 +175,10 @@ package mlh_model_pkg;
     int taps             [ 8]  = '{1, 2, 1, 0, 0, 0, 0, 0};
     bit dump_coarse            = 1'b0;
     bit dump_fine              = 1'b0;
+    bit coinc_en               = 1'b0;
+    int coinc_min              = 1;
+    int coinc_window           = 16;
+    bit totals_beat            = 1'b0;
     int walk             [64];
     int cal              [];
 
@@ -203,6 +217,10 @@ package mlh_model_pkg;
       c.taps = taps;
       c.dump_coarse = dump_coarse;
       c.dump_fine = dump_fine;
+      c.coinc_en = coinc_en;
+      c.coinc_min = coinc_min;
+      c.coinc_window = coinc_window;
+      c.totals_beat = totals_beat;
       c.walk = walk;
       foreach (cal[p]) c.cal[p] = cal[p];
       return c;
@@ -236,6 +254,8 @@ package mlh_model_pkg;
         REG_ROW_TAPS_LO: return {8'(taps[3]), 8'(taps[2]), 8'(taps[1]), 8'(taps[0])};
         REG_ROW_TAPS_HI: return {8'(taps[7]), 8'(taps[6]), 8'(taps[5]), 8'(taps[4])};
         REG_ROW_DUMP: return {30'd0, dump_fine, dump_coarse};
+        REG_ROW_COINC:
+        return {15'd0, totals_beat, 8'(coinc_window), 2'd0, 2'(coinc_min), 3'd0, coinc_en};
         default: return '0;
       endcase
     endfunction
@@ -287,6 +307,12 @@ package mlh_model_pkg;
           dump_coarse = w[0];
           dump_fine   = w[1];
         end
+        REG_ROW_COINC: begin
+          coinc_en     = w[0];
+          coinc_min    = int'(w[5:4]);
+          coinc_window = int'(w[15:8]);
+          totals_beat  = w[16];
+        end
         default: ;
       endcase
     endfunction
@@ -322,8 +348,8 @@ package mlh_model_pkg;
       return m;
     endfunction
 
-    // commit rules, one bit a rule
-    function int rules(int num_echoes);
+    // commit rules, one bit a rule; hold is the GLB_COINC value at the commit
+    function int rules(int num_echoes, int hold = COINC_HOLD_RESET);
       int r;
       r = 0;
       if (coarse_bins < 128 || coarse_bins > 512) r |= 1 << 0;
@@ -340,6 +366,9 @@ package mlh_model_pkg;
       if ((fine_bins << fine_width) < (16 << coarse_width)) r |= 1 << 10;
       if (coarse_dead_span > 128) r |= 1 << 11;
       if (min_signal == 0) r |= 1 << 12;
+      if (coinc_en && (coinc_min == 0 || coinc_min == 3 || coarse_dead_span == 0
+          || fine_dead_span == 0 || hold < COINC_HOLD_MIN || hold > COINC_HOLD_MAX))
+        r |= 1 << 13;
       return r;
     endfunction
 
@@ -632,6 +661,8 @@ package mlh_model_pkg;
     logic       [31:0] link_value         [$];
     int                row_count;
     logic       [31:0] dma_base;
+    int                coinc_hold;
+    int                coinc_hold_run;
     logic       [31:0] irq_enable;
     longint            run_start_cycle;
     longint            stats_clear_cycle;
@@ -663,6 +694,8 @@ package mlh_model_pkg;
       commit_row        = 0;
       row_count         = 0;
       dma_base          = '0;
+      coinc_hold        = COINC_HOLD_RESET;
+      coinc_hold_run    = COINC_HOLD_RESET;
       irq_enable        = '0;
       run_start_cycle   = -1;
       stats_clear_cycle = -1;
@@ -681,8 +714,8 @@ package mlh_model_pkg;
 
     function bit mapped(logic [11:0] a);
       if (a[1:0] != 0) return 1'b0;
-      if (a <= REG_GLB_DMA_BASE) return 1'b1;
-      if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) return 1'b1;
+      if (a <= REG_GLB_COINC) return 1'b1;
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_COINC) return 1'b1;
       if (a >= REG_WALK && a < REG_WALK + 12'h100) return 1'b1;
       if (a >= REG_STATS && a < REG_STATS + 12'(4 * NUM_STAT_SLOTS)) return 1'b1;
       if (a >= REG_CAL && int'(a) < int'(REG_CAL) + 4 * num_pixels) return 1'b1;
@@ -695,8 +728,8 @@ package mlh_model_pkg;
     endfunction
 
     function bit shadow_reg(logic [11:0] a);
-      return (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) || (a >= REG_WALK && a < REG_WALK + 12'h100)
-          || (a >= REG_CAL);
+      return (a >= REG_ROW_COARSE && a <= REG_ROW_COINC)
+          || (a >= REG_WALK && a < REG_WALK + 12'h100) || (a >= REG_CAL);
     endfunction
 
     // commit state at the start of cycle c
@@ -767,7 +800,7 @@ package mlh_model_pkg;
       end
       if (!t.write || refuse) return;
 
-      if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) begin
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_COINC) begin
         shadow.set_word(a, merge(shadow.word(a), t.wdata, t.strb));
       end else if (a >= REG_WALK && a < REG_WALK + 12'h100) begin
         logic [15:0] old;
@@ -788,8 +821,10 @@ package mlh_model_pkg;
       end else begin
         case (a)
           REG_CTRL: begin
-            if (t.strb[0] && t.wdata[CTRL_RUN_START] && run_start_cycle < 0)
+            if (t.strb[0] && t.wdata[CTRL_RUN_START] && run_start_cycle < 0) begin
               run_start_cycle = t.cycle + 1;
+              coinc_hold_run  = coinc_hold;
+            end
             if (t.strb[0] && t.wdata[CTRL_STATS_CLEAR]) stats_clear_cycle = t.cycle + 1;
             if (t.strb[0] && t.wdata[CTRL_COMMIT]) begin
               checking           = 1'b1;
@@ -799,7 +834,7 @@ package mlh_model_pkg;
               commit_refused     = 1'b0;
               commit_rules       = 0;
               checked            = shadow.copy();
-              rules_seen         = checked.rules(num_echoes);
+              rules_seen         = checked.rules(num_echoes, coinc_hold);
             end
           end
           REG_IRQ_STATUS: begin
@@ -813,6 +848,7 @@ package mlh_model_pkg;
           REG_GLB_ROWS: row_count = int'(merge(32'(row_count), t.wdata, t.strb) & 32'hffff);
           REG_IRQ_ENABLE: irq_enable = merge(irq_enable, t.wdata, t.strb) & 32'hff;
           REG_GLB_DMA_BASE: dma_base = merge(dma_base, t.wdata, t.strb) & 32'hffff_fff0;
+          REG_GLB_COINC: coinc_hold = int'(merge(32'(coinc_hold), t.wdata, t.strb) & 32'h3ff);
           default: ;
         endcase
       end
@@ -825,7 +861,7 @@ package mlh_model_pkg;
       known = 1'b1;
       v     = '0;
       entry = (int'(a) & 12'h1ff) / 4;
-      if (a >= REG_ROW_COARSE && a <= REG_ROW_DUMP) v = shadow.word(a);
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_COINC) v = shadow.word(a);
       else if (a >= REG_WALK && a < REG_WALK + 12'h100) begin
         value = shadow.walk[entry];
         v     = value;
@@ -841,6 +877,7 @@ package mlh_model_pkg;
           REG_GLB_LINK:     v = link_value[$] & 32'h00ff_ff01;
           REG_GLB_ROWS:     v = 32'(row_count);
           REG_GLB_DMA_BASE: v = dma_base;
+          REG_GLB_COINC:    v = 32'(coinc_hold);
           default:          known = 1'b0;
         endcase
     endfunction
@@ -1139,6 +1176,8 @@ package mlh_model_pkg;
     bit                     link_err    [ 2] [            ];
     bit                     overrun     [ 2] [            ];
     int                     denom       [ 2] [            ];
+    int                     reject      [ 2] [            ];
+    int                     oow         [ 2] [            ];
 
     // lanes and record
     mlh_lane_coarse         zoom        [];
@@ -1146,6 +1185,7 @@ package mlh_model_pkg;
     int                     found_items;
     logic           [127:0] rec0        [];
     logic           [127:0] rec1        [];
+    logic           [127:0] rec2        [];
 
     function new(int number, mlh_row_cfg cfg, int num_pixels, int first_shot);
       this.number     = number;
@@ -1161,6 +1201,7 @@ package mlh_model_pkg;
       record          = new[num_pixels];
       rec0            = new[num_pixels];
       rec1            = new[num_pixels];
+      rec2            = new[num_pixels];
       foreach (hist[p]) begin
         foreach (hist[p][b]) hist[p][b] = 0;
         foreach (fine[p][w]) begin
@@ -1174,6 +1215,8 @@ package mlh_model_pkg;
         link_err[pass]   = new[num_pixels];
         overrun[pass]    = new[num_pixels];
         denom[pass]      = new[num_pixels];
+        reject[pass]     = new[num_pixels];
+        oow[pass]        = new[num_pixels];
         valid[pass]      = 0;
         fired[pass]      = 0;
         pass_start[pass] = -1;
@@ -1183,9 +1226,23 @@ package mlh_model_pkg;
           saturated[pass][p] = 1'b0;
           link_err[pass][p]  = 1'b0;
           overrun[pass][p]   = 1'b0;
+          reject[pass][p]    = 0;
+          oow[pass][p]       = 0;
         end
       end
       found_items = 0;
+    endfunction
+
+    function int beats_per_pixel();
+      return cfg.totals_beat ? 3 : 2;
+    endfunction
+
+    function void add_reject(int pass, int p);
+      if (reject[pass][p] < PIX_TOTAL_MAX) reject[pass][p]++;
+    endfunction
+
+    function void add_oow(int pass, int p);
+      if (oow[pass][p] < PIX_TOTAL_MAX) oow[pass][p]++;
     endfunction
 
     function bit [7:0] ctx_flags(int pass, int p);
@@ -1216,6 +1273,20 @@ package mlh_model_pkg;
       return -1;
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // Totals beat of a pixel record
+  // ---------------------------------------------------------------------------
+  function automatic logic [127:0] totals_beat(mlh_row row, int p);
+    logic [127:0] b;
+    b          = '0;
+    b[127:121] = 7'(p);
+    b[63:48]   = 16'(row.reject[0][p]);
+    b[47:32]   = 16'(row.reject[1][p]);
+    b[31:16]   = 16'(row.oow[0][p]);
+    b[15:0]    = 16'(row.oow[1][p]);
+    return b;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Histogram dump burst
@@ -1944,8 +2015,10 @@ package mlh_model_pkg;
       longint    d0      []                                               [$];
       longint    d1      []                                               [$];
       longint    early_at[int];
+      int        boundary[$];
 
       overrun_begin();
+      for (int q = 0; q < num_pixels; q++) if (boundary_port(q) >= 0) boundary.push_back(q);
 
       // router view of the down intervals
       d0 = new[num_ports];
@@ -1983,6 +2056,9 @@ package mlh_model_pkg;
           marked[k*num_ports+p] = 1'b1;
           for (int q = p * TB_PIX_PER_PORT; q < (p + 1) * TB_PIX_PER_PORT && q < num_pixels; q++)
           rows[s.row].link_err[s.pass][q] = 1'b1;
+          if (rows[s.row].cfg.coinc_en)
+            foreach (boundary[j])
+            if (boundary_port(boundary[j]) == p) rows[s.row].link_err[s.pass][boundary[j]] = 1'b1;
         end
       end
 
@@ -2012,6 +2088,8 @@ package mlh_model_pkg;
           raise(s.invalid_at + 1, SRC_SEQ, 1, s.parity, 0, 32'(s.tag) | (32'(s.reason) << 4));
         else rows[s.row].valid[s.pass]++;
       end
+
+      coinc_mark(ev);
 
       // events through time correction and admission to the banks
       admit_start();
@@ -2056,6 +2134,13 @@ package mlh_model_pkg;
           foreach (d0[ev[i].port][j])
           if (d0[ev[i].port][j] <= at_router && d1[ev[i].port][j] >= s.fire) state[key] = 3;
         end
+        if (row.cfg.coinc_en && boundary_port(pixel) >= 0
+            && marked.exists(k * num_ports + boundary_port(pixel))) begin
+          // the neighbor port was down, which closes the boundary pixel-shot
+          int np;
+          np = boundary_port(pixel);
+          foreach (d0[np][j]) if (d0[np][j] <= at_router && d1[np][j] >= s.fire) state[key] = 3;
+        end
         case (state[key])
           0: begin
             if (!first) begin
@@ -2084,6 +2169,14 @@ package mlh_model_pkg;
         endcase
         admit_outcome(seen, 1'b0);
 
+        // coincidence marker, admitted events without a partner go to the reject total
+        if (coinc_entered.exists(i) && !coinc_final.exists(i)) begin
+          row.add_reject(s.pass, pixel);
+          stats[STAT_COINC_REJECTS]++;
+          if (seen >= 0) admit_rejected[seen] = 1'b1;
+          continue;
+        end
+
         if (overrun_lost(ev[i].port, at_router, s, pixel)) continue;
 
         // bin mapping
@@ -2105,6 +2198,9 @@ package mlh_model_pkg;
           bit lost;
           key  = k * 128 + p;
           lost = marked.exists(k * num_ports + p / TB_PIX_PER_PORT);
+          if (rows[s.row].cfg.coinc_en && boundary_port(p) >= 0
+              && marked.exists(k * num_ports + boundary_port(p)))
+            lost = 1'b1;
           if (state.exists(key) && state[key] >= 2) lost = 1'b1;
           if (!lost) continue;
           if (rows[s.row].discards[s.pass][p] < 2047) rows[s.row].discards[s.pass][p]++;
@@ -2123,7 +2219,7 @@ package mlh_model_pkg;
         c = pulses[i].cycle + DOWN_DELAY;
         if (!interleaved) begin
           pass_at(c, row, pass);
-          if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
+          if (row >= 0) link_flag(row, pass, pulses[i].pixel);
           continue;
         end
         live_at(c, halves, parities);
@@ -2131,11 +2227,127 @@ package mlh_model_pkg;
         for (int h = 0; h < 2; h++)
         if (halves[h]) begin
           half_pass_at(h, c, row, pass);
-          if (row >= 0) rows[row].link_err[pass][pulses[i].pixel] = 1'b1;
+          if (row >= 0) link_flag(row, pass, pulses[i].pixel);
         end
       end
 
       overrun_end();
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Coincidence filter
+    // --------------------------------------------------------------------------
+    // Port whose group borders pixel q on its far side, -1 for a pixel inside
+    // its group or at a row end.
+    function int boundary_port(int q);
+      if (q % TB_PIX_PER_PORT == TB_PIX_PER_PORT - 1 && q + 1 < num_pixels)
+        return q / TB_PIX_PER_PORT + 1;
+      if (q % TB_PIX_PER_PORT == 0 && q > 0) return q / TB_PIX_PER_PORT - 1;
+      return -1;
+    endfunction
+
+    // a link error of a pixel also flags its neighbors in a filtered row
+    function void link_flag(int row, int pass, int p);
+      rows[row].link_err[pass][p] = 1'b1;
+      if (!rows[row].cfg.coinc_en) return;
+      if (p > 0) rows[row].link_err[pass][p-1] = 1'b1;
+      if (p + 1 < num_pixels) rows[row].link_err[pass][p+1] = 1'b1;
+    endfunction
+
+    // events that entered a compare line, and those whose mark became final,
+    // by their index in the event list of route()
+    bit     coinc_entered[int];
+    bit     coinc_final  [int];
+    int     coinc_pairs;
+    int     coinc_events;
+
+    typedef struct {
+      int     index;
+      int     shot;
+      int     pixel;
+      int     ctime;
+      longint cycle;
+    } coinc_entry_t;
+
+    // Every event of a filtered row with a usable tag enters; partners are
+    // taken from the pin cycles of the lower halves and the calibrated times.
+    function void coinc_mark(ref rx_event_t ev[$]);
+      coinc_entry_t entries[$];
+      int           by_pixel[int][$];
+      int           hold;
+      coinc_entered.delete();
+      coinc_final.delete();
+      coinc_pairs  = 0;
+      coinc_events = 0;
+      hold         = regs.coinc_hold_run;
+
+      foreach (ev[i]) begin
+        longint       look;
+        longint       at_router;
+        int           k;
+        int           pixel;
+        mlh_shot      s;
+        mlh_row       row;
+        coinc_entry_t e;
+        look = ev[i].cycle + LOOKUP_DELAY;
+        k    = shot_of(int'(ev[i].word[3:1]), look);
+        if (k < 0 || look > shots[k].last_live()) continue;
+        s = shots[k];
+        if (s.invalid && s.invalid_at <= look) continue;
+        row = rows[s.row];
+        if (!row.cfg.coinc_en) continue;
+        at_router = look + ROUTER_DELAY;
+        if (at_router + MARGIN > s.last_live() && at_router <= s.last_live() + MARGIN)
+          note($sformatf("event of pixel %0d shot %0d at the router in cycle %0d, tag live until %0d",
+                         int'(ev[i].word[31:25]), k, at_router, s.last_live()));
+        if (at_router > s.last_live()) continue;
+        pixel   = int'(ev[i].word[31:25]);
+        e.index = i;
+        e.shot  = k;
+        e.pixel = pixel;
+        e.ctime = int'(ev[i].word[24:10]) - s.dither - s.ref_time - row.cfg.cal[pixel];
+        e.cycle = ev[i].cycle;
+        by_pixel[k*128+pixel].push_back(entries.size());
+        entries.push_back(e);
+        coinc_entered[i] = 1'b1;
+      end
+
+      foreach (entries[n]) begin
+        coinc_entry_t e;
+        mlh_row       row;
+        int           sides;
+        int           need;
+        e     = entries[n];
+        row   = rows[shots[e.shot].row];
+        sides = 0;
+        for (int side = -1; side <= 1; side += 2) begin
+          int q;
+          int key;
+          bit found;
+          q     = e.pixel + side;
+          key   = e.shot * 128 + q;
+          found = 1'b0;
+          if (q < 0 || q >= num_pixels || !by_pixel.exists(key)) continue;
+          foreach (by_pixel[key][m]) begin
+            coinc_entry_t o;
+            longint       gap;
+            int           diff;
+            o    = entries[by_pixel[key][m]];
+            gap  = (o.cycle > e.cycle) ? o.cycle - e.cycle : e.cycle - o.cycle;
+            diff = (o.ctime > e.ctime) ? o.ctime - e.ctime : e.ctime - o.ctime;
+            if (gap < hold && diff <= row.cfg.coinc_window) begin
+              found = 1'b1;
+              if (side > 0) coinc_pairs++;
+            end
+          end
+          sides += found;
+        end
+        need = (e.pixel == 0 || e.pixel == num_pixels - 1) ? 1 : row.cfg.coinc_min;
+        if (sides >= need) begin
+          coinc_final[e.index] = 1'b1;
+          coinc_events++;
+        end
+      end
     endfunction
 
     // --------------------------------------------------------------------------
@@ -2149,6 +2361,7 @@ package mlh_model_pkg;
     int           admit_decided[$];
     int           admit_shifted;
     string        admit_faults [$];
+    bit           admit_rejected[int];
 
     function void admit_fault(string s);
       admit_faults.push_back(s);
@@ -2157,6 +2370,7 @@ package mlh_model_pkg;
     function void admit_start();
       admit_decided.delete();
       admit_faults.delete();
+      admit_rejected.delete();
       admit_shifted = 0;
       if (admissions == null) return;
       admit_used = new[admissions.recs.size()];
@@ -2225,7 +2439,8 @@ package mlh_model_pkg;
       foreach (admit_used[k]) begin
         admit_rec_t a;
         a = admissions.recs[k];
-        if (!a.dropped && !a.overrun) delivered[a.pixel%ADMIT_BANKS]++;
+        if (!a.dropped && !a.overrun && !admit_rejected.exists(k))
+          delivered[a.pixel%ADMIT_BANKS]++;
         if (admit_used[k]) continue;
         extra++;
         if (extra <= 5)
@@ -2254,7 +2469,10 @@ package mlh_model_pkg;
             row.saturated[0][pixel] = 1'b1;
             stats[STAT_SATURATIONS]++;
           end else row.hist[pixel][b]++;
-        end else stats[STAT_OUT_OF_WINDOW]++;
+        end else begin
+          stats[STAT_OUT_OF_WINDOW]++;
+          row.add_oow(0, pixel);
+        end
       end else begin
         fine_time.push_back(t);
         fine_tot.push_back(tot);
@@ -2288,6 +2506,7 @@ package mlh_model_pkg;
         w   = row.window_of(p, fine_time[i]);
         if (w < 0) begin
           stats[STAT_OUT_OF_WINDOW]++;
+          row.add_oow(1, p);
           continue;
         end
         begin
@@ -2336,6 +2555,7 @@ package mlh_model_pkg;
           end
           row.rec0[p] = b0;
           row.rec1[p] = b1;
+          row.rec2[p] = totals_beat(row, p);
         end
         stats[STAT_ECHOES] += row.found_items;
 
@@ -2432,6 +2652,10 @@ package mlh_model_pkg;
     h[63:56]   = 8'(num_pixels - 1);
     h[55:53]   = 3'(num_echoes);
     h[52]      = row.cfg.interp_parabola;
+    h[51]      = row.cfg.coinc_en;
+    h[50:49]   = 2'(row.cfg.coinc_min);
+    h[48:41]   = 8'(row.cfg.coinc_window);
+    h[40]      = row.cfg.totals_beat;
     return h;
   endfunction
 
@@ -2518,11 +2742,13 @@ package mlh_model_pkg;
       logic [127:0] expected;
       int           r;
       int           n_err;
+      int           per;
       bit           used     [$];
       packets++;
-      r = row.number;
-      if (count < 2 * num_pixels + 2) begin
-        miss(r, -1, "packet beats", 2 * num_pixels + 2, count);
+      r   = row.number;
+      per = row.beats_per_pixel();
+      if (count < per * num_pixels + 2) begin
+        miss(r, -1, "packet beats", per * num_pixels + 2, count);
         return;
       end
 
@@ -2541,7 +2767,11 @@ package mlh_model_pkg;
       field(r, -1, "header pixels", expected[63:56], h[63:56]);
       field(r, -1, "header echoes", expected[55:53], h[55:53]);
       field(r, -1, "header interpolation", expected[52], h[52]);
-      field(r, -1, "header reserved", 0, h[51:0]);
+      field(r, -1, "header coinc_en", expected[51], h[51]);
+      field(r, -1, "header coinc_min", expected[50:49], h[50:49]);
+      field(r, -1, "header coinc_window", expected[48:41], h[48:41]);
+      field(r, -1, "header totals_beat", expected[40], h[40]);
+      field(r, -1, "header reserved", 0, h[39:0]);
       if (lasts[first]) miss(r, -1, "TLAST in the header", 0, 1);
 
       // pixel records
@@ -2550,8 +2780,8 @@ package mlh_model_pkg;
         logic [127:0] b1;
         logic [127:0] e0;
         logic [127:0] e1;
-        b0 = beats[first+1+2*p];
-        b1 = beats[first+2+2*p];
+        b0 = beats[first+1+per*p];
+        b1 = beats[first+2+per*p];
         e0 = row.rec0[p];
         e1 = row.rec1[p];
         field(r, p, "record pixel", e0[127:121], b0[127:121]);
@@ -2571,16 +2801,29 @@ package mlh_model_pkg;
         field(r, p, "flag overrun", e1[104+FLAG_OVERRUN], b1[104+FLAG_OVERRUN]);
         field(r, p, "flag link_err", e1[104+FLAG_LINK_ERR], b1[104+FLAG_LINK_ERR]);
         field(r, p, "flag truncated", e1[104+FLAG_TRUNCATED], b1[104+FLAG_TRUNCATED]);
-        if (lasts[first+1+2*p] || lasts[first+2+2*p]) miss(r, p, "TLAST in a record", 0, 1);
+        if (lasts[first+1+per*p] || lasts[first+2+per*p]) miss(r, p, "TLAST in a record", 0, 1);
+        if (per == 3) begin
+          logic [127:0] b2;
+          logic [127:0] e2;
+          b2 = beats[first+3+per*p];
+          e2 = row.rec2[p];
+          field(r, p, "totals pixel", e2[127:121], b2[127:121]);
+          field(r, p, "totals reserved", 0, b2[120:64]);
+          field(r, p, "coarse reject total", e2[63:48], b2[63:48]);
+          field(r, p, "fine reject total", e2[47:32], b2[47:32]);
+          field(r, p, "coarse out-of-window total", e2[31:16], b2[31:16]);
+          field(r, p, "fine out-of-window total", e2[15:0], b2[15:0]);
+          if (lasts[first+3+per*p]) miss(r, p, "TLAST in a record", 0, 1);
+        end
       end
 
       // error records, in order, loose ones where they fall
       foreach (errs[i]) used.push_back(1'b0);
-      n_err = count - 2 - 2 * num_pixels;
+      n_err = count - 2 - per * num_pixels;
       begin
         int next;
         next = 0;
-        for (int i = first + 1 + 2 * num_pixels; i < first + count - 1; i++) begin
+        for (int i = first + 1 + per * num_pixels; i < first + count - 1; i++) begin
           bit hit;
           hit = 1'b0;
           if (lasts[i]) miss(r, -1, "TLAST in an error record", 0, 1);

@@ -364,6 +364,9 @@ module tb_top;
   task automatic program_set(mlh_row_cfg c);
     if (shadow_image == null) shadow_image = new(NUM_PIXELS, NUM_ECHOES);
     foreach (ROW_REGS[i]) u_apb.write(ROW_REGS[i], c.word(ROW_REGS[i]));
+    // written only when it changes, so that unfiltered runs keep their timing
+    if (c.word(REG_ROW_COINC) != shadow_image.word(REG_ROW_COINC))
+      u_apb.write(REG_ROW_COINC, c.word(REG_ROW_COINC));
     for (int p = 0; p < NUM_PIXELS; p++)
       if (c.cal[p] != shadow_image.cal[p]) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
     for (int i = 0; i < 64; i++)
@@ -599,7 +602,7 @@ module tb_top;
       for (int r = 0; r < u_sink.packets; r++) begin
         longint snap;
         if (r % 2 != e.parity) continue;
-        snap = u_sink.beat_cycle[u_sink.packet_start[r]+2*NUM_PIXELS];
+        snap = u_sink.beat_cycle[u_sink.packet_start[r]+pixel_beats(r)*NUM_PIXELS];
         if (snap <= e.cycle - MARGIN) continue;
         e.loose = (snap <= e.cycle + MARGIN);
         per_packet[r].push_back(e);
@@ -623,7 +626,7 @@ module tb_top;
           else if (i >= ERR_QUEUE_DEPTH) per_packet[r].delete(i);
         end
         board.field(r, -1, "error records sent from a full queue", ERR_QUEUE_DEPTH, packet_beats(r
-                    ) - 2 - 2 * NUM_PIXELS);
+                    ) - 2 - pixel_beats(r) * NUM_PIXELS);
       end
       lost_total += lost[r];
       board.check_packet(model.rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
@@ -714,6 +717,10 @@ module tb_top;
     end
 
     foreach (model.notes[i]) $display("%s: model note: %s", test_name, model.notes[i]);
+    if (model.coinc_entered.size() > 0)
+      $display("%s: coincidence: %0d events compared, %0d partner pairs, %0d final, %0d rejects",
+               test_name, model.coinc_entered.size(), model.coinc_pairs, model.coinc_events,
+               model.stats[STAT_COINC_REJECTS]);
     begin
       longint link[6];
       foreach (link[i]) link[i] = 0;
@@ -834,8 +841,8 @@ module tb_top;
     for (int p = 0; p < NUM_PIXELS; p++) begin
       logic [127:0] b0;
       logic [127:0] b1;
-      b0 = u_sink.beats[first+1+2*p];
-      b1 = u_sink.beats[first+2+2*p];
+      b0 = u_sink.beats[first+1+pixel_beats(packet)*p];
+      b1 = u_sink.beats[first+2+pixel_beats(packet)*p];
       $fdisplay(fd, "pixel %0d %0d %0d", p, b1[127:112], b1[111:104]);
       for (int s = 0; s < int'(b0[120:118]) && s < 4; s++) begin
         echo_t e;
@@ -971,6 +978,12 @@ module tb_top;
   // ===========================================================================
   // Record helpers
   // ===========================================================================
+  // beats of one pixel record, three when the header announces the totals beat
+  function automatic int pixel_beats(int packet);
+    if (packet >= u_sink.packet_start.size()) return 2;
+    return u_sink.beats[u_sink.packet_start[packet]][40] ? 3 : 2;
+  endfunction
+
   function automatic int packet_beats(int packet);
     return ((packet + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[packet + 1]
             : u_sink.beats.size()) - u_sink.packet_start[packet];
@@ -982,7 +995,8 @@ module tb_top;
     n = 0;
     if (packet >= u_sink.packet_start.size()) return 0;
     first = u_sink.packet_start[packet];
-    for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(packet) - 1; i++)
+    for (int i = first + 1 + pixel_beats(packet) * NUM_PIXELS; i < first + packet_beats(packet) - 1;
+         i++)
     if (u_sink.beats[i][127:124] == BEAT_ERROR && u_sink.beats[i][123:120] == 4'(source)
           && (code < 0 || u_sink.beats[i][119:112] == 8'(code)))
       n++;
@@ -990,11 +1004,11 @@ module tb_top;
   endfunction
 
   function automatic logic [7:0] pixel_flags(int packet, int pixel);
-    return u_sink.beats[u_sink.packet_start[packet]+2+2*pixel][111:104];
+    return u_sink.beats[u_sink.packet_start[packet]+2+pixel_beats(packet)*pixel][111:104];
   endfunction
 
   function automatic logic [127:0] record_beat(int packet, int pixel, int beat);
-    return u_sink.beats[u_sink.packet_start[packet]+1+2*pixel+beat];
+    return u_sink.beats[u_sink.packet_start[packet]+1+pixel_beats(packet)*pixel+beat];
   endfunction
 
   // ===========================================================================
