@@ -49,6 +49,24 @@ module tb_env_model;
     c.fine_bins   = 64;
     c.fine_width  = 0;
     check(c.rules(4) == (1 << 10), "64 fine bins of 62.5 ps with 8 ns coarse bins accepted");
+
+    // coincidence settings and rule 13
+    c = new(128, 4);
+    check(c.word(REG_ROW_COINC) == ROW_COINC_RESET, "ROW_COINC default word");
+    c.coinc_en = 1'b1;
+    check(c.rules(4) == (1 << 13), "filtered row with dead spans of 0 accepted");
+    c.coarse_dead_span = 4;
+    check(c.rules(4) == (1 << 13), "filtered row with a fine dead span of 0 accepted");
+    c.fine_dead_span = 8;
+    check(c.rules(4) == 0, $sformatf("filtered row with dead spans refused 0x%04h", c.rules(4)));
+    check(c.rules(4, 463) == (1 << 13) && c.rules(4, 481) == (1 << 13), "hold limits not checked");
+    check(c.rules(4, 464) == 0 && c.rules(4, 480) == 0, "hold at its limits refused");
+    c.coinc_min = 3;
+    check(c.rules(4) == (1 << 13), "coinc_min of 3 accepted");
+    c.coinc_min = 0;
+    check(c.rules(4) == (1 << 13), "coinc_min of 0 accepted");
+    c.coinc_en = 1'b0;
+    check(c.rules(4, 0) == 0, "unfiltered row refused for its hold");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -127,6 +145,94 @@ module tb_env_model;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Coincidence decisions from hand-made pin records
+  // ---------------------------------------------------------------------------
+  function automatic void apb_write(longint cycle, logic [11:0] addr, logic [31:0] data);
+    log.apb.push_back('{cycle, 1'b1, addr, data, 4'hf, 1'b0, 32'd0});
+  endfunction
+
+  // One shot with dither 10 and reference 40, so a calibrated time is the
+  // stamp less 50 and the pixel's offset. Hold 470, window 16, one partner.
+  task automatic check_coincidence();
+    int rejects[int];
+    log   = new();
+    model = new(NUM_PIXELS, 2, NUM_ECHOES);
+    apb_write(10, REG_ROW_PILEUP, 32'h0004_0800);
+    apb_write(12, REG_ROW_COINC, 32'h0001_1011);
+    apb_write(14, REG_GLB_COINC, 32'd470);
+    apb_write(15, REG_CAL + 12'(4 * 21), 32'd30);
+    apb_write(16, REG_CTRL, 32'(1 << CTRL_COMMIT));
+    apb_write(60, REG_CTRL, 32'(1 << CTRL_RUN_START));
+    log.fires.push_back('{100, 10, 0});
+    log.strobes.push_back('{105, 40});
+
+    // port 0: pixels 3 and 4 are partners, pixel 5 is too late for 4, the
+    // second event of pixel 3 has no partner, pixels 10 and 11 are partners
+    // before the window, pixel 8 is an orphan and still a partner of 9, and
+    // pixels 0 and 1 at the row end are too far apart in time
+    send(0, 120, event_word(3, 300, 20, 0, 1'b1));
+    send(0, 122, event_word(4, 310, 20, 0, 1'b1));
+    send(0, 124, event_word(5, 400, 20, 0, 1'b1));
+    send(0, 126, event_word(3, 45, 20, 0, 1'b0));
+    send(0, 150, event_word(8, 500, 20, 0, 1'b0));
+    send(0, 152, event_word(9, 505, 20, 0, 1'b1));
+    send(0, 160, event_word(0, 600, 20, 0, 1'b1));
+    send(0, 162, event_word(1, 700, 20, 0, 1'b1));
+    send(0, 170, event_word(10, 45, 20, 0, 1'b1));
+    send(0, 172, event_word(11, 47, 20, 0, 1'b1));
+    // pixels 14 and 15 late on port 0, 471 cycles after pixel 16 on port 1
+    send(0, 600, event_word(15, 1000, 20, 0, 1'b1));
+    send(0, 602, event_word(14, 1003, 20, 0, 1'b1));
+
+    // port 1: pixel 16 pairs with 17 only; 20 and 21 are 469 cycles apart and
+    // 16 steps apart after the offset of 21; 22 pairs with 21; 23 is alone;
+    // pixel 18 loses its lower half to a parity error
+    send(1, 128, event_word(16, 1005, 20, 0, 1'b1));
+    send(1, 140, event_word(17, 1010, 20, 0, 1'b1));
+    send(1, 150, event_word(18, 1010, 20, 0, 1'b1), 1'b1);
+    send(1, 200, event_word(20, 2000, 20, 0, 1'b1));
+    send(1, 668, event_word(21, 2046, 20, 0, 1'b1));
+    send(1, 700, event_word(22, 2017, 20, 0, 1'b1));
+    send(1, 710, event_word(23, 2040, 20, 0, 1'b1));
+    model.run(log);
+
+    check(model.rows.size() == 1 && model.rows[0].cfg.coinc_en, "the row is not filtered");
+    check(model.regs.coinc_hold_run == 470, "hold not taken at run start");
+    rejects[5]  = 1;
+    rejects[3]  = 1;
+    rejects[0]  = 1;
+    rejects[1]  = 1;
+    rejects[23] = 1;
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      int expected;
+      expected = rejects.exists(p) ? rejects[p] : 0;
+      check(model.rows[0].reject[0][p] == expected, $sformatf(
+            "pixel %0d: %0d coarse rejects, %0d expected", p, model.rows[0].reject[0][p], expected));
+    end
+    check(model.stats[STAT_COINC_REJECTS] == 5, $sformatf(
+          "COINC_REJECTS %0d, 5 expected", model.stats[STAT_COINC_REJECTS]));
+    check(model.coinc_events == 13 && model.coinc_pairs == 7, $sformatf(
+          "%0d coincident events in %0d pairs, 13 in 7 expected", model.coinc_events,
+          model.coinc_pairs));
+    check(model.rows[0].oow[0][10] == 1 && model.rows[0].oow[0][11] == 1
+          && model.rows[0].oow[0][3] == 0, "out-of-window totals");
+    check(model.rows[0].hist[3][7] == 1 && model.rows[0].hist[15][29] == 1
+          && model.rows[0].hist[21][61] == 1, "coincident events not binned");
+    check(model.stats[STAT_ORPHANS] == 1 && model.rows[0].discards[0][8] == 1,
+          "orphan partner not counted as an orphan");
+    check(model.rows[0].link_err[0][17] && model.rows[0].link_err[0][18]
+          && model.rows[0].link_err[0][19] && !model.rows[0].link_err[0][16],
+          "link flags of the neighbors of pixel 18");
+    check(model.rows[0].rec2[5] == {7'd5, 57'd0, 16'd1, 16'd0, 16'd0, 16'd0},
+          $sformatf("totals beat of pixel 5 0x%032h", model.rows[0].rec2[5]));
+    begin
+      logic [127:0] h;
+      h = header_beat(model.rows[0], NUM_PIXELS, NUM_ECHOES);
+      check(h[51:40] == {1'b1, 2'd1, 8'd16, 1'b1}, $sformatf("header bits 51:40 0x%03h", h[51:40]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Port overrun taken from monitor records
   // ---------------------------------------------------------------------------
   // The first event of pixel 3 reaches the router four cycles after its lower
@@ -198,6 +304,7 @@ module tb_env_model;
     int code;
     check_words();
     check_dither();
+    check_coincidence();
     check_event_path();
     check_overrun();
     check_scoreboard();
