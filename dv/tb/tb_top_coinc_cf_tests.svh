@@ -1,0 +1,326 @@
+// =============================================================================
+// tb_top_coinc_cf_tests.svh : coincidence filter rows at the top level
+// =============================================================================
+
+// ===========================================================================
+// Helpers
+// ===========================================================================
+// short passes with the filter on and finite dead spans, as the commit
+// rule requires
+function automatic void cf_cfg(int coinc_min, int window);
+  quick_cfg(128, 0, 16);
+  cfg.coinc_en         = 1'b1;
+  cfg.coinc_min        = coinc_min;
+  cfg.coinc_window     = window;
+  cfg.totals_beat      = 1'b1;
+  cfg.coarse_dead_span = 4;
+  cfg.fine_dead_span   = 8;
+endfunction
+
+// scene with ambient light only, targets added by each test
+function automatic void cf_scene(real ambient);
+  default_scene(ambient, 0.0);
+  u_sensor.scene.clear_targets();
+endfunction
+
+// events of one pixel that the sensor sent as ambient photons, over the run
+function automatic int cf_ambient_sent(int pixel);
+  int n;
+  n = 0;
+  foreach (u_sensor.sent[i])
+  if (u_sensor.sent[i].pixel == pixel && u_sensor.sent[i].kind == KIND_AMBIENT
+        && !u_sensor.sent[i].lost)
+    n++;
+  return n;
+endfunction
+
+// largest gap in cycles between events of two pixels of one shot
+function automatic longint cf_largest_gap(int a, int b);
+  longint gap;
+  gap = 0;
+  foreach (u_sensor.sent[i]) begin
+    if (u_sensor.sent[i].pixel != a || u_sensor.sent[i].lost) continue;
+    foreach (u_sensor.sent[j]) begin
+      longint d;
+      if (u_sensor.sent[j].pixel != b || u_sensor.sent[j].shot != u_sensor.sent[i].shot
+          || u_sensor.sent[j].lost)
+        continue;
+      d = u_sensor.sent[j].sent_cycle - u_sensor.sent[i].sent_cycle;
+      if (d < 0) d = -d;
+      if (d > gap) gap = d;
+    end
+  end
+  return gap;
+endfunction
+
+// shots in which two pixels sent an event in the same cycle
+function automatic int cf_same_cycle(int a, int b);
+  int n;
+  n = 0;
+  foreach (u_sensor.sent[i]) begin
+    if (u_sensor.sent[i].pixel != a || u_sensor.sent[i].lost) continue;
+    foreach (u_sensor.sent[j])
+    if (u_sensor.sent[j].pixel == b && u_sensor.sent[j].shot == u_sensor.sent[i].shot
+          && u_sensor.sent[j].sent_cycle == u_sensor.sent[i].sent_cycle && !u_sensor.sent[j].lost)
+      n++;
+  end
+  return n;
+endfunction
+
+// consecutive events of one port from adjacent pixels of one shot
+function automatic int cf_back_to_back(int port);
+  int     n;
+  event_t last;
+  bit     have;
+  n    = 0;
+  have = 1'b0;
+  foreach (u_sensor.sent[i]) begin
+    event_t e;
+    e = u_sensor.sent[i];
+    if (e.port != port || e.lost) continue;
+    if (have && e.shot == last.shot && (e.pixel == last.pixel + 1 || e.pixel + 1 == last.pixel)
+        && e.sent_cycle == last.sent_cycle + 2)
+      n++;
+    last = e;
+    have = 1'b1;
+  end
+  return n;
+endfunction
+
+// the model takes the admission decisions seen at the router, since a wall
+// on every pixel can fill a bank queue past its threshold
+function automatic void cf_admissions();
+`ifndef MLH_GLS
+  model.admissions = u_admit_monitor.log;
+`endif
+endfunction
+
+function automatic int cf_rejects(int row, int pixel);
+  return model.rows[row].reject[0][pixel] + model.rows[row].reject[1][pixel];
+endfunction
+
+// ===========================================================================
+// Cases
+// ===========================================================================
+// filtered rows with the totals beat, ambient and a wall over the row
+task automatic tc_coinc_smoke();
+  int rows;
+  test_name = "tc_coinc_smoke";
+  rows      = interleave_mode ? 2 : 1;
+  cf_cfg(1, 16);
+  cf_scene(0.0004);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  apply_reset(8);
+  cf_admissions();
+  run_rows(rows);
+  check(model.coinc_events > 0, "no event of the filtered rows was coincident");
+  check(model.stats[STAT_COINC_REJECTS] > 0, "no event of the filtered rows was rejected");
+endtask
+
+// Design review CF-1: a wall at the target load, port 0 sending pixel 15
+// last and port 1 sending pixel 16 first, so that their partners are a
+// whole port backlog apart
+task automatic tc_coinc_cf1();
+  longint gap;
+  test_name = "tc_coinc_cf1";
+  cf_cfg(1, 16);
+  // 400 kHz at the testbench clock
+  cfg.shot_period = 1125;
+  cf_scene(0.0002);
+  // about eight detections a pixel-shot from sixteen SPADs
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 11.1);
+  u_sensor.send_last(0, 15);
+  u_sensor.send_first(1, 16);
+  apply_reset(8);
+  cf_admissions();
+  run_rows(1);
+  u_sensor.clear_order();
+
+  gap = cf_largest_gap(15, 16);
+  check(gap >= 200, $sformatf("pixels 15 and 16 at most %0d cycles apart, the case needs 200",
+                              gap));
+  check(gap < model.regs.coinc_hold_run, $sformatf(
+        "pixels 15 and 16 %0d cycles apart, beyond the hold of %0d", gap,
+        model.regs.coinc_hold_run));
+  for (int p = 15; p <= 16; p++)
+  check(cf_rejects(0, p) <= cf_ambient_sent(p), $sformatf(
+        "pixel %0d: %0d rejects, only %0d ambient events sent", p, cf_rejects(0, p),
+        cf_ambient_sent(p)));
+endtask
+
+// Design review CF-3: partners entering adjacent ports in the same cycle and
+// back to back on one port, with row ends, and two partners needed
+task automatic tc_coinc_cf3();
+  test_name = "tc_coinc_cf3";
+  cf_cfg(2, 8);
+  cf_scene(0.0);
+  u_sensor.scene.add_span(12, 19, real'(cfg.coarse_range() / 3), 0.0, 3.0);
+  u_sensor.scene.add_span(0, 1, real'(cfg.coarse_range() / 2), 0.0, 3.0);
+  u_sensor.scene.add_span(NUM_PIXELS - 2, NUM_PIXELS - 1, real'(cfg.coarse_range() / 4), 0.0,
+                          3.0);
+  apply_reset(8);
+  cf_admissions();
+  run_rows(1);
+
+  check(cf_same_cycle(15, 16) > 0, "pixels 15 and 16 never entered their ports in one cycle");
+  check(cf_back_to_back(0) > 0, "port 0 never sent partners back to back");
+  check(model.coinc_events > 0, "no event was coincident");
+  check(cf_rejects(0, 12) > 0, "pixel 12 lacks a lower partner and has no reject");
+endtask
+
+// Design review CF-4: port 1 down for part of a filtered row or for all of
+// it, with two partners needed
+task automatic tc_coinc_cf4_down(bit whole);
+  test_name = whole ? "tc_coinc_cf4_whole" : "tc_coinc_cf4_part";
+  cf_cfg(2, 16);
+  cf_scene(0.0004);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  expect_clean = 1'b0;
+  u_monitor.check_contract = 1'b0;
+  apply_reset(8);
+  cf_admissions();
+  // a down fault takes effect before the first shot when queued at reset
+  if (whole) u_sensor.inject(1, INJ_DOWN, 200000);
+  start_run(1);
+  num_rows = 1;
+  if (!whole) begin
+    while (u_laser.shots.size() < 5) @(posedge clk);
+    u_sensor.inject(1, INJ_DOWN, 300);
+  end
+  wait_packets(1);
+  check_rows();
+
+  check(model.rows[0].discards[0][15] > 0, "pixel 15 counts no discarded pixel-shot");
+  check(pixel_flags(0, 15) [FLAG_LINK_ERR], "pixel 15 next to the down port has no link flag");
+  if (NUM_PIXELS > 32) begin
+    check(model.rows[0].discards[0][32] > 0, "pixel 32 counts no discarded pixel-shot");
+    check(pixel_flags(0, 32) [FLAG_LINK_ERR], "pixel 32 next to the down port has no link flag");
+    check(!pixel_flags(0, 33) [FLAG_LINK_ERR], "pixel 33 has a link flag");
+  end
+  check(!pixel_flags(0, 14) [FLAG_LINK_ERR], "pixel 14 has a link flag");
+  if (whole) begin
+    check(model.rows[0].denom[0][15] == 0, $sformatf(
+          "pixel 15 coarse denominator %0d, every shot overlaps the down port",
+          model.rows[0].denom[0][15]));
+    u_sensor.down_left[1] = 0;
+  end
+endtask
+
+// Design review CF-4: a parity error on pixel 16 flags its neighbors, and
+// pixel 16 is the only pixel that port 1 sends
+task automatic tc_coinc_cf4_parity();
+  test_name = "tc_coinc_cf4_parity";
+  cf_cfg(1, 16);
+  cf_scene(0.0);
+  for (int p = 0; p < TB_PIX_PER_PORT; p++) u_sensor.scene.ambient[p] = 0.0004;
+  u_sensor.scene.add_span(12, 16, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  expect_clean = 1'b0;
+  u_monitor.check_contract = 1'b0;
+  apply_reset(8);
+  cf_admissions();
+  start_run(1);
+  num_rows = 1;
+  while (u_laser.shots.size() < 3) @(posedge clk);
+  u_sensor.inject(1, INJ_SINGLE_LO);
+  wait_packets(1);
+  check_rows();
+
+  for (int p = 15; p <= 17; p++)
+  check(pixel_flags(0, p) [FLAG_LINK_ERR], $sformatf("pixel %0d has no link flag", p));
+  check(!pixel_flags(0, 14) [FLAG_LINK_ERR], "pixel 14 has a link flag");
+  check(!pixel_flags(0, 18) [FLAG_LINK_ERR], "pixel 18 has a link flag");
+endtask
+
+// Commit rule 13, the settings' reset values and the hold taken at run start
+task automatic tc_coinc_rule13();
+  logic [31:0] data;
+  mlh_row_cfg  good;
+  int          holds[6] = '{463, 464, 480, 481, 0, 1023};
+  test_name = "tc_coinc_rule13";
+  cf_cfg(1, 16);
+  cf_scene(0.0004);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  apply_reset(8);
+  cf_admissions();
+  good = cfg.copy();
+
+  u_apb.read(REG_GLB_COINC, data);
+  check(data == 32'(COINC_HOLD_RESET), $sformatf("GLB_COINC reset value 0x%08h", data));
+  u_apb.read(REG_ROW_COINC, data);
+  check(data == ROW_COINC_RESET, $sformatf("ROW_COINC reset value 0x%08h", data));
+
+  // one broken field at a time
+  for (int k = 0; k < 6; k++) begin
+    mlh_row_cfg bad;
+    logic [31:0] rules;
+    bad = good.copy();
+    case (k)
+      0: bad.coinc_min = 0;
+      1: bad.coinc_min = 3;
+      2: bad.coarse_dead_span = 0;
+      3: bad.fine_dead_span = 0;
+      4: bad.coinc_min = 2;
+      default: begin
+        bad.coinc_en         = 1'b0;
+        bad.coarse_dead_span = 0;
+        bad.fine_dead_span   = 0;
+      end
+    endcase
+    program_set(bad);
+    commit(k < 4);
+    u_apb.read(REG_COMMIT_RULES, rules);
+    check(rules == 32'(bad.rules(NUM_ECHOES)), $sformatf(
+          "case %0d: COMMIT_RULES 0x%08h, 0x%08h expected", k, rules, bad.rules(NUM_ECHOES)));
+    if (k >= 4) clear_pending();
+  end
+
+  // the hold limits
+  program_set(good);
+  foreach (holds[i]) begin
+    logic [31:0] rules;
+    bit          refuse;
+    u_apb.write(REG_GLB_COINC, 32'(holds[i]));
+    refuse = holds[i] < COINC_HOLD_MIN || holds[i] > COINC_HOLD_MAX;
+    commit(refuse);
+    u_apb.read(REG_COMMIT_RULES, rules);
+    check(rules == (refuse ? 32'(1 << 13) : 32'd0), $sformatf(
+          "GLB_COINC %0d: COMMIT_RULES 0x%08h", holds[i], rules));
+    if (!refuse) clear_pending();
+  end
+
+  // a run at the smallest hold, with the register changed once it runs
+  u_apb.write(REG_GLB_COINC, 32'(COINC_HOLD_MIN));
+  num_rows = 1;
+  start_run(1);
+  repeat (50) @(posedge clk);
+  u_apb.write(REG_GLB_COINC, 32'd4);
+  wait_packets(1);
+  check_rows();
+  check(model.regs.coinc_hold_run == COINC_HOLD_MIN, $sformatf(
+        "the model took a hold of %0d", model.regs.coinc_hold_run));
+endtask
+
+// A pending commit is only taken by a row start, so an accepted commit is
+// cleared by a reset, and the shadow set is written again.
+task automatic clear_pending();
+  mlh_row_cfg image;
+  image = shadow_image;
+  apply_reset(8);
+  cf_admissions();
+  program_set(image);
+endtask
+
+task automatic coinc_cf_test();
+  string name;
+  if (!$value$plusargs("coinc=%s", name)) $fatal(1, "test coinc_cf needs +coinc=NAME");
+  case (name)
+    "smoke":       tc_coinc_smoke();
+    "cf1":         tc_coinc_cf1();
+    "cf3":         tc_coinc_cf3();
+    "cf4_part":    tc_coinc_cf4_down(1'b0);
+    "cf4_whole":   tc_coinc_cf4_down(1'b1);
+    "cf4_parity":  tc_coinc_cf4_parity();
+    "rule13":      tc_coinc_rule13();
+    default:       $fatal(1, "unknown coincidence case '%s'", name);
+  endcase
+endtask
