@@ -398,6 +398,8 @@ package mlh_model_pkg;
       l.k_thresh          = k_thresh;
       l.interp_parabola   = interp_parabola;
       l.walk              = walk;
+      l.coinc_en          = coinc_en;
+      l.coinc_min         = coinc_min;
       return l;
     endfunction
   endclass
@@ -2490,9 +2492,11 @@ package mlh_model_pkg;
         mlh_lane_cfg lcfg;
         row  = rows[r];
         lcfg = row.cfg.lane();
+        lcfg.num_pixels = num_pixels;
         for (int p = 0; p < num_pixels; p++) begin
           row.denom[0][p] = (row.valid[0] - row.discards[0][p]) & 2047;
-          row.zoom[p]     = lanes.coarse(lcfg, row.hist[p], row.denom[0][p], row.ctx_flags(0, p));
+          row.zoom[p] = lanes.coarse(lcfg, row.hist[p], row.denom[0][p], row.ctx_flags(0, p), p,
+                                     row.reject[0][p]);
         end
       end
 
@@ -2531,6 +2535,7 @@ package mlh_model_pkg;
         mlh_lane_cfg lcfg;
         row  = rows[r];
         lcfg = row.cfg.lane();
+        lcfg.num_pixels = num_pixels;
         for (int p = 0; p < num_pixels; p++) begin
           mlh_lane_record rec;
           logic [127:0] b0;
