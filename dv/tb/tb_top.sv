@@ -814,6 +814,10 @@ module tb_top;
               row.valid[1], row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
               row.cfg.coarse_dead_span, row.cfg.fine_dead_span, row.cfg.num_taps,
               row.cfg.interp_parabola, NUM_PIXELS);
+    $fdisplay(fd, "coinc %0d %0d %0d", row.cfg.coinc_en, row.cfg.coinc_min, row.cfg.coinc_window);
+    for (int p = 0; p < NUM_PIXELS; p++)
+    $fdisplay(fd, "totals %0d %0d %0d %0d %0d", p, row.reject[0][p], row.reject[1][p],
+              row.oow[0][p], row.oow[1][p]);
     for (int p = 0; p < NUM_PIXELS; p++) begin
       string line;
       line = $sformatf("coarse %0d", p);
@@ -1386,6 +1390,7 @@ module tb_top;
   `include "dv/tb/tb_top_admit_tests.svh"
   `include "dv/tb/tb_top_interleave_tests.svh"
   `include "dv/tb/tb_top_coinc_cf_tests.svh"
+  `include "dv/tb/tb_top_coinc_physics.svh"
 `ifdef MLH_COINC_TESTS
   `include "dv/tb/tb_top_coinc_tests.svh"
 `endif
@@ -2254,6 +2259,16 @@ module tb_top;
       // pile-up correction for the 16 SPADs a pixel of the scene
       cfg.coarse_spads_log2 = 4;
       cfg.fine_spads_log2 = 4;
+      if ($test$plusargs("meas_coinc")) begin
+        // filtered row, dead spans that cover the scene's 64-step dead time
+        test_name            = {"top_meas_cf_", test_name.substr(9, test_name.len() - 1)};
+        cfg.coinc_en         = 1'b1;
+        cfg.coinc_min        = meas_setting("meas_coinc_min", 1);
+        cfg.coinc_window     = 16;
+        cfg.totals_beat      = 1'b1;
+        cfg.coarse_dead_span = (64 + (16 << bin_width) - 1) / (16 << bin_width);
+        cfg.fine_dead_span   = 64 >> fine_bin_width;
+      end
       if ($test$plusargs("meas_coarse_dump")) begin
         test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
         cfg.dump_coarse = 1'b1;
@@ -2279,6 +2294,9 @@ module tb_top;
           int offset;
           slot   = range / targets;
           offset = (p * 977) % (slot / 4) - slot / 8;
+          // a filtered row needs extended targets, so groups of four adjacent
+          // pixels share each target time
+          if (cfg.coinc_en) offset = ((p / 4) * 977) % (slot / 4) - slot / 8;
           u_sensor.scene.add_target(p, real'(slot * k + slot / 2 + offset), 6.0 / real'(targets));
         end
       end
@@ -2287,6 +2305,13 @@ module tb_top;
       u_sensor.scene.burst_pixel = 17;
       u_sensor.scene.burst_start = range / 2;
       u_sensor.scene.burst_every = 4;
+      if ($test$plusargs("meas_late")) begin
+        // a burst at the end of the window on every shot, so the last shot's
+        // events reach the ports at the end of the retire time
+        test_name                  = {test_name, "_late"};
+        u_sensor.scene.burst_start = range - u_sensor.scene.burst_events;
+        u_sensor.scene.burst_every = 1;
+      end
       u_sink.stall_percent = 25;
 
       // both passes of every row, their readout and the register setup
@@ -2436,6 +2461,7 @@ module tb_top;
       "admit":         admit_test();
       "il":            interleave_test();
       "coinc_cf":      coinc_cf_test();
+      "coinc_phys":    coinc_physics_test();
 `ifdef MLH_COINC_TESTS
       "coinc":         coinc_test();
 `endif
