@@ -364,6 +364,9 @@ module tb_top;
   task automatic program_set(mlh_row_cfg c);
     if (shadow_image == null) shadow_image = new(NUM_PIXELS, NUM_ECHOES);
     foreach (ROW_REGS[i]) u_apb.write(ROW_REGS[i], c.word(ROW_REGS[i]));
+    // written only when it changes, so that unfiltered runs keep their timing
+    if (c.word(REG_ROW_COINC) != shadow_image.word(REG_ROW_COINC))
+      u_apb.write(REG_ROW_COINC, c.word(REG_ROW_COINC));
     for (int p = 0; p < NUM_PIXELS; p++)
       if (c.cal[p] != shadow_image.cal[p]) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
     for (int i = 0; i < 64; i++)
@@ -599,7 +602,7 @@ module tb_top;
       for (int r = 0; r < u_sink.packets; r++) begin
         longint snap;
         if (r % 2 != e.parity) continue;
-        snap = u_sink.beat_cycle[u_sink.packet_start[r]+2*NUM_PIXELS];
+        snap = u_sink.beat_cycle[u_sink.packet_start[r]+pixel_beats(r)*NUM_PIXELS];
         if (snap <= e.cycle - MARGIN) continue;
         e.loose = (snap <= e.cycle + MARGIN);
         per_packet[r].push_back(e);
@@ -623,7 +626,7 @@ module tb_top;
           else if (i >= ERR_QUEUE_DEPTH) per_packet[r].delete(i);
         end
         board.field(r, -1, "error records sent from a full queue", ERR_QUEUE_DEPTH, packet_beats(r
-                    ) - 2 - 2 * NUM_PIXELS);
+                    ) - 2 - pixel_beats(r) * NUM_PIXELS);
       end
       lost_total += lost[r];
       board.check_packet(model.rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
@@ -714,6 +717,10 @@ module tb_top;
     end
 
     foreach (model.notes[i]) $display("%s: model note: %s", test_name, model.notes[i]);
+    if (model.coinc_entered.size() > 0)
+      $display("%s: coincidence: %0d events compared, %0d partner pairs, %0d final, %0d rejects",
+               test_name, model.coinc_entered.size(), model.coinc_pairs, model.coinc_events,
+               model.stats[STAT_COINC_REJECTS]);
     begin
       longint link[6];
       foreach (link[i]) link[i] = 0;
@@ -807,6 +814,10 @@ module tb_top;
               row.valid[1], row.cfg.coarse_spads_log2, row.cfg.fine_spads_log2,
               row.cfg.coarse_dead_span, row.cfg.fine_dead_span, row.cfg.num_taps,
               row.cfg.interp_parabola, NUM_PIXELS);
+    $fdisplay(fd, "coinc %0d %0d %0d", row.cfg.coinc_en, row.cfg.coinc_min, row.cfg.coinc_window);
+    for (int p = 0; p < NUM_PIXELS; p++)
+    $fdisplay(fd, "totals %0d %0d %0d %0d %0d", p, row.reject[0][p], row.reject[1][p],
+              row.oow[0][p], row.oow[1][p]);
     for (int p = 0; p < NUM_PIXELS; p++) begin
       string line;
       line = $sformatf("coarse %0d", p);
@@ -834,8 +845,8 @@ module tb_top;
     for (int p = 0; p < NUM_PIXELS; p++) begin
       logic [127:0] b0;
       logic [127:0] b1;
-      b0 = u_sink.beats[first+1+2*p];
-      b1 = u_sink.beats[first+2+2*p];
+      b0 = u_sink.beats[first+1+pixel_beats(packet)*p];
+      b1 = u_sink.beats[first+2+pixel_beats(packet)*p];
       $fdisplay(fd, "pixel %0d %0d %0d", p, b1[127:112], b1[111:104]);
       for (int s = 0; s < int'(b0[120:118]) && s < 4; s++) begin
         echo_t e;
@@ -971,6 +982,12 @@ module tb_top;
   // ===========================================================================
   // Record helpers
   // ===========================================================================
+  // beats of one pixel record, three when the header announces the totals beat
+  function automatic int pixel_beats(int packet);
+    if (packet >= u_sink.packet_start.size()) return 2;
+    return u_sink.beats[u_sink.packet_start[packet]][40] ? 3 : 2;
+  endfunction
+
   function automatic int packet_beats(int packet);
     return ((packet + 1 < u_sink.packet_start.size()) ? u_sink.packet_start[packet + 1]
             : u_sink.beats.size()) - u_sink.packet_start[packet];
@@ -982,7 +999,8 @@ module tb_top;
     n = 0;
     if (packet >= u_sink.packet_start.size()) return 0;
     first = u_sink.packet_start[packet];
-    for (int i = first + 1 + 2 * NUM_PIXELS; i < first + packet_beats(packet) - 1; i++)
+    for (int i = first + 1 + pixel_beats(packet) * NUM_PIXELS; i < first + packet_beats(packet) - 1;
+         i++)
     if (u_sink.beats[i][127:124] == BEAT_ERROR && u_sink.beats[i][123:120] == 4'(source)
           && (code < 0 || u_sink.beats[i][119:112] == 8'(code)))
       n++;
@@ -990,11 +1008,11 @@ module tb_top;
   endfunction
 
   function automatic logic [7:0] pixel_flags(int packet, int pixel);
-    return u_sink.beats[u_sink.packet_start[packet]+2+2*pixel][111:104];
+    return u_sink.beats[u_sink.packet_start[packet]+2+pixel_beats(packet)*pixel][111:104];
   endfunction
 
   function automatic logic [127:0] record_beat(int packet, int pixel, int beat);
-    return u_sink.beats[u_sink.packet_start[packet]+1+2*pixel+beat];
+    return u_sink.beats[u_sink.packet_start[packet]+1+pixel_beats(packet)*pixel+beat];
   endfunction
 
   // ===========================================================================
@@ -1371,6 +1389,11 @@ module tb_top;
   `include "dv/tb/tb_top_overrun_tests.svh"
   `include "dv/tb/tb_top_admit_tests.svh"
   `include "dv/tb/tb_top_interleave_tests.svh"
+  `include "dv/tb/tb_top_coinc_cf_tests.svh"
+  `include "dv/tb/tb_top_coinc_physics.svh"
+`ifdef MLH_COINC_TESTS
+  `include "dv/tb/tb_top_coinc_tests.svh"
+`endif
 
   // ===========================================================================
   // Tests by name
@@ -2236,6 +2259,16 @@ module tb_top;
       // pile-up correction for the 16 SPADs a pixel of the scene
       cfg.coarse_spads_log2 = 4;
       cfg.fine_spads_log2 = 4;
+      if ($test$plusargs("meas_coinc")) begin
+        // filtered row, dead spans that cover the scene's 64-step dead time
+        test_name            = {"top_meas_cf_", test_name.substr(9, test_name.len() - 1)};
+        cfg.coinc_en         = 1'b1;
+        cfg.coinc_min        = meas_setting("meas_coinc_min", 1);
+        cfg.coinc_window     = 16;
+        cfg.totals_beat      = 1'b1;
+        cfg.coarse_dead_span = (64 + (16 << bin_width) - 1) / (16 << bin_width);
+        cfg.fine_dead_span   = 64 >> fine_bin_width;
+      end
       if ($test$plusargs("meas_coarse_dump")) begin
         test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
         cfg.dump_coarse = 1'b1;
@@ -2261,6 +2294,9 @@ module tb_top;
           int offset;
           slot   = range / targets;
           offset = (p * 977) % (slot / 4) - slot / 8;
+          // a filtered row needs extended targets, so groups of four adjacent
+          // pixels share each target time
+          if (cfg.coinc_en) offset = ((p / 4) * 977) % (slot / 4) - slot / 8;
           u_sensor.scene.add_target(p, real'(slot * k + slot / 2 + offset), 6.0 / real'(targets));
         end
       end
@@ -2269,6 +2305,13 @@ module tb_top;
       u_sensor.scene.burst_pixel = 17;
       u_sensor.scene.burst_start = range / 2;
       u_sensor.scene.burst_every = 4;
+      if ($test$plusargs("meas_late")) begin
+        // a burst at the end of the window on every shot, so the last shot's
+        // events reach the ports at the end of the retire time
+        test_name                  = {test_name, "_late"};
+        u_sensor.scene.burst_start = range - u_sensor.scene.burst_events;
+        u_sensor.scene.burst_every = 1;
+      end
       u_sink.stall_percent = 25;
 
       // both passes of every row, their readout and the register setup
@@ -2417,6 +2460,11 @@ module tb_top;
       "overrun":       test_overrun();
       "admit":         admit_test();
       "il":            interleave_test();
+      "coinc_cf":      coinc_cf_test();
+      "coinc_phys":    coinc_physics_test();
+`ifdef MLH_COINC_TESTS
+      "coinc":         coinc_test();
+`endif
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
