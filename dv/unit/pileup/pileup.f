@@ -7,3 +7,4 @@ rtl/lane/mlh_pileup_dead.sv
 rtl/lane/mlh_pileup_seed.sv
 rtl/lane/mlh_pileup_live.sv
 rtl/lane/mlh_pileup.sv
+dv/model/mlh_lane_model_pkg.sv

@@ -15,6 +15,7 @@ module tb_pileup;
   timeunit 1ns; timeprecision 1ps;
 
   import mlh_pkg::*;
+  import mlh_lane_model_pkg::*;
 
   localparam int PPB = 16;
 `ifdef PILEUP_LAST_BANK
@@ -101,6 +102,12 @@ module tb_pileup;
   int reject_pixels = 0;  // filtered blocks with a reject total
   bit [1:0] filtered_rows = '0;  // row parities that random_cfg filters
   int unfiltered_blocks = 0;
+
+  // lane model of the verification plan, compared with the model above
+  mlh_lane_model lane_model = new(4);
+  mlh_lane_coarse lane_coarse[2][PPB];
+  int lane_checks = 0;
+  int lane_mismatches = 0;
   int forced_min;
   int order_holds = 0;  // cycles an unfiltered head waited behind a filtered item
 
@@ -274,6 +281,81 @@ module tb_pileup;
       for (int k = 0; k < 512; k++) record[parity][lpix][k] = (k < nbins) ? h[k] : 0;
       record_known[parity][lpix] = 1'b1;
     end
+    if (test_name == "lane_model") lane_model_block(fine, parity, lpix, window, nbins, h, ctx);
+  endtask
+
+  // The same block through the lane model, bin by bin against the items just
+  // queued. The coarse block must have the row's coarse_bins, since the lane
+  // model takes B from it.
+  task automatic lane_model_block(input bit fine, input bit parity, input int lpix,
+                                  input int window, input int nbins, input int h[],
+                                  input pix_ctx_t ctx);
+    row_cfg_t    cfg = row_cfg[parity];
+    mlh_lane_cfg mcfg = new();
+    longint      c                     [] = new[nbins];
+    mcfg.coarse_bins       = int'(cfg.coarse_bins);
+    mcfg.coarse_width      = int'(cfg.coarse_width);
+    mcfg.fine_bins         = fine ? nbins : int'(cfg.fine_bins);
+    mcfg.fine_width        = int'(cfg.fine_width);
+    mcfg.num_windows       = 4;
+    mcfg.coarse_spads_log2 = int'(cfg.coarse_spads_log2);
+    mcfg.fine_spads_log2   = int'(cfg.fine_spads_log2);
+    mcfg.coarse_dead_span  = int'(cfg.coarse_dead_span);
+    mcfg.fine_dead_span    = int'(cfg.fine_dead_span);
+    mcfg.coinc_en          = cfg.coinc_en;
+    mcfg.coinc_min         = int'(cfg.coinc_min);
+    mcfg.num_pixels        = 8 * PPB;
+    if (!fine) begin
+      int hist[LM_COARSE_BINS];
+      foreach (hist[i]) hist[i] = (i < nbins) ? h[i] : 0;
+      lane_coarse[parity][lpix] = lane_model.coarse(mcfg, hist, int'(ctx.denom), 8'd0,
+                                                    8 * lpix + BANK, longint'(ctx.reject));
+      foreach (c[i]) c[i] = lane_coarse[parity][lpix].cbin[i];
+    end else begin
+      mlh_lane_coarse zoom_model = lane_coarse[parity][lpix];
+      mlh_lane_echo   echo = new();
+      int             hist                                   [LM_FINE_BINS];
+      longint         coarse_denom;
+      longint         q;
+      int             l;
+      longint         rho;
+      if (zoom_model == null) begin
+        $error("lane model: fine block of pixel %0d parity %0d without a coarse block", lpix,
+               parity);
+        return;
+      end
+      zoom_model.denom  = int'(zoom[parity][lpix].coarse_denom);
+      zoom_model.reject = cfg.coinc_en ? longint'(zoom[parity][lpix].coarse_reject) : 0;
+      foreach (zoom_model.win_valid[w]) begin
+        zoom_model.win_valid[w] = zoom[parity][lpix].windows[w].valid;
+        zoom_model.win_start[w] = int'(zoom[parity][lpix].windows[w].start);
+      end
+      foreach (hist[i]) hist[i] = (i < nbins) ? h[i] : 0;
+      coarse_denom = (zoom_model.denom > 1) ? zoom_model.denom : 1;
+      lm_recip(coarse_denom, q, l);
+      rho = (longint'(ctx.denom) * q) >>> (21 - l);
+      void'(lane_model.window(
+          mcfg, zoom_model, window, hist, 0, nbins, int'(ctx.denom), 0, 0, rho, echo
+      ));
+      foreach (c[i]) c[i] = echo.cbin[i];
+    end
+    for (int i = 0; i < nbins; i++) begin
+      cbin_item_t ex = exp_q[exp_q.size()-((nbins+1)/2)+i/2];
+      lane_checks++;
+      if (ctx.denom != 0 && longint'(ex.cbins[i%2]) != c[i]) begin
+        lane_mismatches++;
+        if (lane_mismatches <= 10)
+          $error(
+              "lane model: %s pixel %0d window %0d bin %0d gives %0d, this model %0d",
+              fine ? "fine" : "coarse",
+              lpix,
+              window,
+              i,
+              c[i],
+              ex.cbins[i%2]
+          );
+      end
+    end
   endtask
 
   // coarse events of the record before step t, linear inside a coarse bin
@@ -371,6 +453,7 @@ module tb_pileup;
     int       level = $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(0, 300);
     if (!fine || !record_known[parity][lpix]) begin
       int nbins = $urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 140);
+      if (test_name == "lane_model") nbins = int'(row_cfg[parity].coarse_bins);
       int h[] = new[nbins];
       foreach (h[i]) h[i] = random_count(level);
       add_block(1'b0, parity, lpix, 0, nbins, h, ctx, 1'b1, 1'b1);
@@ -622,6 +705,16 @@ module tb_pileup;
         for (int p = 0; p < 60; p++)
         random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
       end
+      "lane_model": begin
+        filtered_rows = 2'b01;
+        random_cfg(0);
+        random_cfg(1);
+        for (int parity = 0; parity < 2; parity++)
+        row_cfg[parity].coarse_bins = COARSE_BINS_W'($urandom_range(128, 160));
+        random_zoom();
+        for (int p = 0; p < 60; p++)
+        random_pixel($urandom_range(0, 1), $urandom_range(0, 1), p % PPB);
+      end
       "filtered_hand": begin
         filtered_hand_pixel(1'b0, 0, 1);
         filtered_hand_pixel(1'b1, 1, 2);
@@ -635,7 +728,7 @@ module tb_pileup;
       default: $fatal(1, "no mode selected, +test=NAME expected");
     endcase
     // The reciprocal of B needs 14 cycles after the row set is applied.
-    repeat (test_name.substr(0, 7) == "filtered" ? 16 : 3) @(posedge clk);
+    repeat ((filtered_rows != '0 || test_name == "filtered_hand") ? 16 : 3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     while (stim_q.size() > 0) begin
@@ -769,6 +862,10 @@ module tb_pileup;
           $error("filtered blocks by power %p, %0d with rejects, %0d unfiltered", powers,
                  reject_pixels, unfiltered_blocks);
         end
+        if (test_name == "lane_model" && (lane_mismatches != 0 || lane_checks == 0)) begin
+          errors++;
+          $error("lane model disagrees on %0d of %0d bins", lane_mismatches, lane_checks);
+        end
         if (test_name == "filtered_hand" && hand_index.size() != 0) begin
           errors++;
           $error("%0d worked examples not reached", hand_index.size());
@@ -781,6 +878,7 @@ module tb_pileup;
         $display(
             "filtered blocks by power %0d %0d, with rejects %0d, unfiltered blocks %0d, order holds %0d",
             powers[1], powers[2], reject_pixels, unfiltered_blocks, order_holds);
+        $display("lane model bins %0d, disagreeing %0d", lane_checks, lane_mismatches);
         $finish;
       end
       if (cycles > 400000) begin
