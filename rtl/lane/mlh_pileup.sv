@@ -532,7 +532,27 @@ module mlh_pileup
     end
   end
 
+  // cycles since the reciprocal of B of each parity last changed its input
+  localparam int BINS_SETTLE = RECIP_LAT + 3;
+
+  int                       bins_age [2];
+  logic [COARSE_BINS_W-1:0] bins_seen[2];
+
+  always_ff @(posedge i_clk) begin
+    for (int parity = 0; parity < 2; parity++) begin
+      bins_seen[parity] <= set_r[parity].range_bins;
+      if (set_r[parity].range_bins !== bins_seen[parity]) begin
+        bins_age[parity] <= 0;
+      end else if (bins_age[parity] < BINS_SETTLE) begin
+        bins_age[parity] <= bins_age[parity] + 1;
+      end
+    end
+  end
+
   // verilog_format: off
+  a_bins_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_pop && head_filtered |-> bins_age[head.ctx.parity] >= BINS_SETTLE - 1)
+    else $error("filtered item taken before the reciprocal of coarse_bins settled");
   a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> o_ready)
     else $error("item pushed while not ready");

@@ -8,7 +8,8 @@
 // cycle after it, interleave readouts in the order of interleaved row pairs,
 // filtered random pixels of filtered and unfiltered rows mixed, filtered_hand
 // the worked examples of the filtered-row rule. PILEUP_LAST_BANK puts the
-// lane on bank 7, so that local pixel 15 is the last pixel of the row.
+// lane on bank 7, so that local pixel 15 is the last pixel of the row, and
+// PILEUP_FIRST_BANK on bank 0, so that local pixel 0 is the first.
 
 module tb_pileup;
 
@@ -20,6 +21,8 @@ module tb_pileup;
   localparam int PPB = 16;
 `ifdef PILEUP_LAST_BANK
   localparam int BANK = 7;
+`elsif PILEUP_FIRST_BANK
+  localparam int BANK = 0;
 `else
   localparam int BANK = 5;
 `endif
