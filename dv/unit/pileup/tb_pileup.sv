@@ -455,8 +455,13 @@ module tb_pileup;
     pix_ctx_t ctx = random_ctx();
     int       level = $urandom_range(0, 1) ? $urandom_range(1, 8) : $urandom_range(0, 300);
     if (!fine || !record_known[parity][lpix]) begin
-      int nbins = $urandom_range(0, 3) == 0 ? $urandom_range(128, 512) : $urandom_range(128, 140);
-      if (test_name == "lane_model") nbins = int'(row_cfg[parity].coarse_bins);
+      int nbins = (test_name == "lane_model") ? int'(row_cfg[parity].coarse_bins) : $urandom_range(
+          0, 3
+      ) == 0 ? $urandom_range(
+          128, 512
+      ) : $urandom_range(
+          128, 140
+      );
       int h[] = new[nbins];
       foreach (h[i]) h[i] = random_count(level);
       add_block(1'b0, parity, lpix, 0, nbins, h, ctx, 1'b1, 1'b1);
