@@ -52,7 +52,7 @@ module mlh_pileup_live
     output logic [NB-1:0][CBIN_W-1:0] o_cbins,
     output logic [NB-1:0]             o_clamp,
 
-    // the same after the neighbor fraction, FRAC_STAGES later
+    // the same after the neighbor fraction, four stages later
     output logic [NB-1:0][CBIN_W-1:0] o_frac_cbins,
     output logic [NB-1:0]             o_frac_clamp
 );
@@ -435,7 +435,7 @@ module mlh_pileup_live
   // Neighbor fraction, c x r >> 16 once or twice
   // ---------------------------------------------------------------------------
   // A row with M = 1 runs the second product by one (2^16), so that every
-  // filtered item takes the same FRAC_STAGES.
+  // filtered item takes the same four stages.
   localparam int FRAC_SUM_W = CBIN_W + FRAC_R_W;
 
   logic [NB-1:0][  FRAC_R_W-1:0] frac_ratio_r;
