@@ -190,7 +190,8 @@ With ``C = max(z.coarse_denom, 1)`` and ``(q, l)`` the reciprocal of ``C``
    rho     = (D x q) >> (21 - l)                          ratio, UQ11.16
    sigma_i = min((e_i x rho + 32,768) >> 16, 2^24 - 1)    scaled seed
 
-In a coarse pass ``sigma_i`` is 0.
+In a coarse pass ``sigma_i`` is 0, except in a filtered row (section Filtered
+rows).
 
 As an example, take ``D`` = 1,000 in both passes, one SPAD, coarse bins of
 1 ns, fine bins of 125 ps, a dead span of 64 fine bins (8 ns), a window start
@@ -227,6 +228,7 @@ The live count of bin ``i`` and the corrected bin ``c_i`` are::
 and the shift truncates. A bin with ``bin_ok`` clear gives ``c_i`` = 0 and
 does not set ``live_clamp``. With no events in the dead span and no seed,
 ``live_i = S`` and ``c_i = h_i x 256`` exactly, whatever ``D`` and ``G``.
+A filtered row multiplies ``c_i`` further, as section Filtered rows sets out.
 
 A pixel with ``D`` = 0 is not corrected. Every bin gives ``c_i`` = 0,
 ``no_denom`` is set on every item of the pixel and ``live_clamp`` is clear.
