@@ -272,9 +272,11 @@ The reject density per coarse bin ``d`` uses the reciprocal of ``B``, so no
 divider is needed. The lane forms the reciprocal of ``B`` of each row parity
 from its registered row settings, one parity a cycle, and holds it. A change
 of ``coarse_bins`` therefore reaches the lane after 14 cycles, which is long
-before the first item of the row, and the reciprocal is not cleared by a
-reset. The first item of a filtered row must leave the buffer at least 14
-cycles after the row set was last changed. The rejects in the dead span of bin ``i``, ``a_i``, are
+before the first item of the row. The reciprocal is not cleared by a reset,
+but while ``i_rst_n`` is low only that of parity 0 is formed. The first item
+of a filtered row must leave the buffer at least 14 cycles after the row set
+was last changed and at least 14 cycles after the first reset following
+power-up has ended. The rejects in the dead span of bin ``i``, ``a_i``, are
 rounded to the nearest integer::
 
    (q_B, l_B) = reciprocal of B

@@ -258,7 +258,9 @@ module mlh_pileup
   // Reciprocal of B
   // ---------------------------------------------------------------------------
   // One reciprocal serves both row parities on alternate cycles. B changes
-  // only at a row start, long before the items of that row arrive.
+  // only at a row start, long before the items of that row arrive. The
+  // parity of each operand travels beside it and is not reset, so that a
+  // reset in mid-pipeline never files a result under the other parity.
   logic                                bins_phase_r;
   logic [RECIP_LAT-1:0]                bins_phase_pipe_r;
   logic [RECIP_Q_W-1:0]                bins_q;
@@ -268,12 +270,14 @@ module mlh_pileup
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bins_phase_r      <= 1'b0;
-      bins_phase_pipe_r <= '0;
+      bins_phase_r <= 1'b0;
     end else begin
-      bins_phase_r      <= !bins_phase_r;
-      bins_phase_pipe_r <= {bins_phase_pipe_r[RECIP_LAT-2:0], bins_phase_r};
+      bins_phase_r <= !bins_phase_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bins_phase_pipe_r <= {bins_phase_pipe_r[RECIP_LAT-2:0], bins_phase_r};
   end
 
   mlh_recip u_recip_bins (
@@ -532,26 +536,19 @@ module mlh_pileup
     end
   end
 
-  // cycles since the reciprocal of B of each parity last changed its input
-  localparam int BINS_SETTLE = RECIP_LAT + 3;
-
-  int                       bins_age [2];
-  logic [COARSE_BINS_W-1:0] bins_seen[2];
+  // operand of the reciprocal held for each parity, to check it against B
+  logic [RECIP_LAT-1:0][COARSE_BINS_W-1:0] bins_operand_pipe;
+  logic [          1:0][COARSE_BINS_W-1:0] bins_operand_r;
 
   always_ff @(posedge i_clk) begin
-    for (int parity = 0; parity < 2; parity++) begin
-      bins_seen[parity] <= set_r[parity].range_bins;
-      if (set_r[parity].range_bins !== bins_seen[parity]) begin
-        bins_age[parity] <= 0;
-      end else if (bins_age[parity] < BINS_SETTLE) begin
-        bins_age[parity] <= bins_age[parity] + 1;
-      end
-    end
+    bins_operand_pipe <= {bins_operand_pipe[RECIP_LAT-2:0], set_r[bins_phase_r].range_bins};
+    bins_operand_r[bins_phase_pipe_r[RECIP_LAT-1]] <= bins_operand_pipe[RECIP_LAT-1];
   end
 
   // verilog_format: off
   a_bins_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    buf_pop && head_filtered |-> bins_age[head.ctx.parity] >= BINS_SETTLE - 1)
+    valid_r[ST_DEAD] && reject_pixel.filtered |->
+      bins_operand_r[reject_pixel.pass.parity] == set_r[reject_pixel.pass.parity].range_bins)
     else $error("filtered item taken before the reciprocal of coarse_bins settled");
   a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> o_ready)

@@ -7,7 +7,9 @@
 // pixels with a reset in mid-traffic followed by new pixels from the first
 // cycle after it, interleave readouts in the order of interleaved row pairs,
 // filtered random pixels of filtered and unfiltered rows mixed, filtered_hand
-// the worked examples of the filtered-row rule. PILEUP_LAST_BANK puts the
+// the worked examples of the filtered-row rule, lane_model random pixels
+// checked also against the lane model. +filter_even filters the rows of
+// parity 0 in the other random modes. PILEUP_LAST_BANK puts the
 // lane on bank 7, so that local pixel 15 is the last pixel of the row, and
 // PILEUP_FIRST_BANK on bank 0, so that local pixel 0 is the first.
 
@@ -694,6 +696,7 @@ module tb_pileup;
     out_ready = 1'b0;
     zoom      = '0;
     void'($value$plusargs("test=%s", test_name));
+    if ($test$plusargs("filter_even")) filtered_rows = 2'b01;
     random_cfg(0);
     random_cfg(1);
     case (test_name)
