@@ -317,7 +317,35 @@ Floating-point model
 ``build/dv_dumps``. It holds the row settings, the coarse histograms and
 the fine windows that the transaction model binned, the scene, and the
 echoes and ambient fields the block reported. Its method and pass rule are
-described in the model itself.
+described in the model itself. In a filtered row the file also holds the
+filter settings and every pixel's reject and out-of-window totals, and the
+model corrects the histograms by the filtered-row rule of section Pile-up
+Correction in floating point. Its self-test checks that rule against the
+integer lanes (``dv/model/lane_fixed.py``) to within 1% of a bin.
+
+Photon physics model
+====================
+
+``dv/model/coinc_physics.py`` checks the coincidence filter and its pile-up
+rule against the photon physics, not against the rule. It draws Poisson
+photons on every SPAD of every pixel of a row (ambient light uniform over the
+TDC gate, the Gaussian pulse of an extended target over adjacent pixels),
+applies a non-paralyzable dead time per SPAD and the partner test of the
+filter, and tallies binned counts, reject and out-of-window totals and the
+kept shares of ambient and echo detections. The flat ambient that an ideal
+correction returns is the pixel's ambient photons a bin, as if no SPAD were
+dead, times the chance of an ambient partner in the neighbors. The model
+assumes that the hold covers every partner pair, as the sensor contract
+ensures. It draws 16 shots for every shot of the row it checks, and every
+comparison passes within four standard deviations of the drawn spread.
+
+``--range`` prints the table of quarter-range corrected ambient against the
+ideal flat value over ambient rate and dead time. The check of a dumped row
+compares the block's coarse dump and totals beat with the model, pixel class
+by pixel class (row ends, pixels inside the target, its edge pixels and the
+others), and the corrected ambient of each quarter of the range, taken by
+the integer lane model from the dump as the lanes take it, with the model
+and with the ideal flat value within 10% and the statistical bound.
 
 Tests
 =====
@@ -481,6 +509,12 @@ review row they cover.
                                  stream stalled 25%, at 512 bins of 1 and 2 ns and 246 bins       zoom, row,
                                  of 8 ns, with 16 and 1,024 shots                                 accuracy,
                                                                                                   DR-11
+   ``top_coinc_physics_small``   small build, one filtered row of 512 bins of 1 ns, 256 coarse    CF-5
+                                 shots, 16 SPADs with a 64-step dead time, 1 ambient photon a
+                                 SPAD over the range, a wall on pixels 8 to 23 with 3 photons a
+                                 shot, coarse dump and totals beat, checked by the photon
+                                 physics model
+   ``top_coinc_physics_min2``    the same with ``coinc_min`` 2                                    CF-5
    ============================  ===============================================================  ================
 
 Interleaved rows
@@ -759,6 +793,16 @@ boundary count other than two a row less one. Every test that runs
 over the first fire of every pass but the run's first, of the cycles by
 which the interval from the previous fire exceeds the shot period, counted
 in interleaved runs only.
+
+The twenty points run again with filtered rows (``top_meas_cf_*`` and
+``top_meas_cf_il_*``, with ``+meas_coinc``): ``coinc_min`` 1, a window of
+16 steps, the totals beat on, and dead spans that cover the scene's 64-step
+dead time. Each target then lies on a group of four adjacent pixels, so that
+echoes find their partners. The late points (``top_meas_cf_*_late``, with
+``+meas_late``) measure the zoom and row latency of filtered rows at 512
+coarse bins of 1 and 2 ns, 16 and 1,024 shots, with the 64-event burst at
+the end of the window in every shot, so that the last shot's events reach
+the ports at the end of the retire time.
 
 Not predicted
 -------------
