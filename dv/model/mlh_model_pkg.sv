@@ -2652,9 +2652,10 @@ package mlh_model_pkg;
     h[63:56]   = 8'(num_pixels - 1);
     h[55:53]   = 3'(num_echoes);
     h[52]      = row.cfg.interp_parabola;
+    // the filter settings of an unfiltered row read as zero, as in release 1.1
     h[51]      = row.cfg.coinc_en;
-    h[50:49]   = 2'(row.cfg.coinc_min);
-    h[48:41]   = 8'(row.cfg.coinc_window);
+    h[50:49]   = row.cfg.coinc_en ? 2'(row.cfg.coinc_min) : 2'd0;
+    h[48:41]   = row.cfg.coinc_en ? 8'(row.cfg.coinc_window) : 8'd0;
     h[40]      = row.cfg.totals_beat;
     return h;
   endfunction
