@@ -230,6 +230,20 @@ module tb_env_model;
       h = header_beat(model.rows[0], NUM_PIXELS, NUM_ECHOES);
       check(h[51:40] == {1'b1, 2'd1, 8'd16, 1'b1}, $sformatf("header bits 51:40 0x%03h", h[51:40]));
     end
+    check(model.rows[0].discards[0][15] == 0, "pixel 15 discarded with both ports up");
+
+    // port 1 loses lock in the shot, which closes pixel 15 of port 0
+    for (int i = 0; i < 8; i++) log.halves.push_back('{800 + i, 1, 1'b0, 16'h0001, 1'b0});
+    send(0, 900, event_word(15, 3000, 20, 0, 1'b0));
+    model.run(log);
+    check(model.stats[8+STAT_P_DOWN] == 1, "port 1 did not go down");
+    check(model.rows[0].discards[0][15] == 1 && model.rows[0].link_err[0][15],
+          "pixel 15 next to the down port lost no pixel-shot or has no link flag");
+    check(model.rows[0].discards[0][14] == 0 && !model.rows[0].link_err[0][14],
+          "pixel 14 changed by the down port");
+    check(model.stats[STAT_ORPHANS] == 2, $sformatf(
+          "%0d orphans, the late event of pixel 15 is the second", model.stats[STAT_ORPHANS]));
+    check(model.rows[0].hist[15][29] == 1, "pixel 15 lost its event before the port went down");
   endtask
 
   // ---------------------------------------------------------------------------
