@@ -90,6 +90,14 @@ run as before. A scene also sets the gain of the time-over-threshold
 distributions. An event that the block bins in the wrong row therefore
 changes that row's records.
 
+A port sends the events of a shot in the order they become ready unless a
+test gives it a pixel order (``order_pixels``, ``send_first``,
+``send_last``). The port then sends a shot's events by pixel rank, each no
+earlier than it is ready, so a boundary pixel can be sent first or last of
+its port and its partners on the adjacent port arrive up to a whole port
+backlog apart. The scene can place one target over a span of pixels
+(``add_span``), flat for a wall or with a slope for an extended target.
+
 The sensor can also withhold the ``first`` flag of one pixel's pixel-shots
 from a given shot on (``strip_pixel``), so that the router discards them as
 orphans. The error classes are injected on the next event a port sends. The injected
@@ -141,12 +149,16 @@ are listed below in the order in which they run.
                            attached), port-down marking, discards at retire, down shots,
                            link flags, denominators, port overruns from the overrun monitor
                            with their statistics, flags, error records and interrupt
+   Coincidence marker      events of filtered rows with a usable tag, partners by tag, pixel,
+                           window and the pin cycles of the lower halves, coincidence by
+                           ``coinc_min``, reject totals, ``COINC_REJECTS``, boundary pixels
+                           of a down port, link flags of the neighbors of a link error
    Bin mapping             calibration, coarse bins, fine windows from the lane model's zoom
                            placement, out-of-window totals, 12-bit saturation, ToT sums
    Lanes                   the lane model: pile-up, filter, candidates, ambient, threshold,
                            zoom windows, seeds, echo fields, ambient field and lane flags
-   Records                 header, both beats of every pixel record, error records with
-                           their packet, trailer counts
+   Records                 header, every beat of every pixel record with the totals beat,
+                           error records with their packet, trailer counts
    Statistics, interrupts  all 96 slots, ``IRQ_STATUS``, ``STATUS`` after the run
    Dump                    every burst of every dumped pass in readout order, address,
                            length, ID and every 16-bit bin
@@ -524,6 +536,54 @@ unless stated. They are listed below.
                         above zero
    ===================  ===============================================================  ================
 
+Coincidence filter
+------------------
+
+The model takes every event of a filtered row that reaches the router with a
+usable tag, admitted, refused or orphaned, into the compare. Two events are
+partners when they belong to one shot, their pixels are adjacent, their
+calibrated times differ by at most ``coinc_window`` and their lower halves
+were on the pins less than the hold apart. The hold is the ``GLB_COINC``
+value at the run start. The same latency from the pins to the router on
+every port makes the pin cycles exact, so only a usable tag within four
+cycles of its retire gives a note. An admitted event that is not coincident
+is added to the reject total of its pixel and pass and to ``COINC_REJECTS``
+and never reaches bin mapping. The header of an unfiltered row shows the
+filter fields as zero (open question 6).
+
+The tests of the filter run in both builds, as ``tc_coinc_<name>_large`` and
+``tc_coinc_<name>_small``, with short passes of 16 shots, a coarse dead span
+of 4 bins, a fine dead span of 8 bins and the totals beat. Every field of
+every record, the dumps and the statistics are compared with the model, and
+the admission monitor gives the model the decisions at the router. They are
+listed below.
+
+.. table:: Coincidence filter top-level tests
+
+   ==============  ================================================================  ==============
+   Name            Stimulus                                                          Covers
+   ==============  ================================================================  ==============
+   ``smoke``       a wall over the row at half the range and ambient light, one      filter, totals
+                   partner needed; ``smoke_il`` runs two interleaved rows            beat, both
+                                                                                     modes
+   ``cf1``         400 kHz, a wall of about 8 detections a pixel-shot over the row,  CF-1
+                   port 0 sending pixel 15 last and port 1 sending pixel 16 first;
+                   their events must lie 200 cycles or more apart, within the hold
+   ``cf3``         no ambient light, a wall over pixels 12 to 19 and two pixels at  CF-3, row ends
+                   each row end, two partners needed; pixels 15 and 16 must enter
+                   their ports in one cycle and port 0 must send partners back to
+                   back
+   ``cf4_part``    port 1 down for 300 cycles from the fifth shot, two partners      CF-4
+                   needed
+   ``cf4_whole``   port 1 down from before the first shot to the end of the row      CF-4
+   ``cf4_parity``  a lower-half parity error on pixel 16, the only pixel of port 1   CF-4
+                   with events
+   ``rule13``      reset values of ``GLB_COINC`` and ``ROW_COINC``, commits with     rule 13, hold
+                   ``coinc_min`` 0 and 3 and each dead span 0, holds 463, 464,       at run start
+                   480, 481, 0 and 1,023, then a run at a hold of 464 with
+                   ``GLB_COINC`` written to 4 once it runs
+   ==============  ================================================================  ==============
+
 Random rows
 -----------
 
@@ -862,4 +922,12 @@ reading given in the last column.
    5    An event checked in the last live cycle of its tag is           the router section is followed, the
         forwarded, but reaches the router after the retire, where it    event is an orphan
         is an orphan with no discard counted.
+   6    The header gives ``coinc_min`` and ``coinc_window`` of the      zero when ``coinc_en`` is clear, so
+        row, whose reset values are 1 and 16. Are they sent for an      an unfiltered header is that of
+        unfiltered row?                                                 release 1.1
+   7    Does the admission stage of the neighbor port see a port go     the same cycle
+        down in the same cycle as the port's own stage?
+   8    A commit checks the hold in ``GLB_COINC``, but a run takes      the run's hold is the value at its
+        the value at its start. A hold written between an accepted      start, checked or not
+        commit and the run start is never checked.
    ===  ==============================================================  ======================================
