@@ -188,6 +188,8 @@ task automatic tc_coinc_cf4_down(bit whole);
     u_sensor.inject(1, INJ_DOWN, 300);
   end
   wait_packets(1);
+  // the port stays down, but its error count must stop before the statistics are read
+  if (whole) u_sensor.down_left[1] = 0;
   check_rows();
 
   check(model.rows[0].discards[0][15] > 0, "pixel 15 counts no discarded pixel-shot");
@@ -198,12 +200,10 @@ task automatic tc_coinc_cf4_down(bit whole);
     check(!pixel_flags(0, 33) [FLAG_LINK_ERR], "pixel 33 has a link flag");
   end
   check(!pixel_flags(0, 14) [FLAG_LINK_ERR], "pixel 14 has a link flag");
-  if (whole) begin
+  if (whole)
     check(model.rows[0].denom[0][15] == 0, $sformatf(
           "pixel 15 coarse denominator %0d, every shot overlaps the down port",
           model.rows[0].denom[0][15]));
-    u_sensor.down_left[1] = 0;
-  end
 endtask
 
 // Design review CF-4: a parity error on pixel 16 flags its neighbors, and
