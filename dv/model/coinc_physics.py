@@ -470,6 +470,10 @@ def check_row(row, name, seed):
     # surviving fractions, from the block's totals and the detections sent
     for label, pixels in classes(scene).items():
         pick = np.array(pixels)
+        ambient_share = tally.ambient_kept[:, pick].sum() / max(tally.ambient_seen[:, pick].sum(), 1.0)
+        signal_share = tally.signal_kept[:, pick].sum() / max(tally.signal_seen[:, pick].sum(), 1.0)
+        print(f'{name}: {label} pixels, model shares kept: ambient {ambient_share:.4f}, '
+              f'echo {signal_share:.4f}')
         kept = hist[pick].sum() + oow[pick].sum()
         if label in ('end', 'ambient') and sent_ambient[pick].sum() > 0 and sent_signal[pick].sum() == 0:
             share = kept / sent_ambient[pick].sum()
