@@ -187,36 +187,37 @@ module mlh_coinc
   // ---------------------------------------------------------------------------
   // Line of copies, oldest at the head
   // ---------------------------------------------------------------------------
-  logic      [  DEPTH-1:0]              valid_r;
-  logic      [  DEPTH-1:0]              open_r;
-  logic      [  DEPTH-1:0]              owed_r;
-  logic      [  DEPTH-1:0]              fresh_r;
-  logic      [  DEPTH-1:0]              mark_lower_r;
-  logic      [  DEPTH-1:0]              mark_upper_r;
-  logic      [  DEPTH-1:0]              has_lower_r;
-  logic      [  DEPTH-1:0]              has_upper_r;
-  logic      [  DEPTH-1:0]              both_r;
-  logic      [  DEPTH-1:0][  TAG_W-1:0] tag_r;
-  logic      [  DEPTH-1:0][LOCAL_W-1:0] local_r;
-  logic      [  DEPTH-1:0][ CCAL_W-1:0] ct_r;
-  logic      [  DEPTH-1:0][  AGE_W-1:0] stamp_r;
-  logic      [  DEPTH-1:0][PIXEL_W-1:0] pixel_r;
-  logic      [  DEPTH-1:0][CTIME_W-1:0] ctime_r;
-  logic      [  DEPTH-1:0][  TOT_W-1:0] tot_r;
-  pass_ctx_t [  DEPTH-1:0]              ctx_r;
+  logic      [  DEPTH-1:0] valid_r;
+  logic      [  DEPTH-1:0] open_r;
+  logic      [  DEPTH-1:0] owed_r;
+  logic      [  DEPTH-1:0] fresh_r;
+  logic      [  DEPTH-1:0] mark_lower_r;
+  logic      [  DEPTH-1:0] mark_upper_r;
+  logic      [  DEPTH-1:0] has_lower_r;
+  logic      [  DEPTH-1:0] has_upper_r;
+  logic      [  DEPTH-1:0] both_r;
+  // fields of each copy, unpacked so that a simulator indexes them directly
+  logic      [  TAG_W-1:0] tag_r        [DEPTH];
+  logic      [LOCAL_W-1:0] local_r      [DEPTH];
+  logic      [ CCAL_W-1:0] ct_r         [DEPTH];
+  logic      [  AGE_W-1:0] stamp_r      [DEPTH];
+  logic      [PIXEL_W-1:0] pixel_r      [DEPTH];
+  logic      [CTIME_W-1:0] ctime_r      [DEPTH];
+  logic      [  TOT_W-1:0] tot_r        [DEPTH];
+  pass_ctx_t               ctx_r        [DEPTH];
 
-  logic      [INDEX_W-1:0]              head_r;
-  logic      [INDEX_W-1:0]              head_nxt;
-  logic      [INDEX_W-1:0]              tail_r;
-  logic      [COUNT_W-1:0]              count_r;
-  logic      [  AGE_W-1:0]              now_r;
+  logic      [INDEX_W-1:0] head_r;
+  logic      [INDEX_W-1:0] head_nxt;
+  logic      [INDEX_W-1:0] tail_r;
+  logic      [COUNT_W-1:0] count_r;
+  logic      [  AGE_W-1:0] now_r;
 
-  logic      [  DEPTH-1:0]              head_sel;
-  logic      [  DEPTH-1:0]              tail_sel;
-  logic      [  AGE_W-1:0]              head_age;
-  logic                                 line_full;
-  logic                                 head_aged;
-  logic                                 expire;
+  logic      [  DEPTH-1:0] head_sel;
+  logic      [  DEPTH-1:0] tail_sel;
+  logic      [  AGE_W-1:0] head_age;
+  logic                    line_full;
+  logic                    head_aged;
+  logic                    expire;
 
   always_comb begin
     for (int index = 0; index < DEPTH; index++) begin
@@ -280,28 +281,42 @@ module mlh_coinc
 
   // The neighbor probe of a copy is chosen by its pixel, so every copy has
   // one compare against its own port's probe and one against a neighbor's.
+  // The gate on the probes changes no result and spares a simulator the
+  // compares in cycles without a probe.
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      logic         is_first;
-      logic         is_last;
-      logic         own_hit;
-      logic         side_hit;
-      coinc_probe_t side;
+    logic         is_first;
+    logic         is_last;
+    logic         own_hit;
+    logic         side_hit;
+    coinc_probe_t side;
 
-      is_first = local_r[index] == LOCAL_W'(0);
-      is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
-      live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
+    is_first    = 1'b0;
+    is_last     = 1'b0;
+    own_hit     = 1'b0;
+    side_hit    = 1'b0;
+    side        = '0;
+    live        = '0;
+    match_below = '0;
+    match_above = '0;
+    match_lower = '0;
+    match_upper = '0;
+    if (probe_valid_r || i_probe_lower.valid || i_probe_upper.valid) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        is_first = local_r[index] == LOCAL_W'(0);
+        is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
+        live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
 
-      own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
-          in_bounds(ct_r[index], probe_low_r, probe_high_r);
-      match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
-      match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
+        own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
+            in_bounds(ct_r[index], probe_low_r, probe_high_r);
+        match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
+        match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
 
-      side = is_first ? i_probe_lower : i_probe_upper;
-      side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
-                 && in_bounds(ct_r[index], side.low, side.high);
-      match_lower[index] = side_hit && is_first;
-      match_upper[index] = side_hit && is_last;
+        side = is_first ? i_probe_lower : i_probe_upper;
+        side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
+                   && in_bounds(ct_r[index], side.low, side.high);
+        match_lower[index] = side_hit && is_first;
+        match_upper[index] = side_hit && is_last;
+      end
     end
   end
 
@@ -371,32 +386,42 @@ module mlh_coinc
     return lower || upper;
   endfunction
 
+  // An empty line has no marks to update, and the gate spares a simulator
+  // the loop.
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      logic probe_here;
-      probe_here = marked_valid_r && (marked_index_r == INDEX_W'(index));
-      mark_lower_nxt[index] = mark_lower_r[index] || match_above_r[index]
-                              || match_lower_r[index] || (probe_here && probe_mark_lower);
-      mark_upper_nxt[index] = mark_upper_r[index] || match_below_r[index]
-                              || match_upper_r[index] || (probe_here && probe_mark_upper);
-      final_now[index] = coincident(
-        mark_lower_r[index],
-        mark_upper_r[index],
-        has_lower_r[index],
-        has_upper_r[index],
-        both_r[index]
-      );
-      // The marks after the matches of the last compare decide an expiring
-      // copy. They leave out the probe's own marks, because a probe was
-      // written one cycle ago and is never the head while the hold is 2 or
-      // more.
-      final_nxt[index] = coincident(
-        mark_lower_r[index] || match_above_r[index] || match_lower_r[index],
-        mark_upper_r[index] || match_below_r[index] || match_upper_r[index],
-        has_lower_r[index],
-        has_upper_r[index],
-        both_r[index]
-      );
+    logic probe_here;
+
+    probe_here     = 1'b0;
+    mark_lower_nxt = '0;
+    mark_upper_nxt = '0;
+    final_now      = '0;
+    final_nxt      = '0;
+    if (count_r != '0) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        probe_here = marked_valid_r && (marked_index_r == INDEX_W'(index));
+        mark_lower_nxt[index] = mark_lower_r[index] || match_above_r[index]
+                                || match_lower_r[index] || (probe_here && probe_mark_lower);
+        mark_upper_nxt[index] = mark_upper_r[index] || match_below_r[index]
+                                || match_upper_r[index] || (probe_here && probe_mark_upper);
+        final_now[index] = coincident(
+          mark_lower_r[index],
+          mark_upper_r[index],
+          has_lower_r[index],
+          has_upper_r[index],
+          both_r[index]
+        );
+        // The marks after the matches of the last compare decide an expiring
+        // copy. They leave out the probe's own marks, because a probe was
+        // written one cycle ago and is never the head while the hold is 2 or
+        // more.
+        final_nxt[index] = coincident(
+          mark_lower_r[index] || match_above_r[index] || match_lower_r[index],
+          mark_upper_r[index] || match_below_r[index] || match_upper_r[index],
+          has_lower_r[index],
+          has_upper_r[index],
+          both_r[index]
+        );
+      end
     end
   end
 
@@ -440,23 +465,29 @@ module mlh_coinc
       request[index] = valid_r[index] && owed_r[index] && final_now[index];
     end
     request_old = request & old_mask_r;
-    pick_old    = lowest(request_old);
-    pick_all    = lowest(request);
-    pick        = (|request_old) ? pick_old : pick_all;
+    pick_old    = '0;
+    pick_all    = '0;
+    if (|request) begin
+      pick_old = lowest(request_old);
+      pick_all = lowest(request);
+    end
+    pick     = (|request_old) ? pick_old : pick_all;
 
-    rescue      = expire && head_owed && |(final_nxt & ~final_now & head_sel);
-    take        = (stage_count_r < 2'(STAGE_DEPTH)) && (rescue || (|request));
-    take_sel    = rescue ? head_sel : pick;
+    rescue   = expire && head_owed && |(final_nxt & ~final_now & head_sel);
+    take     = (stage_count_r < 2'(STAGE_DEPTH)) && (rescue || (|request));
+    take_sel = rescue ? head_sel : pick;
   end
 
   always_comb begin
     take_event = '0;
-    for (int index = 0; index < DEPTH; index++) begin
-      if (take_sel[index]) begin
-        take_event.pixel = take_event.pixel | pixel_r[index];
-        take_event.ctime = take_event.ctime | ctime_r[index];
-        take_event.tot   = take_event.tot | tot_r[index];
-        take_event.ctx   = take_event.ctx | ctx_r[index];
+    if (take) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (take_sel[index]) begin
+          take_event.pixel = take_event.pixel | pixel_r[index];
+          take_event.ctime = take_event.ctime | ctime_r[index];
+          take_event.tot   = take_event.tot | tot_r[index];
+          take_event.ctx   = take_event.ctx | ctx_r[index];
+        end
       end
     end
   end
@@ -536,10 +567,13 @@ module mlh_coinc
   end
 
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      retire_reject[index] = retire_d_r[2] && valid_r[index] && owed_r[index] && !open_r[index]
-                             && (tag_r[index] == retire_tag_d_r[2]) && !final_now[index]
-                             && !(head_sel[index] && expire);
+    retire_reject = '0;
+    if (retire_d_r[2]) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        retire_reject[index] = retire_d_r[2] && valid_r[index] && owed_r[index] && !open_r[index]
+                               && (tag_r[index] == retire_tag_d_r[2]) && !final_now[index]
+                               && !(head_sel[index] && expire);
+      end
     end
   end
 
@@ -604,8 +638,10 @@ module mlh_coinc
       end
 
       head_r <= head_nxt;
-      for (int index = 0; index < DEPTH; index++) begin
-        old_mask_r[index] <= INDEX_W'(index) >= head_nxt;
+      if (expire) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          old_mask_r[index] <= INDEX_W'(index) >= head_nxt;
+        end
       end
       if (probe_valid_r) begin
         tail_r <= (tail_r == INDEX_W'(DEPTH - 1)) ? '0 : tail_r + 1'b1;
@@ -644,8 +680,10 @@ module mlh_coinc
   localparam int TREE = 1 << $clog2(DEPTH);
 
   function automatic logic [REJECT_DEC_W-1:0] popcount(logic [DEPTH-1:0] bits);
-    logic [2*TREE-1:0][REJECT_DEC_W-1:0] node;
-    node = '0;
+    logic [REJECT_DEC_W-1:0] node[2*TREE];
+    for (int leaf = 0; leaf < TREE; leaf++) begin
+      node[TREE+leaf] = '0;
+    end
     for (int leaf = 0; leaf < DEPTH; leaf++) begin
       node[TREE+leaf] = REJECT_DEC_W'(bits[leaf]);
     end
@@ -665,12 +703,18 @@ module mlh_coinc
   logic                                      expire_half_r;
   logic [     LOCAL_W-1:0]                   expire_local_r;
 
+  // Most cycles have nothing to count, and the gate spares a simulator the
+  // adder trees in those cycles.
   always_comb begin
-    for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
-      for (int index = 0; index < DEPTH; index++) begin
-        reject_of_pixel[pix][index] = retire_reject_r[index] && (local_r[index] == LOCAL_W'(pix));
+    reject_of_pixel = '0;
+    retire_count    = '0;
+    if (|retire_reject_r) begin
+      for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          reject_of_pixel[pix][index] = retire_reject_r[index] && (local_r[index] == LOCAL_W'(pix));
+        end
+        retire_count[pix] = popcount(reject_of_pixel[pix]);
       end
-      retire_count[pix] = popcount(reject_of_pixel[pix]);
     end
   end
 
