@@ -281,42 +281,28 @@ module mlh_coinc
 
   // The neighbor probe of a copy is chosen by its pixel, so every copy has
   // one compare against its own port's probe and one against a neighbor's.
-  // The gate on the probes changes no result and spares a simulator the
-  // compares in cycles without a probe.
   always_comb begin
-    logic         is_first;
-    logic         is_last;
-    logic         own_hit;
-    logic         side_hit;
-    coinc_probe_t side;
+    for (int index = 0; index < DEPTH; index++) begin
+      logic         is_first;
+      logic         is_last;
+      logic         own_hit;
+      logic         side_hit;
+      coinc_probe_t side;
 
-    is_first    = 1'b0;
-    is_last     = 1'b0;
-    own_hit     = 1'b0;
-    side_hit    = 1'b0;
-    side        = '0;
-    live        = '0;
-    match_below = '0;
-    match_above = '0;
-    match_lower = '0;
-    match_upper = '0;
-    if (probe_valid_r || i_probe_lower.valid || i_probe_upper.valid) begin
-      for (int index = 0; index < DEPTH; index++) begin
-        is_first = local_r[index] == LOCAL_W'(0);
-        is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
-        live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
+      is_first = local_r[index] == LOCAL_W'(0);
+      is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
+      live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
 
-        own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
-            in_bounds(ct_r[index], probe_low_r, probe_high_r);
-        match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
-        match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
+      own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
+          in_bounds(ct_r[index], probe_low_r, probe_high_r);
+      match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
+      match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
 
-        side = is_first ? i_probe_lower : i_probe_upper;
-        side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
-                   && in_bounds(ct_r[index], side.low, side.high);
-        match_lower[index] = side_hit && is_first;
-        match_upper[index] = side_hit && is_last;
-      end
+      side = is_first ? i_probe_lower : i_probe_upper;
+      side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
+                 && in_bounds(ct_r[index], side.low, side.high);
+      match_lower[index] = side_hit && is_first;
+      match_upper[index] = side_hit && is_last;
     end
   end
 
