@@ -130,27 +130,28 @@ compares of 19 bits, one against its own port's probe and one against the
 probe of the adjacent port that its pixel borders. The figures of one marker
 of a middle port of the large build, synthesized alone at the slow corner by
 ``make synth UNIT=mlh_coinc``, are listed below. They were taken on a machine
-under a load average of about 50 from other jobs, which changes only the run
-time (24 s of CPU, 31 s of wall time).
+under a load average of about 16 from other jobs, which changes only the run
+time (33 s of CPU, 20 s of wall time).
 
 .. table:: One coincidence marker, 240 copies
 
    ==============================  ===============
    Figure                          Value
    ==============================  ===============
-   Cells                           130,174
-   Flops                           20,167
-   Area                            17,702 um2
-   Slack estimate at 2,222 ps      +484 ps
+   Cells                           131,543
+   Flops                           20,168
+   Area                            17,899 um2
+   Slack estimate at 2,222 ps      +483 ps
    ==============================  ===============
 
 The slack is synthesis's estimate of the layout for the whole unit. Its
-per-path report puts the worst paths, the retire count and the pick of the
-output stage, about 40 ps inside the share of the period that synthesis aims
-at.
+per-path report puts the worst paths about 39 ps inside the share of the
+period that synthesis aims at. They are the unfiltered pass-through from
+admission to the port FIFO, which the input and output delays of the unit's
+constraints bound, and the pick of the output stage.
 
 The large build has eight markers, so the markers alone come to about eight
-times these figures, some 1.04 million cells and 142,000 um2, over four
+times these figures, some 1.05 million cells and 143,000 um2, over four
 times the rest of the router (over 240,000 cells). This is the cost of
 comparing every held copy in every cycle. The router's layout unit is built
 with 16-copy lines for that reason.
