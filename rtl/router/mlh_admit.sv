@@ -385,35 +385,35 @@ module mlh_admit
   logic dec_discard_r;
   logic dec_overrun_r;
   logic dec_half_r;
-  logic dec_overrun_half_r;
+  logic dec_lost_half_r;
   logic orphan_r;
   logic down_shot_r;
   logic [COUNT_W-1:0] discard_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_discard_r      <= 1'b0;
-      dec_overrun_r      <= 1'b0;
-      dec_half_r         <= 1'b0;
-      dec_overrun_half_r <= 1'b0;
-      orphan_r           <= 1'b0;
-      down_shot_r        <= 1'b0;
-      discard_count_r    <= '0;
+      dec_discard_r   <= 1'b0;
+      dec_overrun_r   <= 1'b0;
+      dec_half_r      <= 1'b0;
+      dec_lost_half_r <= 1'b0;
+      orphan_r        <= 1'b0;
+      down_shot_r     <= 1'b0;
+      discard_count_r <= '0;
     end else begin
-      dec_discard_r      <= i_valid && !ev_deliver;
-      dec_overrun_r      <= overrun;
-      dec_half_r         <= i_event.ctx.half;
-      dec_overrun_half_r <= lost_event.ctx.half;
-      orphan_r           <= i_valid && ev_orphan;
-      down_shot_r        <= i_retire && i_retire_valid_shot && down_seen_r[i_retire_tag];
-      discard_count_r    <= discard_sum;
+      dec_discard_r   <= i_valid && !ev_deliver;
+      dec_overrun_r   <= overrun;
+      dec_half_r      <= i_event.ctx.half;
+      dec_lost_half_r <= lost_event.ctx.half;
+      orphan_r        <= i_valid && ev_orphan;
+      down_shot_r     <= i_retire && i_retire_valid_shot && down_seen_r[i_retire_tag];
+      discard_count_r <= discard_sum;
     end
   end
 
   assign o_dec_discard      = dec_discard_r;
   assign o_dec_discard_half = dec_half_r;
   assign o_dec_overrun      = dec_overrun_r;
-  assign o_dec_overrun_half = dec_overrun_half_r;
+  assign o_dec_overrun_half = dec_lost_half_r;
   assign o_orphan           = orphan_r;
   assign o_overrun          = dec_overrun_r;
   assign o_down_shot        = down_shot_r;
