@@ -152,8 +152,9 @@ section Budgets.
 A copy holds the event's tag, local pixel, calibrated time, context, corrected
 time and time-over-threshold, its entry cycle, its two marks and whether it
 is still owed to the port FIFO. The whole copy is in flops, also the fields
-that are only read at the push, because the push reads them in the cycle it
-is chosen.
+that are only read when the event leaves, because the output stage reads them
+in the cycle the copy is chosen. A two-entry output stage holds events that
+have left the line and wait for the port FIFO.
 
 Marker interface
 ----------------
