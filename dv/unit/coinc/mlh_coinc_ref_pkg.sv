@@ -1,0 +1,379 @@
+// =============================================================================
+// mlh_coinc_ref_pkg.sv : coincidence rule reference for the marker tests
+// =============================================================================
+
+package mlh_coinc_ref_pkg;
+
+  import mlh_pkg::*;
+
+  localparam int TOTAL_MAX = (1 << PIX_TOTAL_W) - 1;
+  localparam longint STAT_MAX = (64'd1 << 32) - 1;
+
+  // ---------------------------------------------------------------------------
+  // Cycles after c0, the cycle an event is presented to admission
+  // ---------------------------------------------------------------------------
+  localparam int PUSH_AFTER_FINAL = 4;  // push of a final event
+  localparam int LEAVE_AFTER = 2;  // after c0 + H, the copy leaves the line
+  localparam int EXPIRE_SEEN = 4;  // after c0 + H, reject decrement seen
+  localparam int RETIRE_SEEN = 5;  // after the retire pulse
+
+  // ---------------------------------------------------------------------------
+  // One event seen at the marker input
+  // ---------------------------------------------------------------------------
+  class coinc_event;
+    int      id;
+    int      port;
+    int      pixel;
+    int      tag;
+    int      caltime;
+    bit      half;
+    bit      parity;
+    bit      filtered;
+    bit      admitted;
+    int      cycle;  // c0
+    bevent_t out;
+
+    // marks
+    bit      lower_hit   = 1'b0;
+    bit      upper_hit   = 1'b0;
+    bit      coincident  = 1'b0;
+    int      final_cycle = -1;  // c0 of the event that completed the mark
+
+    // fate
+    bit      open        = 1'b0;  // copy open to later events
+    bit      owed        = 1'b0;  // admitted and not yet pushed, rejected or lost
+    bit      pushed      = 1'b0;
+    int      push_cycle  = -1;
+    bit      left        = 1'b0;  // seen at the bank output
+    bit      rejected    = 1'b0;
+    bit      lost        = 1'b0;
+    bit      overrun     = 1'b0;  // unfiltered, found the port FIFO full
+    bit      cleared     = 1'b0;  // dropped by a reset
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Expected reject or loss, due in one cycle
+  // ---------------------------------------------------------------------------
+  class coinc_due;
+    coinc_event source;
+    int         seen;   // cycle in which the decrement or overrun is high
+    int         group;  // retire that counted it, -1 otherwise
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Rule of the filter, from the events alone
+  // ---------------------------------------------------------------------------
+  class coinc_ref;
+    int num_pixels;
+    int num_ports;
+    int pix_per_port;
+    int hold;
+
+    // row settings and calibration of each parity
+    bit enable [2];
+    int minimum [2];
+    int window [2];
+    int cal [2][];
+
+    // copies in arrival order, and the open copies by tag and pixel
+    coinc_event order[$];
+    coinc_event held[int][$];
+
+    // admitted filtered events owed to the port FIFO, per port, oldest first
+    coinc_event owed[][$];
+
+    coinc_event all_events[$];
+    coinc_due rejects[$];
+    coinc_due losses[$];
+    int next_id = 0;
+    int next_group = 0;
+
+    // totals as the rule gives them, counted when their decrement is due
+    int      totals [2][];
+    longint  stat = 0;
+
+    longint  n_arrived = 0;
+    longint  n_filtered = 0;
+    longint  n_rejects = 0;
+    longint  n_coincident = 0;
+    longint  n_partner_only = 0;
+    longint  n_pushed = 0;
+    longint  n_lost = 0;
+    longint  n_retire_rejects = 0;
+
+    function new(int num_pixels, int num_ports);
+      this.num_pixels   = num_pixels;
+      this.num_ports    = num_ports;
+      this.pix_per_port = num_pixels / num_ports;
+      owed              = new[num_ports];
+      for (int parity = 0; parity < 2; parity++) begin
+        cal[parity]     = new[num_pixels];
+        totals[parity]  = new[num_pixels];
+        enable[parity]  = 1'b0;
+        minimum[parity] = 1;
+        window[parity]  = 0;
+        foreach (cal[parity][pixel]) cal[parity][pixel] = 0;
+        foreach (totals[parity][pixel]) totals[parity][pixel] = 0;
+      end
+      hold = COINC_HOLD_MIN;
+    endfunction
+
+    static function int key(int tag, int pixel);
+      return tag * 256 + pixel;
+    endfunction
+
+    static function int abs(int value);
+      return (value < 0) ? -value : value;
+    endfunction
+
+    // reset clears copies, marks and totals
+    function void reset();
+      foreach (order[k]) begin
+        if (order[k].owed) order[k].cleared = 1'b1;
+        order[k].open = 1'b0;
+        order[k].owed = 1'b0;
+      end
+      foreach (owed[port]) begin
+        foreach (owed[port][k]) begin
+          if (owed[port][k].owed) owed[port][k].cleared = 1'b1;
+          owed[port][k].owed = 1'b0;
+        end
+      end
+      foreach (rejects[k]) rejects[k].source.cleared = 1'b1;
+      n_rejects -= rejects.size();
+      n_lost -= losses.size();
+      order.delete();
+      held.delete();
+      foreach (owed[port]) owed[port].delete();
+      rejects.delete();
+      losses.delete();
+      for (int half = 0; half < 2; half++) begin
+        foreach (totals[half][pixel]) totals[half][pixel] = 0;
+      end
+      stat = 0;
+    endfunction
+
+    function int needed(coinc_event entry);
+      if (entry.pixel == 0 || entry.pixel == num_pixels - 1) return 1;
+      return minimum[entry.parity];
+    endfunction
+
+    function void mark(coinc_event entry, bit upper, int cycle);
+      if (upper) entry.upper_hit = 1'b1;
+      else entry.lower_hit = 1'b1;
+      if (!entry.coincident && (int'(entry.lower_hit) + int'(entry.upper_hit) >= needed(entry)))
+      begin
+        entry.coincident  = 1'b1;
+        entry.final_cycle = cycle;
+        if (entry.admitted) n_coincident++;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // An event with its admission outcome. Only an event with a usable tag
+    // reaches the line; every delivered event is kept so that its output can
+    // be matched.
+    // -------------------------------------------------------------------------
+    function coinc_event arrive(int port, cevent_t event_in, bit usable, bit deliver, int cycle);
+      coinc_event entry;
+      int         pair;
+      entry           = new();
+      entry.id        = next_id++;
+      entry.port      = port;
+      entry.pixel     = int'(event_in.pixel);
+      entry.tag       = int'(event_in.tag);
+      entry.caltime   = int'(event_in.ctime) - cal[event_in.ctx.parity][event_in.pixel];
+      entry.half      = event_in.ctx.half;
+      entry.parity    = event_in.ctx.parity;
+      entry.filtered  = enable[event_in.ctx.parity];
+      entry.admitted  = usable && deliver;
+      entry.cycle     = cycle;
+      entry.out.pixel = event_in.pixel;
+      entry.out.ctime = event_in.ctime;
+      entry.out.tot   = event_in.tot;
+      entry.out.ctx   = event_in.ctx;
+      n_arrived++;
+      all_events.push_back(entry);
+      if (!entry.filtered || !usable) return entry;
+
+      n_filtered++;
+      if (!entry.admitted) n_partner_only++;
+
+      // the later event of a pair tests the earlier one, same cycle included
+      for (int side = -1; side <= 1; side += 2) begin
+        pair = key(entry.tag, entry.pixel + side);
+        if (entry.pixel + side < 0 || entry.pixel + side >= num_pixels) continue;
+        if (!held.exists(pair)) continue;
+        foreach (held[pair][k]) begin
+          coinc_event other;
+          other = held[pair][k];
+          if (!other.open || cycle - other.cycle >= hold) continue;
+          if (abs(other.caltime - entry.caltime) > window[entry.parity]) continue;
+          mark(entry, side > 0, cycle);
+          mark(other, side < 0, cycle);
+        end
+      end
+
+      entry.open = 1'b1;
+      order.push_back(entry);
+      held[key(entry.tag, entry.pixel)].push_back(entry);
+      if (entry.admitted) begin
+        entry.owed = 1'b1;
+        owed[port].push_back(entry);
+      end
+      return entry;
+    endfunction
+
+    function void count_reject(coinc_event entry, int seen, int group);
+      coinc_due item;
+      entry.rejected = 1'b1;
+      entry.owed     = 1'b0;
+      item           = new();
+      item.source    = entry;
+      item.seen      = seen;
+      item.group     = group;
+      rejects.push_back(item);
+      n_rejects++;
+      if (group >= 0) n_retire_rejects++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Copies whose hold is over can match no event of this cycle. An owed
+    // copy that is not coincident is a reject; a final one stays owed until
+    // the end of cycle c0 + H + 1.
+    // -------------------------------------------------------------------------
+    function void expire(int cycle);
+      while (order.size() > 0 && cycle - order[0].cycle >= hold) begin
+        coinc_event gone;
+        gone = order.pop_front();
+        if (!gone.open) continue;
+        gone.open = 1'b0;
+        void'(held[key(gone.tag, gone.pixel)].pop_front());
+        if (gone.owed && !gone.coincident) count_reject(gone, gone.cycle + hold + EXPIRE_SEEN, -1);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Retire: copies of the tag close, and owed ones that are not coincident
+    // are counted together, unless their own hold ends first
+    // -------------------------------------------------------------------------
+    function int retire(int tag, int cycle);
+      int count;
+      int group;
+      count = 0;
+      group = next_group++;
+      for (int pixel = 0; pixel < num_pixels; pixel++) begin
+        if (!held.exists(key(tag, pixel))) continue;
+        foreach (held[key(tag, pixel)][k]) begin
+          coinc_event copy;
+          copy      = held[key(tag, pixel)][k];
+          copy.open = 1'b0;
+          if (copy.owed && !copy.coincident) begin
+            if (copy.cycle + hold + EXPIRE_SEEN < cycle + RETIRE_SEEN) begin
+              count_reject(copy, copy.cycle + hold + EXPIRE_SEEN, -1);
+            end else begin
+              count_reject(copy, cycle + RETIRE_SEEN, group);
+              count++;
+            end
+          end
+        end
+        held.delete(key(tag, pixel));
+      end
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Push of one port in one cycle: an unfiltered delivered event of this
+    // cycle, else the oldest owed final event if the FIFO has room. A copy
+    // that leaves the line is final with the marks of its last compare, so
+    // it may go before its marks would otherwise let it.
+    // -------------------------------------------------------------------------
+    function coinc_event push(int port, coinc_event unfiltered, bit fifo_full, int cycle);
+      coinc_event chosen;
+      coinc_event kept[$];
+      chosen = null;
+      if (unfiltered != null) begin
+        chosen = unfiltered;
+      end else if (!fifo_full) begin
+        foreach (owed[port][k]) begin
+          coinc_event entry;
+          entry = owed[port][k];
+          if (!entry.owed || !entry.coincident) continue;
+          if (entry.final_cycle + PUSH_AFTER_FINAL > cycle
+              && entry.cycle + hold + LEAVE_AFTER != cycle) continue;
+          chosen = entry;
+          break;
+        end
+      end
+      if (chosen != null) begin
+        chosen.pushed     = 1'b1;
+        chosen.push_cycle = cycle;
+        if (chosen.filtered) chosen.owed = 1'b0;
+        n_pushed++;
+      end
+
+      // a final event not pushed by the cycle its copy leaves is lost
+      foreach (owed[port][k]) begin
+        coinc_event entry;
+        entry = owed[port][k];
+        if (!entry.owed) continue;
+        if (entry.coincident && cycle >= entry.cycle + hold + LEAVE_AFTER) begin
+          coinc_due item;
+          entry.owed  = 1'b0;
+          entry.lost  = 1'b1;
+          item        = new();
+          item.source = entry;
+          item.seen   = cycle + 1;
+          item.group  = -1;
+          losses.push_back(item);
+          n_lost++;
+          continue;
+        end
+        kept.push_back(entry);
+      end
+      owed[port] = kept;
+      return chosen;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Rejects and losses seen in a cycle; rejects also enter the totals
+    // -------------------------------------------------------------------------
+    function void due_rejects(int cycle, ref coinc_due found[$]);
+      coinc_due kept[$];
+      found.delete();
+      foreach (rejects[k]) begin
+        if (rejects[k].seen == cycle) begin
+          coinc_event source;
+          source = rejects[k].source;
+          found.push_back(rejects[k]);
+          if (totals[source.half][source.pixel] < TOTAL_MAX) totals[source.half][source.pixel]++;
+          if (stat < STAT_MAX) stat++;
+        end else begin
+          kept.push_back(rejects[k]);
+        end
+      end
+      rejects = kept;
+    endfunction
+
+    function void due_losses(int cycle, ref coinc_due found[$]);
+      coinc_due kept[$];
+      found.delete();
+      foreach (losses[k]) begin
+        if (losses[k].seen == cycle) found.push_back(losses[k]);
+        else kept.push_back(losses[k]);
+      end
+      losses = kept;
+    endfunction
+
+    function void pass_start(bit half);
+      foreach (totals[half][pixel]) totals[half][pixel] = 0;
+    endfunction
+
+    // an admitted event must leave exactly when it is pushed
+    function bit must_leave(coinc_event entry);
+      return entry.admitted && (!entry.filtered || entry.coincident) && !entry.lost
+             && !entry.overrun;
+    endfunction
+  endclass
+
+endpackage
