@@ -12,6 +12,7 @@ module mlh_router_fv
     parameter  int USED_BANKS      = 2,
     parameter  int CNT_W           = 6,
     parameter  int SHOT_TAGS       = 2,
+    parameter  int LINE_DEPTH      = 2,
     localparam int CAPACITY        = NUM_PORTS * PORT_FIFO_DEPTH + USED_BANKS * QUEUE_DEPTH,
     localparam int QUIET           = CAPACITY + 1
 ) (
@@ -175,12 +176,16 @@ module mlh_router_fv
   logic                                                        irq_overrun_unused;
   logic                                                        err_valid_unused;
   err_event_t                                                  err_unused;
+  logic       [            1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0] reject_unused;
+  logic       [            1:0][           11:0]                 reject_dec_unused;
+  logic       [           31:0]                                  stat_rejects_unused;
 
   mlh_router #(
       .NUM_PIXELS     (NUM_PIXELS),
       .NUM_PORTS      (NUM_PORTS),
       .PORT_FIFO_DEPTH(PORT_FIFO_DEPTH),
-      .QUEUE_DEPTH    (QUEUE_DEPTH)
+      .QUEUE_DEPTH    (QUEUE_DEPTH),
+      .LINE_DEPTH     (LINE_DEPTH)
   ) u_router (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -188,6 +193,8 @@ module mlh_router_fv
       .i_stats_clear      (1'b0),
       .i_shot_table       (shot_table),
       .i_link_halves      (2'b01),
+      .i_cal              ('0),
+      .i_coinc_hold       (COINC_HOLD_W'(2)),
       .i_valid            (i_valid),
       .i_event            (events),
       .i_port_down        (i_port_down),
@@ -205,12 +212,15 @@ module mlh_router_fv
       .o_discards         (discards),
       .o_pix_overrun      (pix_overrun_unused),
       .o_pix_link         (pix_link_unused),
+      .o_reject           (reject_unused),
+      .o_reject_dec       (reject_dec_unused),
       .o_inflight_dec     (dec),
       .o_inflight_dec_half(dec_half_unused),
       .o_cnt_overrun      (cnt_overrun_unused),
       .o_cnt_down_shots   (cnt_down_unused),
       .o_stat_orphans     (stat_orphans_unused),
       .o_stat_discards    (stat_discards_unused),
+      .o_stat_coinc_rejects(stat_rejects_unused),
       .o_irq_overrun      (irq_overrun_unused),
       .o_err_valid        (err_valid_unused),
       .o_err              (err_unused)

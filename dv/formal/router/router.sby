@@ -5,12 +5,16 @@
 # whole   : whole pixel-shot discards and discard counts, by induction, every
 #           pixel and tag
 # cover   : reach of the properties from reset, banks 0 and 1, tags 0 and 1
+# coinc   : every row filtered, each admitted event leaves, is counted as a
+#           reject or is lost once, bounded from reset, pixels 6 to 9, tags 0
+#           and 1
 # Paths are relative to the repository root, where the job is started.
 
 [tasks]
 deliver
 whole
 cover
+coinc
 
 [options]
 deliver: mode prove
@@ -20,23 +24,31 @@ whole: depth 2
 cover: mode cover
 cover: depth 20
 cover: vcd off
+coinc: mode bmc
+coinc: depth 17
 
 [engines]
-smtbmc bitwuzla
+~coinc: smtbmc bitwuzla
+coinc: abc bmc3
 
 [script]
 plugin -i slang
-deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE -G USED_BANKS=8 -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-prep -top mlh_router_fv
+deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE -G USED_BANKS=8 -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+coinc: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
+cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+~coinc: prep -top mlh_router_fv
+coinc: prep -top mlh_router_coinc_fv
 
 [files]
 rtl/pkg/mlh_pkg.sv
+rtl/router/mlh_coinc_pkg.sv
 rtl/common/mlh_fifo.sv
 rtl/common/mlh_sat_counter.sv
 rtl/router/mlh_admit.sv
+rtl/router/mlh_coinc.sv
 rtl/router/mlh_bank_queue.sv
 rtl/router/mlh_crossbar.sv
 rtl/router/mlh_router.sv
 dv/formal/router/mlh_router_fv.sv
+dv/formal/router/mlh_router_coinc_fv.sv
