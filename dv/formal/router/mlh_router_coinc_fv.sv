@@ -17,13 +17,17 @@ module mlh_router_coinc_fv
     // every reject of a retire or an expiry has reached the totals
     localparam int SETTLE          = HOLD_MAX + 6,
     // steps from reset in which the prover may present events
-    parameter  int EVENT_STEPS     = 7
+    parameter  int EVENT_STEPS     = 7,
+    // pixels that events may name, two on each side of the port boundary
+    parameter  int FIRST_PIXEL     = NUM_PIXELS / NUM_PORTS - 2,
+    parameter  int LAST_PIXEL      = NUM_PIXELS / NUM_PORTS + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // row settings of both parities, held for the run
     input logic [1:0][5:0]                  i_threshold,
+    input logic [1:0]                       i_coinc_en,
     input logic [1:0][1:0]                  i_coinc_min,
     input logic [1:0][COINC_WINDOW_W-1:0]   i_coinc_window,
     input logic [1:0][NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
@@ -60,10 +64,6 @@ module mlh_router_coinc_fv
   localparam int PIXEL_IDX_W = $clog2(NUM_PIXELS);
   localparam int QUIET_W = 8;
 
-  // events name the two pixels on each side of the port boundary
-  localparam int FIRST_PIXEL = PIX_PER_PORT - 2;
-  localparam int LAST_PIXEL = PIX_PER_PORT + 1;
-
   // ===========================================================================
   // Shot table
   // ===========================================================================
@@ -99,7 +99,7 @@ module mlh_router_coinc_fv
     row_cfg         = '0;
     for (int parity = 0; parity < 2; parity++) begin
       row_cfg[parity].queue_threshold = i_threshold[parity];
-      row_cfg[parity].coinc_en        = 1'b1;
+      row_cfg[parity].coinc_en        = i_coinc_en[parity];
       row_cfg[parity].coinc_min       = i_coinc_min[parity];
       row_cfg[parity].coinc_window    = i_coinc_window[parity];
     end
@@ -268,6 +268,52 @@ module mlh_router_coinc_fv
   end
 
   // ===========================================================================
+  // Events in flight per half, as the shot sequencer counts them
+  // ===========================================================================
+  // Every presented event leaves, or raises one discard, orphan or overrun
+  // decrement, or is counted in the reject decrement of its half.
+  logic [1:0][CNT_W+3:0] presented_r;
+  logic [1:0][CNT_W+3:0] settled_r;
+  logic [1:0][CNT_W+3:0] presented_add;
+  logic [1:0][CNT_W+3:0] settled_add;
+
+  always_comb begin
+    presented_add = '0;
+    settled_add   = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_valid[port]) begin
+        presented_add[events[port].ctx.half] = presented_add[events[port].ctx.half] + 1'b1;
+      end
+      for (int kind = 0; kind < 2; kind++) begin
+        if (dec[kind*NUM_PORTS+port]) begin
+          settled_add[dec_half[kind*NUM_PORTS+port]] =
+              settled_add[dec_half[kind*NUM_PORTS+port]] + 1'b1;
+        end
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bq_valid[bank] && i_bq_ready[bank]) begin
+        settled_add[bq[bank].ctx.half] = settled_add[bq[bank].ctx.half] + 1'b1;
+      end
+    end
+    for (int half = 0; half < 2; half++) begin
+      settled_add[half] = settled_add[half] + (CNT_W+4)'(reject_dec[half]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      presented_r <= '0;
+      settled_r   <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        presented_r[half] <= presented_r[half] + presented_add[half];
+        settled_r[half]   <= settled_r[half] + settled_add[half];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Drain, no event and every bank ready for SETTLE cycles
   // ===========================================================================
   logic [QUIET_W-1:0] quiet_r;
@@ -300,9 +346,18 @@ module mlh_router_coinc_fv
   //            counted or was lost, exactly once
   // dec_ok   : the decrement of a half is the rise of its totals in the
   //            cycle before
+  // flight_ok: after the drain every presented event of a half is settled
   logic once_ok;
   logic drain_ok;
   logic dec_ok;
+  logic flight_ok;
+
+  always_comb begin
+    flight_ok = 1'b1;
+    for (int half = 0; half < 2; half++) begin
+      if (drained && (presented_r[half] != settled_r[half])) flight_ok = 1'b0;
+    end
+  end
 
   always_comb begin
     once_ok  = 1'b1;
@@ -371,6 +426,8 @@ module mlh_router_coinc_fv
   //                 those left, counted and lost
   // p_coinc_dec   : the reject decrement of each half equals the rise of the
   //                 half's totals one cycle earlier
+  // p_coinc_flight: after the drain, per half, every presented event has left
+  //                 or raised exactly one decrement
 `ifdef FORMAL
   logic past_valid_r = 1'b0;
   always_ff @(posedge i_clk) begin
@@ -406,6 +463,7 @@ module mlh_router_coinc_fv
       assume (i_coinc_window == window_r);
       assume (i_hold == hold_r);
       assume (i_cal == cal_r);
+      assume (i_coinc_en == 2'b11);
     end
     assume (int'(i_hold) == HOLD_MAX);
     for (int parity = 0; parity < 2; parity++) begin
@@ -421,7 +479,7 @@ module mlh_router_coinc_fv
     for (int port = 0; port < NUM_PORTS; port++) begin
       assume (!(i_valid[port] && valid_r[port]));
       assume (32'(i_pixel[port] >> LOCAL_W) == port);
-      assume ((32'(i_pixel[port]) >= PIX_PER_PORT - 2) && (32'(i_pixel[port]) <= PIX_PER_PORT + 1));
+      assume ((32'(i_pixel[port]) >= FIRST_PIXEL) && (32'(i_pixel[port]) <= LAST_PIXEL));
       assume (32'(i_tag[port]) < 2);
       assume ((i_ctime[port] >= CTIME_W'(0)) && (i_ctime[port] < CTIME_W'(8)));
     end
@@ -432,6 +490,7 @@ module mlh_router_coinc_fv
       p_coinc_once : assert (once_ok);
       p_coinc_drain : assert (drain_ok);
       p_coinc_dec : assert (dec_ok);
+      p_coinc_flight : assert (flight_ok);
       c_coinc_left : cover (drained && (left_total_r > 16'd1) && (rejected_total_r > 16'd0));
     end
   end
@@ -445,6 +504,9 @@ module mlh_router_coinc_fv
   a_coinc_dec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_ok)
   else $error("reject decrement differs from the rise of the reject totals");
+  a_coinc_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drained |-> flight_ok)
+  else $error("events of a half neither left, decremented nor counted as rejects");
 `endif
 
 endmodule

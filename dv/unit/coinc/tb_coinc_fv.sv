@@ -18,6 +18,7 @@ module tb_coinc_fv;
   logic                                         clk = 1'b0;
   logic                                         rst_n;
   logic [     1:0][               5:0]          threshold;
+  logic [     1:0]                              coinc_en;
   logic [     1:0][               1:0]          coinc_min;
   logic [     1:0][COINC_WINDOW_W-1:0]          coinc_window;
   logic [     1:0][          NPIX-1:0][CAL_W-1:0] cal;
@@ -46,12 +47,15 @@ module tb_coinc_fv;
   mlh_router_coinc_fv #(
       .NUM_PIXELS (NPIX),
       .NUM_PORTS  (NP),
-      .LINE_DEPTH(LINE_DEPTH),
-      .CNT_W      (16)
+      .LINE_DEPTH (LINE_DEPTH),
+      .CNT_W      (16),
+      .FIRST_PIXEL(0),
+      .LAST_PIXEL (NPIX - 1)
   ) dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_threshold        (threshold),
+      .i_coinc_en         (coinc_en),
       .i_coinc_min        (coinc_min),
       .i_coinc_window     (coinc_window),
       .i_cal              (cal),
@@ -101,6 +105,7 @@ module tb_coinc_fv;
   initial begin
     rst_n        = 1'b0;
     threshold    = '{default: 6'd63};
+    coinc_en     = 2'b11;
     coinc_min    = '{2'd1, 2'd2};
     coinc_window = '{8'd3, 8'd1};
     hold         = COINC_HOLD_W'(2 * LINE_DEPTH);
@@ -135,6 +140,11 @@ module tb_coinc_fv;
       int retiring;
       @(negedge clk);
       quiet = (i % 300) >= 240;
+
+      // filtered, unfiltered and mixed parities, changed while quiet
+      if ((i % 300) == 280) begin
+        coinc_en = ($urandom_range(0, 2) == 0) ? 2'($urandom_range(0, 2)) : 2'b11;
+      end
 
       if ((i % 700) == 0) begin
         busy_pct  = $urandom_range(20, 100);
