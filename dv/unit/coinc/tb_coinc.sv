@@ -593,6 +593,7 @@ module tb_coinc;
       "back_to_back": test_back_to_back();
       "window_edge":  test_window_edge();
       "hold_edge":    test_hold_edge();
+      "hold_edge_mixed": test_hold_edge_mixed();
       "minimum":      test_minimum();
       "row_end":      test_row_end();
       "burst":        test_burst();

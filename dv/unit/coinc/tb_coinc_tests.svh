@@ -671,3 +671,32 @@
       errors++;
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // A partner found in the last compares of a hold, with an unfiltered event
+  // of the other parity on the same port in the cycle its copy leaves
+  // ---------------------------------------------------------------------------
+  task automatic test_hold_edge_mixed();
+    int start;
+    int h;
+    set_row(0, 1'b1, 1, 4);
+    set_row(1, 1'b0, 1, 4);
+    h = int'(hold);
+    start = cycle + 4;
+    fire_in(0, 1'b0, 1'b0, start);
+    fire_in(1, 1'b0, 1'b1, start);
+    start += 10;
+
+    // partners H - 1 and H - 2 apart, inside the hold, and unfiltered events
+    // on the same ports in the cycles the first copies leave
+    put(3, 0, 100, start);
+    put(4, 0, 100, start + h - 1);
+    put(12, 1, 500, start + h + 2);
+    put(PPP + 2, 0, 300, start);
+    put(PPP + 3, 0, 300, start + h - 2);
+    put(PPP + 12, 1, 500, start + h + 2);
+    settle();
+
+    expect_pushed(0, '{3, 4, PPP + 2, PPP + 3, 12, PPP + 12}, 1);
+    expect_eq("losses", losses_seen, 0);
+  endtask
