@@ -363,6 +363,58 @@ of the framing testbench). The test runner builds one model for each
 testbench, file list and set of defines in Verilator, and every test of that
 build runs on it. The simulator compiles and runs each test in one call.
 
+The coincidence markers have a testbench of their own (``tb_coinc``), which
+chains the markers of every port as the router does and drives the admission
+outcome, the retire, the pass start and the port FIFO full input directly. A
+reference class written from section Coincidence Filter predicts, cycle by
+cycle, every push and its event, every reject decrement, every reject total
+and every event lost at the end of its hold. Its tests (``cm_`` in
+``dv/tests/coinc.list``) are listed below.
+
+.. table:: Coincidence marker tests
+
+   ======================  ==============================================================
+   Test                    Stimulus
+   ======================  ==============================================================
+   ``cm_adjacent``         partners on adjacent pixels of one port, both orders, and
+                           pairs out of the window
+   ``cm_boundary``         partners across every port boundary in the same cycle and
+                           one cycle apart either way, and one pair out of the window
+   ``cm_back_to_back``     partners on one port at the port rate, with one and two
+                           neighbors needed, and across a boundary in consecutive cycles
+   ``cm_window_edge``      calibrated times ``W`` and ``W + 1`` apart at ``W`` of 0, 17
+                           and 255, with calibration offsets up to -2,047
+   ``cm_hold_edge``        partners ``H - 1`` and ``H`` cycles apart at the smallest and
+                           largest hold, in one port and across a boundary
+   ``cm_hold_edge_mixed``  partners ``H - 1`` and ``H - 2`` apart with an unfiltered
+                           event of the other parity on the same port in the cycle the
+                           first copy leaves (a listed known issue)
+   ``cm_minimum``          ``coinc_min`` 1 and 2 with one and two neighbors
+   ``cm_row_end``          pixels 0 and ``NUM_PIXELS - 1`` with and without their one
+                           neighbor
+   ``cm_burst``            64 events on a boundary pixel with partners on both sides
+   ``cm_retire``           a retire counting the copies of every port in one cycle, a
+                           partner in the tag's last usable cycle and an orphan in the
+                           retire cycle, and holds that end around the retire
+   ``cm_tag_reuse``        a tag fired again in the cycle after its retire, with events
+                           next to the old shot's copies
+   ``cm_saturate``         65,540 rejects on one pixel, the total stays at 65,535
+   ``cm_pass_start``       a pass start clearing one half, and rejects one cycle before,
+                           in and after the cycle of a clear
+   ``cm_unfiltered``       random traffic with no filtered row and a full port FIFO
+   ``cm_mixed``            one parity filtered and the other not, shots interleaved
+   ``cm_reset``            reset while copies are held, events in the first cycle after
+   ``cm_partner_only``     discarded and orphaned events as partners, unusable events
+                           and an event in the retire cycle as none
+   ``cm_loss``             final events lost at the end of their hold behind a full
+                           port FIFO
+   ``cm_random``           random shots with targets, bursts, late events and discards,
+                           both parities filtered, on fixed seeds
+   ``cm_random_bp``        the same with the port FIFO full in stretches
+   ``cm_random_il``        mixed parities with the port FIFO full in stretches
+   ``cm_fv_sim``           the router with the filtered-row checker of the formal job
+   ======================  ==============================================================
+
 Directed rows
 -------------
 
@@ -797,9 +849,9 @@ restrictions. The jobs are listed below.
    ==========================  =====================================  ==========================  =======================
    ``accum/accum.sby``         one bank, 8 words, 2-bit bins          k-induction, depth 4;       ``acc_count_sva``
                                                                       read-back bounded to 14
-   ``router/router.sby``       whole router, 2 ports, 16 pixels,      k-induction, depth 2        ``rt_fv_sim``
-                               2-entry port FIFOs, 4-entry bank
-                               queues
+   ``router/router.sby``       whole router, 2 ports, 16 pixels,      k-induction, depth 2;       ``rt_fv_sim``,
+                               2-entry port FIFOs, 4-entry bank       filtered rows bounded to    ``cm_fv_sim``
+                               queues, 2-copy marker lines            17
    ``framing/framing.sby``     formatter at 2 and 4 pixels, framing   k-induction, depth 2        ``fr_two``, ``fr_four``
                                and error records
    ``framing/framing_prove``   formatter at 2 pixels with error       property directed           ``fr_two``
@@ -815,6 +867,14 @@ left or been dropped 13 quiet cycles after the last one. For a tracked
 pixel-shot it shows that the pixel's discard count rises at the retire exactly
 when one of its events was dropped or its port went down, and that a
 pixel-shot counted as discarded delivered nothing unless its port went down.
+
+With every row filtered, task ``coinc`` of the router job shows from reset,
+for 17 cycles, that an admitted event leaves once, is counted in one reject
+total or is lost when its copy leaves the line, never two of these, that
+nothing leaves or is counted that was not admitted, that the reject
+decrement follows the totals, and that every presented event is settled in
+its half once the router has drained. It is a bounded check with events in
+the first 7 cycles only, and its restrictions are listed in the job's README.
 
 The framing proof shows, for any number of rows and any backpressure, the
 header, the pixel records in order, exactly the error records that the queue
