@@ -26,12 +26,12 @@ module mlh_router_coinc_fv
     input logic i_rst_n,
 
     // row settings of both parities, held for the run
-    input logic [1:0][5:0]                  i_threshold,
-    input logic [1:0]                       i_coinc_en,
-    input logic [1:0][1:0]                  i_coinc_min,
-    input logic [1:0][COINC_WINDOW_W-1:0]   i_coinc_window,
-    input logic [1:0][NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
-    input logic [COINC_HOLD_W-1:0]          i_hold,
+    input logic [             1:0][               5:0]            i_threshold,
+    input logic [             1:0]                                i_coinc_en,
+    input logic [             1:0][               1:0]            i_coinc_min,
+    input logic [             1:0][COINC_WINDOW_W-1:0]            i_coinc_window,
+    input logic [             1:0][    NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
+    input logic [COINC_HOLD_W-1:0]                                i_hold,
 
     // shots, fired and retired by tag
     input logic             i_fire,
@@ -42,12 +42,12 @@ module mlh_router_coinc_fv
     input logic             i_retire_valid_shot,
 
     // events
-    input logic [NUM_PORTS-1:0]                     i_valid,
-    input logic [NUM_PORTS-1:0][PIXEL_W-1:0]        i_pixel,
-    input logic [NUM_PORTS-1:0][TAG_W-1:0]          i_tag,
-    input logic [NUM_PORTS-1:0]                     i_first,
-    input logic [NUM_PORTS-1:0]                     i_parity,
-    input logic [NUM_PORTS-1:0][CTIME_W-1:0]        i_ctime,
+    input logic [NUM_PORTS-1:0]              i_valid,
+    input logic [NUM_PORTS-1:0][PIXEL_W-1:0] i_pixel,
+    input logic [NUM_PORTS-1:0][  TAG_W-1:0] i_tag,
+    input logic [NUM_PORTS-1:0]              i_first,
+    input logic [NUM_PORTS-1:0]              i_parity,
+    input logic [NUM_PORTS-1:0][CTIME_W-1:0] i_ctime,
 
     // bank queue sinks
     input logic [NUM_BANKS-1:0] i_bq_ready,
@@ -142,7 +142,7 @@ module mlh_router_coinc_fv
   err_event_t                                                    err_unused;
   logic       [            1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0] reject;
   logic       [            1:0][          11:0]                  reject_dec;
-  logic       [           31:0]                                  stat_rejects_unused;
+  logic       [           31:0]                                  stat_rejects;
 
   mlh_router #(
       .NUM_PIXELS     (NUM_PIXELS),
@@ -187,7 +187,7 @@ module mlh_router_coinc_fv
       .o_err               (err_unused),
       .o_reject            (reject),
       .o_reject_dec        (reject_dec),
-      .o_stat_coinc_rejects(stat_rejects_unused)
+      .o_stat_coinc_rejects(stat_rejects)
   );
 
   // ===========================================================================
@@ -197,19 +197,19 @@ module mlh_router_coinc_fv
   // orphan decrement in c0 + 1. Every row is filtered, so an admitted event
   // leaves its bank queue, is counted in its reject total or is lost as an
   // overrun when its copy leaves the line.
-  logic [NUM_PORTS-1:0]                             sent_r;
-  logic [NUM_PORTS-1:0][PIXEL_IDX_W-1:0]            sent_pixel_r;
-  logic [NUM_PORTS-1:0]                             sent_half_r;
-  logic [1:0][NUM_PIXELS-1:0][CNT_W-1:0]            admitted_r;
-  logic [1:0][NUM_PIXELS-1:0][CNT_W-1:0]            left_r;
-  logic [1:0][NUM_PIXELS-1:0][CNT_W-1:0]            rejected_r;
-  logic [1:0][NUM_PORTS-1:0][CNT_W-1:0]             lost_r;
-  logic [1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0]      reject_last_r;
-  logic [1:0][NUM_PIXELS-1:0][CNT_W-1:0]            admitted_add;
-  logic [1:0][NUM_PIXELS-1:0][CNT_W-1:0]            left_add;
-  logic [1:0][NUM_PIXELS-1:0][CNT_W-1:0]            rejected_add;
-  logic [1:0][11:0]                                 reject_rise;
-  logic [1:0][11:0]                                 reject_rise_r;
+  logic [NUM_PORTS-1:0]                                   sent_r;
+  logic [NUM_PORTS-1:0][PIXEL_IDX_W-1:0]                  sent_pixel_r;
+  logic [NUM_PORTS-1:0]                                   sent_half_r;
+  logic [          1:0][ NUM_PIXELS-1:0][      CNT_W-1:0] admitted_r;
+  logic [          1:0][ NUM_PIXELS-1:0][      CNT_W-1:0] left_r;
+  logic [          1:0][ NUM_PIXELS-1:0][      CNT_W-1:0] rejected_r;
+  logic [          1:0][  NUM_PORTS-1:0][      CNT_W-1:0] lost_r;
+  logic [          1:0][ NUM_PIXELS-1:0][PIX_TOTAL_W-1:0] reject_last_r;
+  logic [          1:0][ NUM_PIXELS-1:0][      CNT_W-1:0] admitted_add;
+  logic [          1:0][ NUM_PIXELS-1:0][      CNT_W-1:0] left_add;
+  logic [          1:0][ NUM_PIXELS-1:0][      CNT_W-1:0] rejected_add;
+  logic [          1:0][           11:0]                  reject_rise;
+  logic [          1:0][           11:0]                  reject_rise_r;
 
   always_comb begin
     admitted_add = '0;
@@ -297,7 +297,7 @@ module mlh_router_coinc_fv
       end
     end
     for (int half = 0; half < 2; half++) begin
-      settled_add[half] = settled_add[half] + (CNT_W+4)'(reject_dec[half]);
+      settled_add[half] = settled_add[half] + (CNT_W + 4)'(reject_dec[half]);
     end
   end
 
@@ -347,10 +347,12 @@ module mlh_router_coinc_fv
   // dec_ok   : the decrement of a half is the rise of its totals in the
   //            cycle before
   // flight_ok: after the drain every presented event of a half is settled
+  // stat_ok  : after the drain the statistic holds every reject counted
   logic once_ok;
   logic drain_ok;
   logic dec_ok;
   logic flight_ok;
+  logic stat_ok;
 
   always_comb begin
     flight_ok = 1'b1;
@@ -382,10 +384,10 @@ module mlh_router_coinc_fv
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
         admitted = '0;
-        settled  = (CNT_W+2)'(lost_r[half][port]);
+        settled  = (CNT_W + 2)'(lost_r[half][port]);
         for (int pixel = FIRST_PIXEL; pixel <= LAST_PIXEL; pixel++) begin
           if ((pixel >> LOCAL_W) == port) begin
-            admitted = admitted + (CNT_W+2)'(admitted_r[half][pixel]);
+            admitted = admitted + (CNT_W + 2)'(admitted_r[half][pixel]);
             settled  = settled + (CNT_W+2)'(left_r[half][pixel])
                        + (CNT_W+2)'(rejected_r[half][pixel]);
           end
@@ -416,6 +418,7 @@ module mlh_router_coinc_fv
   assign o_drains   = drains_r;
   assign o_left     = left_total_r;
   assign o_rejected = rejected_total_r;
+  assign stat_ok    = !drained || (stat_rejects == 32'(rejected_total_r));
 
   // ===========================================================================
   // Properties
@@ -428,6 +431,7 @@ module mlh_router_coinc_fv
   //                 half's totals one cycle earlier
   // p_coinc_flight: after the drain, per half, every presented event has left
   //                 or raised exactly one decrement
+  // p_coinc_stat  : after the drain, the statistic equals the rejects counted
 `ifdef FORMAL
   logic past_valid_r = 1'b0;
   always_ff @(posedge i_clk) begin
@@ -438,12 +442,12 @@ module mlh_router_coinc_fv
   // at most one event every two cycles, as the sensor does, and only pixels of
   // its own, next to the other port's group, so that the boundary pair and
   // one pair inside each port are reached.
-  logic [1:0][1:0]                      min_r;
-  logic [1:0][COINC_WINDOW_W-1:0]       window_r;
-  logic [COINC_HOLD_W-1:0]              hold_r;
-  logic [1:0][NUM_PIXELS-1:0][CAL_W-1:0] cal_r;
-  logic [NUM_PORTS-1:0]                 valid_r;
-  logic [3:0]                           step_r = '0;
+  logic [             1:0][               1:0]            min_r;
+  logic [             1:0][COINC_WINDOW_W-1:0]            window_r;
+  logic [COINC_HOLD_W-1:0]                                hold_r;
+  logic [             1:0][    NUM_PIXELS-1:0][CAL_W-1:0] cal_r;
+  logic [   NUM_PORTS-1:0]                                valid_r;
+  logic [             3:0]                                step_r = '0;
 
   always_ff @(posedge i_clk) begin
     if (step_r != '1) step_r <= step_r + 1'b1;
@@ -491,6 +495,7 @@ module mlh_router_coinc_fv
       p_coinc_drain : assert (drain_ok);
       p_coinc_dec : assert (dec_ok);
       p_coinc_flight : assert (flight_ok);
+      p_coinc_stat : assert (stat_ok);
       c_coinc_left : cover (drained && (left_total_r > 16'd1) && (rejected_total_r > 16'd0));
     end
   end
@@ -504,6 +509,9 @@ module mlh_router_coinc_fv
   a_coinc_dec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_ok)
   else $error("reject decrement differs from the rise of the reject totals");
+  a_coinc_stat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stat_ok)
+  else $error("coincidence reject statistic differs from the rejects counted");
   a_coinc_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drained |-> flight_ok)
   else $error("events of a half neither left, decremented nor counted as rejects");

@@ -162,22 +162,22 @@ module mlh_router_fv
   // ===========================================================================
   // Router
   // ===========================================================================
-  logic       [  NUM_BANKS-1:0]                                bq_valid;
-  bevent_t    [  NUM_BANKS-1:0]                                bq;
-  logic       [            1:0][NUM_PIXELS-1:0][DISCARD_W-1:0] discards;
-  logic       [            1:0][NUM_PIXELS-1:0]                pix_overrun_unused;
-  logic       [            1:0][NUM_PIXELS-1:0]                pix_link_unused;
-  logic       [2*NUM_PORTS-1:0]                                dec;
-  logic       [2*NUM_PORTS-1:0]                                dec_half_unused;
-  logic       [  NUM_PORTS-1:0][          31:0]                cnt_overrun_unused;
-  logic       [  NUM_PORTS-1:0][          31:0]                cnt_down_unused;
-  logic       [           31:0]                                stat_orphans_unused;
-  logic       [           31:0]                                stat_discards_unused;
-  logic                                                        irq_overrun_unused;
-  logic                                                        err_valid_unused;
-  err_event_t                                                  err_unused;
+  logic       [  NUM_BANKS-1:0]                                  bq_valid;
+  bevent_t    [  NUM_BANKS-1:0]                                  bq;
+  logic       [            1:0][NUM_PIXELS-1:0][  DISCARD_W-1:0] discards;
+  logic       [            1:0][NUM_PIXELS-1:0]                  pix_overrun_unused;
+  logic       [            1:0][NUM_PIXELS-1:0]                  pix_link_unused;
+  logic       [2*NUM_PORTS-1:0]                                  dec;
+  logic       [2*NUM_PORTS-1:0]                                  dec_half_unused;
+  logic       [  NUM_PORTS-1:0][          31:0]                  cnt_overrun_unused;
+  logic       [  NUM_PORTS-1:0][          31:0]                  cnt_down_unused;
+  logic       [           31:0]                                  stat_orphans_unused;
+  logic       [           31:0]                                  stat_discards_unused;
+  logic                                                          irq_overrun_unused;
+  logic                                                          err_valid_unused;
+  err_event_t                                                    err_unused;
   logic       [            1:0][NUM_PIXELS-1:0][PIX_TOTAL_W-1:0] reject_unused;
-  logic       [            1:0][           11:0]                 reject_dec_unused;
+  logic       [            1:0][          11:0]                  reject_dec_unused;
   logic       [           31:0]                                  stat_rejects_unused;
 
   mlh_router #(
@@ -187,43 +187,43 @@ module mlh_router_fv
       .QUEUE_DEPTH    (QUEUE_DEPTH),
       .LINE_DEPTH     (LINE_DEPTH)
   ) u_router (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_row_cfg          (row_cfg),
-      .i_stats_clear      (1'b0),
-      .i_shot_table       (shot_table),
-      .i_link_halves      (2'b01),
-      .i_cal              ('0),
-      .i_coinc_hold       (COINC_HOLD_W'(2)),
-      .i_valid            (i_valid),
-      .i_event            (events),
-      .i_port_down        (i_port_down),
-      .i_link_err         ('0),
-      .i_link_err_pixel   ('0),
-      .i_retire           (i_retire),
-      .i_retire_tag       (i_retire_tag),
-      .i_retire_valid_shot(i_retire_valid_shot),
-      .i_retire_ctx       (retire_ctx),
-      .i_pass_start       (i_pass_start),
-      .i_pass_start_info  (pass_start_info),
-      .o_bq_valid         (bq_valid),
-      .o_bq               (bq),
-      .i_bq_ready         (i_bq_ready),
-      .o_discards         (discards),
-      .o_pix_overrun      (pix_overrun_unused),
-      .o_pix_link         (pix_link_unused),
-      .o_reject           (reject_unused),
-      .o_reject_dec       (reject_dec_unused),
-      .o_inflight_dec     (dec),
-      .o_inflight_dec_half(dec_half_unused),
-      .o_cnt_overrun      (cnt_overrun_unused),
-      .o_cnt_down_shots   (cnt_down_unused),
-      .o_stat_orphans     (stat_orphans_unused),
-      .o_stat_discards    (stat_discards_unused),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_row_cfg           (row_cfg),
+      .i_stats_clear       (1'b0),
+      .i_shot_table        (shot_table),
+      .i_link_halves       (2'b01),
+      .i_cal               ('0),
+      .i_coinc_hold        (COINC_HOLD_W'(2)),
+      .i_valid             (i_valid),
+      .i_event             (events),
+      .i_port_down         (i_port_down),
+      .i_link_err          ('0),
+      .i_link_err_pixel    ('0),
+      .i_retire            (i_retire),
+      .i_retire_tag        (i_retire_tag),
+      .i_retire_valid_shot (i_retire_valid_shot),
+      .i_retire_ctx        (retire_ctx),
+      .i_pass_start        (i_pass_start),
+      .i_pass_start_info   (pass_start_info),
+      .o_bq_valid          (bq_valid),
+      .o_bq                (bq),
+      .i_bq_ready          (i_bq_ready),
+      .o_discards          (discards),
+      .o_pix_overrun       (pix_overrun_unused),
+      .o_pix_link          (pix_link_unused),
+      .o_reject            (reject_unused),
+      .o_reject_dec        (reject_dec_unused),
+      .o_inflight_dec      (dec),
+      .o_inflight_dec_half (dec_half_unused),
+      .o_cnt_overrun       (cnt_overrun_unused),
+      .o_cnt_down_shots    (cnt_down_unused),
+      .o_stat_orphans      (stat_orphans_unused),
+      .o_stat_discards     (stat_discards_unused),
       .o_stat_coinc_rejects(stat_rejects_unused),
-      .o_irq_overrun      (irq_overrun_unused),
-      .o_err_valid        (err_valid_unused),
-      .o_err              (err_unused)
+      .o_irq_overrun       (irq_overrun_unused),
+      .o_err_valid         (err_valid_unused),
+      .o_err               (err_unused)
   );
 
   // ===========================================================================
@@ -539,20 +539,20 @@ module mlh_router_fv
   // ===========================================================================
   typedef logic [PIX_PER_PORT-1:0][NUM_TAGS-1:0][1:0] port_states_t;
 
-  port_states_t [NUM_PORTS-1:0]                      ps_state;
-  bevent_t      [NUM_PORTS-1:0][    INNER_DEPTH-1:0] fifo_mem;
-  logic         [NUM_PORTS-1:0][    INNER_PTR_W-1:0] fifo_rd;
-  logic         [NUM_PORTS-1:0][    INNER_PTR_W-1:0] fifo_wr;
-  logic         [NUM_PORTS-1:0][  INNER_LEVEL_W-1:0] fifo_inner;
-  logic         [NUM_PORTS-1:0][   FIFO_LEVEL_W-1:0] fifo_level;
-  logic         [NUM_PORTS-1:0]                      head_valid;
-  bevent_t      [NUM_PORTS-1:0]                      head_event;
-  logic         [NUM_PORTS-1:0][      NUM_BANKS-1:0] head_bank;
-  bevent_t      [NUM_BANKS-1:0][    QUEUE_DEPTH-1:0] queue_mem;
-  logic         [NUM_BANKS-1:0][    QUEUE_PTR_W-1:0] queue_rd;
-  logic         [NUM_BANKS-1:0][    QUEUE_PTR_W-1:0] queue_wr;
-  logic         [NUM_BANKS-1:0][  QUEUE_LEVEL_W-1:0] queue_level;
-  logic         [NUM_BANKS-1:0]                      queue_room;
+  port_states_t [NUM_PORTS-1:0]                    ps_state;
+  bevent_t      [NUM_PORTS-1:0][  INNER_DEPTH-1:0] fifo_mem;
+  logic         [NUM_PORTS-1:0][  INNER_PTR_W-1:0] fifo_rd;
+  logic         [NUM_PORTS-1:0][  INNER_PTR_W-1:0] fifo_wr;
+  logic         [NUM_PORTS-1:0][INNER_LEVEL_W-1:0] fifo_inner;
+  logic         [NUM_PORTS-1:0][ FIFO_LEVEL_W-1:0] fifo_level;
+  logic         [NUM_PORTS-1:0]                    head_valid;
+  bevent_t      [NUM_PORTS-1:0]                    head_event;
+  logic         [NUM_PORTS-1:0][    NUM_BANKS-1:0] head_bank;
+  bevent_t      [NUM_BANKS-1:0][  QUEUE_DEPTH-1:0] queue_mem;
+  logic         [NUM_BANKS-1:0][  QUEUE_PTR_W-1:0] queue_rd;
+  logic         [NUM_BANKS-1:0][  QUEUE_PTR_W-1:0] queue_wr;
+  logic         [NUM_BANKS-1:0][QUEUE_LEVEL_W-1:0] queue_level;
+  logic         [NUM_BANKS-1:0]                    queue_room;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_view
     assign ps_state[port]   = u_router.g_admit[port].u_admit.state_r;

@@ -8,6 +8,8 @@
 # coinc   : every row filtered, each admitted event leaves, is counted as a
 #           reject or is lost once, bounded from reset, pixels 6 to 9, tags 0
 #           and 1
+# coinc_cover : reach of a drain with events left and rejects counted, inside
+#           the depth of task coinc
 # Paths are relative to the repository root, where the job is started.
 
 [tasks]
@@ -15,6 +17,7 @@ deliver
 whole
 cover
 coinc
+coinc_cover
 
 [options]
 deliver: mode prove
@@ -26,6 +29,9 @@ cover: depth 20
 cover: vcd off
 coinc: mode bmc
 coinc: depth 17
+coinc_cover: mode cover
+coinc_cover: depth 17
+coinc_cover: vcd off
 
 [engines]
 ~coinc: smtbmc bitwuzla
@@ -36,9 +42,13 @@ plugin -i slang
 deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
 whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE -G USED_BANKS=8 -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
 coinc: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
+coinc_cover: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
 cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-~coinc: prep -top mlh_router_fv
+deliver: prep -top mlh_router_fv
+whole: prep -top mlh_router_fv
+cover: prep -top mlh_router_fv
 coinc: prep -top mlh_router_coinc_fv
+coinc_cover: prep -top mlh_router_coinc_fv
 
 [files]
 rtl/pkg/mlh_pkg.sv

@@ -34,21 +34,21 @@ package mlh_coinc_ref_pkg;
     bevent_t out;
 
     // marks
-    bit      lower_hit   = 1'b0;
-    bit      upper_hit   = 1'b0;
-    bit      coincident  = 1'b0;
-    int      final_cycle = -1;  // c0 of the event that completed the mark
+    bit      lower_hit     = 1'b0;
+    bit      upper_hit     = 1'b0;
+    bit      coincident    = 1'b0;
+    int      final_cycle   = -1;  // c0 of the event that completed the mark
 
     // fate
-    bit      open        = 1'b0;  // copy open to later events
-    bit      owed        = 1'b0;  // admitted and not yet pushed, rejected or lost
-    bit      pushed      = 1'b0;
-    int      push_cycle  = -1;
-    bit      left        = 1'b0;  // seen at the bank output
-    bit      rejected    = 1'b0;
-    bit      lost        = 1'b0;
-    bit      overrun     = 1'b0;  // unfiltered, found the port FIFO full
-    bit      cleared     = 1'b0;  // dropped by a reset
+    bit      open          = 1'b0;  // copy open to later events
+    bit      owed          = 1'b0;  // admitted and not yet pushed, rejected or lost
+    bit      pushed        = 1'b0;
+    int      push_cycle    = -1;
+    bit      left          = 1'b0;  // seen at the bank output
+    bit      rejected      = 1'b0;
+    bit      lost          = 1'b0;
+    bit      overrun       = 1'b0;  // unfiltered, found the port FIFO full
+    bit      cleared       = 1'b0;  // dropped by a reset
   endclass
 
   // ---------------------------------------------------------------------------
@@ -56,7 +56,7 @@ package mlh_coinc_ref_pkg;
   // ---------------------------------------------------------------------------
   class coinc_due;
     coinc_event source;
-    int         seen;   // cycle in which the decrement or overrun is high
+    int         seen;  // cycle in which the decrement or overrun is high
     int         group;  // retire that counted it, -1 otherwise
   endclass
 
@@ -64,42 +64,42 @@ package mlh_coinc_ref_pkg;
   // Rule of the filter, from the events alone
   // ---------------------------------------------------------------------------
   class coinc_ref;
-    int num_pixels;
-    int num_ports;
-    int pix_per_port;
-    int hold;
+    int         num_pixels;
+    int         num_ports;
+    int         pix_per_port;
+    int         hold;
 
     // row settings and calibration of each parity
-    bit enable [2];
-    int minimum [2];
-    int window [2];
-    int cal [2][];
+    bit         enable          [2];
+    int         minimum         [2];
+    int         window          [2];
+    int         cal             [2] [];
 
     // copies in arrival order, and the open copies by tag and pixel
-    coinc_event order[$];
-    coinc_event held[int][$];
+    coinc_event order           [$];
+    coinc_event held[int]           [$ ];
 
     // admitted filtered events owed to the port FIFO, per port, oldest first
-    coinc_event owed[][$];
+    coinc_event owed            []  [$ ];
 
-    coinc_event all_events[$];
-    coinc_due rejects[$];
-    coinc_due losses[$];
-    int next_id = 0;
-    int next_group = 0;
+    coinc_event all_events      [$];
+    coinc_due   rejects         [$];
+    coinc_due   losses          [$];
+    int         next_id                   = 0;
+    int         next_group                = 0;
 
     // totals as the rule gives them, counted when their decrement is due
-    int      totals [2][];
-    longint  stat = 0;
+    int         totals          [2] [];
+    longint     stat                      = 0;
 
-    longint  n_arrived = 0;
-    longint  n_filtered = 0;
-    longint  n_rejects = 0;
-    longint  n_coincident = 0;
-    longint  n_partner_only = 0;
-    longint  n_pushed = 0;
-    longint  n_lost = 0;
-    longint  n_retire_rejects = 0;
+    longint     n_arrived                 = 0;
+    longint     n_filtered                = 0;
+    longint     n_rejects                 = 0;
+    longint     n_coincident              = 0;
+    longint     n_partner_only            = 0;
+    longint     n_pushed                  = 0;
+    longint     n_lost                    = 0;
+    longint     n_retire_rejects          = 0;
 
     function new(int num_pixels, int num_ports);
       this.num_pixels   = num_pixels;
@@ -161,8 +161,9 @@ package mlh_coinc_ref_pkg;
     function void mark(coinc_event entry, bit upper, int cycle);
       if (upper) entry.upper_hit = 1'b1;
       else entry.lower_hit = 1'b1;
-      if (!entry.coincident && (int'(entry.lower_hit) + int'(entry.upper_hit) >= needed(entry)))
-      begin
+      if (!entry.coincident && (int'(entry.lower_hit) + int'(entry.upper_hit) >= needed(
+              entry
+          ))) begin
         entry.coincident  = 1'b1;
         entry.final_cycle = cycle;
         if (entry.admitted) n_coincident++;
@@ -264,7 +265,9 @@ package mlh_coinc_ref_pkg;
       group = next_group++;
       for (int pixel = 0; pixel < num_pixels; pixel++) begin
         if (!held.exists(key(tag, pixel))) continue;
-        foreach (held[key(tag, pixel)][k]) begin
+        foreach (held[key(
+            tag, pixel
+        )][k]) begin
           coinc_event copy;
           copy      = held[key(tag, pixel)][k];
           copy.open = 1'b0;
@@ -300,7 +303,8 @@ package mlh_coinc_ref_pkg;
           entry = owed[port][k];
           if (!entry.owed || !entry.coincident) continue;
           if (entry.final_cycle + PUSH_AFTER_FINAL > cycle
-              && entry.cycle + hold + LEAVE_AFTER != cycle) continue;
+              && entry.cycle + hold + LEAVE_AFTER != cycle)
+            continue;
           chosen = entry;
           break;
         end

@@ -22,42 +22,42 @@ module tb_coinc;
   // ---------------------------------------------------------------------------
   // Markers, chained as in the router
   // ---------------------------------------------------------------------------
-  logic                                                      clk = 1'b0;
-  logic                                                      rst_n;
-  logic         [     1:0]                                   coinc_en;
-  logic         [     1:0][                 1:0]             coinc_min;
-  logic         [     1:0][  COINC_WINDOW_W-1:0]             coinc_window;
-  logic         [     1:0][            NPIX-1:0][CAL_W-1:0]  cal;
-  logic         [COINC_HOLD_W-1:0]                           hold;
-  logic         [  NP-1:0]                                   ev_valid;
-  cevent_t      [  NP-1:0]                                   ev;
-  logic         [  NP-1:0]                                   usable;
-  logic         [  NP-1:0]                                   deliver;
-  logic                                                      retire;
-  logic         [   TAG_W-1:0]                               retire_tag;
-  logic                                                      retire_half;
-  logic                                                      pass_start;
-  logic                                                      pass_half;
-  logic         [  NP-1:0]                                   push;
-  bevent_t      [  NP-1:0]                                   push_event;
-  logic         [  NP-1:0]                                   fifo_full;
-  coinc_probe_t [  NP-1:0]                                   probe_lower;
-  coinc_probe_t [  NP-1:0]                                   probe_upper;
-  logic         [  NP-1:0]                                   hit_lower;
-  logic         [  NP-1:0]                                   hit_upper;
-  logic         [  NP-1:0][                 1:0][PPP-1:0][PIX_TOTAL_W-1:0] reject;
-  logic         [  NP-1:0][                 1:0][REJECT_DEC_W-1:0] reject_dec;
-  logic         [  NP-1:0]                                   overrun;
-  bevent_t      [  NP-1:0]                                   overrun_event;
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [1:0] coinc_en;
+  logic [1:0][1:0] coinc_min;
+  logic [1:0][COINC_WINDOW_W-1:0] coinc_window;
+  logic [1:0][NPIX-1:0][CAL_W-1:0] cal;
+  logic [COINC_HOLD_W-1:0] hold;
+  logic [NP-1:0] ev_valid;
+  cevent_t [NP-1:0] ev;
+  logic [NP-1:0] usable;
+  logic [NP-1:0] deliver;
+  logic retire;
+  logic [TAG_W-1:0] retire_tag;
+  logic retire_half;
+  logic pass_start;
+  logic pass_half;
+  logic [NP-1:0] push;
+  bevent_t [NP-1:0] push_event;
+  logic [NP-1:0] fifo_full;
+  coinc_probe_t [NP-1:0] probe_lower;
+  coinc_probe_t [NP-1:0] probe_upper;
+  logic [NP-1:0] hit_lower;
+  logic [NP-1:0] hit_upper;
+  logic [NP-1:0][1:0][PPP-1:0][PIX_TOTAL_W-1:0] reject;
+  logic [NP-1:0][1:0][REJECT_DEC_W-1:0] reject_dec;
+  logic [NP-1:0] overrun;
+  bevent_t [NP-1:0] overrun_event;
 
   always #1 clk = ~clk;
 
   for (genvar port = 0; port < NP; port++) begin : g_port
-    logic [1:0][PPP-1:0][CAL_W-1:0] port_cal;
-    coinc_probe_t                   lower_in;
-    coinc_probe_t                   upper_in;
-    logic                           hit_lower_in;
-    logic                           hit_upper_in;
+    logic         [1:0][PPP-1:0][CAL_W-1:0] port_cal;
+    coinc_probe_t                           lower_in;
+    coinc_probe_t                           upper_in;
+    logic                                   hit_lower_in;
+    logic                                   hit_upper_in;
 
     for (genvar parity = 0; parity < 2; parity++) begin : g_parity
       for (genvar local_pixel = 0; local_pixel < PPP; local_pixel++) begin : g_pixel
@@ -124,18 +124,18 @@ module tb_coinc;
   // ---------------------------------------------------------------------------
   // Test state
   // ---------------------------------------------------------------------------
-  coinc_ref  model;
-  int        errors = 0;
-  string     test_name;
-  int        cycle = 0;
-  bit        checking = 1'b0;
+  coinc_ref model;
+  int       errors = 0;
+  string    test_name;
+  int       cycle = 0;
+  bit       checking = 1'b0;
 
   // shots, as the sequencer would show them
-  bit        live [NUM_TAGS];
-  bit        tag_half [NUM_TAGS];
-  bit        tag_parity [NUM_TAGS];
-  int        tag_shot [NUM_TAGS];
-  int        shots_fired = 0;
+  bit       live            [NUM_TAGS];
+  bit       tag_half        [NUM_TAGS];
+  bit       tag_parity      [NUM_TAGS];
+  int       tag_shot        [NUM_TAGS];
+  int       shots_fired = 0;
 
   // scheduled inputs, each with the cycle it is presented
   typedef struct {
@@ -143,7 +143,7 @@ module tb_coinc;
     cevent_t event_in;
     bit      deliver;
     bit      force_unusable;
-    int      shot;  // serial of the shot, -1 for any
+    int      shot;            // serial of the shot, -1 for any
   } slot_t;
 
   typedef struct {
@@ -153,25 +153,25 @@ module tb_coinc;
     bit parity;
   } shot_t;
 
-  slot_t     plan[NP][$];
-  shot_t     fires[$];
-  shot_t     retires[$];
-  shot_t     passes[$];
-  int        reset_from = -1;
-  int        reset_to = -1;
-  int        serial = 0;
-  bit        backpressure = 1'b0;
-  int        full_left[NP];
+  slot_t      plan                [NP]  [   $];
+  shot_t      fires               [ $];
+  shot_t      retires             [ $];
+  shot_t      passes              [ $];
+  int         reset_from = -1;
+  int         reset_to = -1;
+  int         serial = 0;
+  bit         backpressure = 1'b0;
+  int         full_left           [NP];
 
   // per-cycle record
-  coinc_event arrived[NP];
-  int        pushes_seen = 0;
-  int        losses_seen = 0;
-  int        decs_seen = 0;
-  int        pushed_pixel[2][NPIX];
-  int        group_cycle[int];
-  bit        pass_pending = 1'b0;
-  bit        pass_pending_half;
+  coinc_event arrived             [NP];
+  int         pushes_seen = 0;
+  int         losses_seen = 0;
+  int         decs_seen = 0;
+  int         pushed_pixel        [ 2]  [NPIX];
+  int         group_cycle         [int];
+  bit         pass_pending = 1'b0;
+  bit         pass_pending_half;
 
   // ---------------------------------------------------------------------------
   // Watchdog
@@ -192,7 +192,7 @@ module tb_coinc;
   endfunction
 
   always @(negedge clk) begin
-    rst_n = !(cycle >= reset_from && cycle < reset_to);
+    rst_n      = !(cycle >= reset_from && cycle < reset_to);
 
     // shots and pass starts of this cycle
     retire     = 1'b0;
@@ -206,7 +206,7 @@ module tb_coinc;
     end
     while (fires.size() > 0 && fires[0].at == cycle) begin
       shot_t shot;
-      shot                  = fires.pop_front();
+      shot                 = fires.pop_front();
       live[shot.tag]       = 1'b1;
       tag_shot[shot.tag]   = shots_fired++;
       tag_half[shot.tag]   = shot.half;
@@ -226,13 +226,13 @@ module tb_coinc;
       deliver[port]  = 1'b0;
       if (rst_n && plan[port].size() > 0 && plan[port][0].at <= cycle) begin
         slot_t slot;
-        slot           = plan[port].pop_front();
+        slot = plan[port].pop_front();
         ev_valid[port] = 1'b1;
-        ev[port]       = slot.event_in;
-        usable[port]   = !slot.force_unusable && tag_usable(int'(slot.event_in.tag))
-                         && (slot.shot < 0 || slot.shot == tag_shot[slot.event_in.tag])
-                         && (int'(slot.event_in.pixel) / PPP == port);
-        deliver[port]  = usable[port] && slot.deliver;
+        ev[port] = slot.event_in;
+        usable[port] = !slot.force_unusable && tag_usable(int'(slot.event_in.tag)) &&
+            (slot.shot < 0 || slot.shot == tag_shot[slot.event_in.tag]) &&
+            (int'(slot.event_in.pixel) / PPP == port);
+        deliver[port] = usable[port] && slot.deliver;
       end
     end
 
@@ -258,8 +258,8 @@ module tb_coinc;
   // Reference, stepped at each rising edge
   // ---------------------------------------------------------------------------
   task automatic model_step();
-    coinc_due found[$];
-    int       expect_dec[NP][2];
+    coinc_due found     [ $];
+    int       expect_dec[NP] [2];
 
     // clear of the previous cycle, then the rejects seen in this one
     if (pass_pending) model.pass_start(pass_pending_half);
@@ -351,7 +351,7 @@ module tb_coinc;
       if (push[port] != (chosen != null)) begin
         $error("cycle %0d port %0d: push %0b, expected %0b%s", cycle, port, push[port],
                chosen != null, (chosen != null) ? $sformatf(" of pixel %0d from cycle %0d",
-                                                          chosen.pixel, chosen.cycle) : "");
+                                                            chosen.pixel, chosen.cycle) : "");
         errors++;
       end else if (chosen != null && push_event[port] != chosen.out) begin
         $error("cycle %0d port %0d: pushed %p, expected %p (pixel %0d from cycle %0d)", cycle,
@@ -471,12 +471,12 @@ module tb_coinc;
   endtask
 
   task automatic set_row(int parity, bit enable, int minimum, int window);
-    coinc_en[parity]       = enable;
-    coinc_min[parity]      = 2'(minimum);
-    coinc_window[parity]   = COINC_WINDOW_W'(window);
-    model.enable[parity]   = enable;
-    model.minimum[parity]  = minimum;
-    model.window[parity]   = window;
+    coinc_en[parity]      = enable;
+    coinc_min[parity]     = 2'(minimum);
+    coinc_window[parity]  = COINC_WINDOW_W'(window);
+    model.enable[parity]  = enable;
+    model.minimum[parity] = minimum;
+    model.window[parity]  = window;
   endtask
 
   task automatic set_cal(int parity, int pixel, int offset);
@@ -506,15 +506,15 @@ module tb_coinc;
 
   task automatic expect_pushed(int half, int pixels[], int count);
     foreach (pixels[k]) begin
-      expect_eq($sformatf("pushes of half %0d pixel %0d", half, pixels[k]),
-                pushes_of(half, pixels[k]), count);
+      expect_eq($sformatf("pushes of half %0d pixel %0d", half, pixels[k]), pushes_of(
+                half, pixels[k]), count);
     end
   endtask
 
   task automatic expect_rejected(int half, int pixels[], int count);
     foreach (pixels[k]) begin
-      expect_eq($sformatf("reject total of half %0d pixel %0d", half, pixels[k]),
-                total_of(half, pixels[k]), count);
+      expect_eq($sformatf("reject total of half %0d pixel %0d", half, pixels[k]), total_of(
+                half, pixels[k]), count);
     end
   endtask
 
@@ -535,8 +535,8 @@ module tb_coinc;
         errors++;
       end
       if (!entry.admitted && (entry.pushed || entry.rejected)) begin
-        $error("pixel %0d event of cycle %0d was not admitted but pushed or counted",
-               entry.pixel, entry.cycle);
+        $error("pixel %0d event of cycle %0d was not admitted but pushed or counted", entry.pixel,
+               entry.cycle);
         errors++;
       end
     end
@@ -550,7 +550,7 @@ module tb_coinc;
     expect_eq("losses", losses_seen, model.n_lost);
   endtask
 
-`include "tb_coinc_tests.svh"
+  `include "tb_coinc_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -588,35 +588,36 @@ module tb_coinc;
     idle(3);
 
     case (test_name)
-      "adjacent":     test_adjacent();
-      "boundary":     test_boundary();
-      "back_to_back": test_back_to_back();
-      "window_edge":  test_window_edge();
-      "hold_edge":    test_hold_edge();
+      "adjacent":        test_adjacent();
+      "boundary":        test_boundary();
+      "back_to_back":    test_back_to_back();
+      "window_edge":     test_window_edge();
+      "hold_edge":       test_hold_edge();
       "hold_edge_mixed": test_hold_edge_mixed();
-      "minimum":      test_minimum();
-      "row_end":      test_row_end();
-      "burst":        test_burst();
-      "retire":       test_retire();
-      "tag_reuse":    test_tag_reuse();
-      "saturate":     test_saturate();
-      "pass_start":   test_pass_start();
-      "unfiltered":   test_unfiltered();
-      "mixed":        test_mixed();
-      "reset":        test_reset();
-      "partner_only": test_partner_only();
-      "loss":         test_loss();
-      "random":       test_random(1'b0, 1'b0);
-      "random_bp":    test_random(1'b1, 1'b0);
-      "random_il":    test_random(1'b1, 1'b1);
-      default:        $fatal(1, "no test selected, +test=NAME expected");
+      "minimum":         test_minimum();
+      "row_end":         test_row_end();
+      "burst":           test_burst();
+      "retire":          test_retire();
+      "tag_reuse":       test_tag_reuse();
+      "saturate":        test_saturate();
+      "pass_start":      test_pass_start();
+      "unfiltered":      test_unfiltered();
+      "mixed":           test_mixed();
+      "reset":           test_reset();
+      "partner_only":    test_partner_only();
+      "loss":            test_loss();
+      "random":          test_random(1'b0, 1'b0);
+      "random_bp":       test_random(1'b1, 1'b0);
+      "random_il":       test_random(1'b1, 1'b1);
+      default:           $fatal(1, "no test selected, +test=NAME expected");
     endcase
 
     settle();
     closing_checks();
-    $display("%0d events, %0d filtered, %0d partner only, %0d coincident, %0d rejects (%0d at a retire), %0d pushes, %0d lost",
-             model.n_arrived, model.n_filtered, model.n_partner_only, model.n_coincident,
-             model.n_rejects, model.n_retire_rejects, model.n_pushed, model.n_lost);
+    $display(
+        "%0d events, %0d filtered, %0d partner only, %0d coincident, %0d rejects (%0d at a retire), %0d pushes, %0d lost",
+        model.n_arrived, model.n_filtered, model.n_partner_only, model.n_coincident,
+        model.n_rejects, model.n_retire_rejects, model.n_pushed, model.n_lost);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;

@@ -15,32 +15,32 @@ module tb_coinc_fv;
   localparam int CYCLES = 40000;
   localparam int WATCHDOG = CYCLES + 1000;
 
-  logic                                         clk = 1'b0;
-  logic                                         rst_n;
-  logic [     1:0][               5:0]          threshold;
-  logic [     1:0]                              coinc_en;
-  logic [     1:0][               1:0]          coinc_min;
-  logic [     1:0][COINC_WINDOW_W-1:0]          coinc_window;
-  logic [     1:0][          NPIX-1:0][CAL_W-1:0] cal;
-  logic [COINC_HOLD_W-1:0]                      hold;
-  logic                                         fire;
-  logic [   TAG_W-1:0]                          fire_tag;
-  logic                                         fire_half;
-  logic                                         retire;
-  logic [   TAG_W-1:0]                          retire_tag;
-  logic                                         retire_valid;
-  logic [      NP-1:0]                          valid;
-  logic [      NP-1:0][           PIXEL_W-1:0]  pixel;
-  logic [      NP-1:0][             TAG_W-1:0]  tag;
-  logic [      NP-1:0]                          first;
-  logic [      NP-1:0]                          parity;
-  logic [      NP-1:0][           CTIME_W-1:0]  ctime;
-  logic [NUM_BANKS-1:0]                         bq_ready;
-  logic [        15:0]                          drains;
-  logic [        15:0]                          left;
-  logic [        15:0]                          rejected;
+  logic                                                   clk = 1'b0;
+  logic                                                   rst_n;
+  logic [             1:0][               5:0]            threshold;
+  logic [             1:0]                                coinc_en;
+  logic [             1:0][               1:0]            coinc_min;
+  logic [             1:0][COINC_WINDOW_W-1:0]            coinc_window;
+  logic [             1:0][          NPIX-1:0][CAL_W-1:0] cal;
+  logic [COINC_HOLD_W-1:0]                                hold;
+  logic                                                   fire;
+  logic [       TAG_W-1:0]                                fire_tag;
+  logic                                                   fire_half;
+  logic                                                   retire;
+  logic [       TAG_W-1:0]                                retire_tag;
+  logic                                                   retire_valid;
+  logic [          NP-1:0]                                valid;
+  logic [          NP-1:0][       PIXEL_W-1:0]            pixel;
+  logic [          NP-1:0][         TAG_W-1:0]            tag;
+  logic [          NP-1:0]                                first;
+  logic [          NP-1:0]                                parity;
+  logic [          NP-1:0][       CTIME_W-1:0]            ctime;
+  logic [   NUM_BANKS-1:0]                                bq_ready;
+  logic [            15:0]                                drains;
+  logic [            15:0]                                left;
+  logic [            15:0]                                rejected;
 
-  int                                           cycle = 0;
+  int                                                     cycle = 0;
 
   always #1 clk = ~clk;
 
@@ -91,7 +91,7 @@ module tb_coinc_fv;
   // ===========================================================================
   bit [NUM_TAGS-1:0]           live;
   bit [NUM_TAGS-1:0][NPIX-1:0] started;
-  bit [NP-1:0]                 sent_last;
+  bit [      NP-1:0]           sent_last;
   int                          busy_pct;
   int                          ready_pct;
 
@@ -180,16 +180,17 @@ module tb_coinc_fv;
         int use_tag;
         int use_pixel;
         use_tag = pick_live();
-        if ((use_tag < 0) || ($urandom_range(0, 19) == 0)) use_tag = $urandom_range(0, NUM_TAGS - 1);
-        use_pixel    = port * PPP + (($urandom_range(0, 1) == 0) ?
-                       ((port == 0) ? PPP - 1 - $urandom_range(0, 2) : $urandom_range(0, 2)) :
-                       $urandom_range(0, PPP - 1));
-        valid[port]  = !quiet && !sent_last[port] && ($urandom_range(1, 100) <= busy_pct);
-        pixel[port]  = PIXEL_W'(use_pixel);
-        tag[port]    = TAG_W'(use_tag);
-        first[port]  = !started[use_tag][use_pixel] ^ ($urandom_range(0, 29) == 0);
+        if ((use_tag < 0) || ($urandom_range(0, 19) == 0))
+          use_tag = $urandom_range(0, NUM_TAGS - 1);
+        use_pixel = port * PPP +
+            (($urandom_range(0, 1) == 0) ? ((port == 0) ? PPP - 1 - $urandom_range(0, 2) :
+                                            $urandom_range(0, 2)) : $urandom_range(0, PPP - 1));
+        valid[port] = !quiet && !sent_last[port] && ($urandom_range(1, 100) <= busy_pct);
+        pixel[port] = PIXEL_W'(use_pixel);
+        tag[port] = TAG_W'(use_tag);
+        first[port] = !started[use_tag][use_pixel] ^ ($urandom_range(0, 29) == 0);
         parity[port] = 1'($urandom_range(0, 1));
-        ctime[port]  = CTIME_W'($urandom_range(0, 12));
+        ctime[port] = CTIME_W'($urandom_range(0, 12));
         if (valid[port]) started[use_tag][use_pixel] = 1'b1;
         sent_last[port] = valid[port];
       end
