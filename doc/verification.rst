@@ -388,7 +388,7 @@ and every event lost at the end of its hold. Its tests (``cm_`` in
                            largest hold, in one port and across a boundary
    ``cm_hold_edge_mixed``  partners ``H - 1`` and ``H - 2`` apart with an unfiltered
                            event of the other parity on the same port in the cycle the
-                           first copy leaves (a listed known issue)
+                           first copy leaves
    ``cm_minimum``          ``coinc_min`` 1 and 2 with one and two neighbors
    ``cm_row_end``          pixels 0 and ``NUM_PIXELS - 1`` with and without their one
                            neighbor
@@ -407,7 +407,7 @@ and every event lost at the end of its hold. Its tests (``cm_`` in
    ``cm_partner_only``     discarded and orphaned events as partners, unusable events
                            and an event in the retire cycle as none
    ``cm_loss``             final events lost at the end of their hold behind a full
-                           port FIFO
+                           port FIFO and a full output stage
    ``cm_random``           random shots with targets, bursts, late events and discards,
                            both parities filtered, on fixed seeds
    ``cm_random_bp``        the same with the port FIFO full in stretches

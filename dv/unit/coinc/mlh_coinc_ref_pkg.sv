@@ -12,10 +12,11 @@ package mlh_coinc_ref_pkg;
   // ---------------------------------------------------------------------------
   // Cycles after c0, the cycle an event is presented to admission
   // ---------------------------------------------------------------------------
-  localparam int PUSH_AFTER_FINAL = 4;  // push of a final event
+  localparam int TAKE_AFTER_FINAL = 4;  // a final event enters the output stage
+  localparam int STAGE_DEPTH = 2;
   localparam int LEAVE_AFTER = 2;  // after c0 + H, the copy leaves the line
   localparam int EXPIRE_SEEN = 4;  // after c0 + H, reject decrement seen
-  localparam int RETIRE_SEEN = 5;  // after the retire pulse
+  localparam int RETIRE_SEEN = 6;  // after the retire pulse
 
   // ---------------------------------------------------------------------------
   // One event seen at the marker input
@@ -79,8 +80,10 @@ package mlh_coinc_ref_pkg;
     coinc_event order           [$];
     coinc_event held[int]           [$ ];
 
-    // admitted filtered events owed to the port FIFO, per port, oldest first
+    // admitted filtered events owed to the port FIFO, per port, oldest first,
+    // and the events of each port's output stage
     coinc_event owed            []  [$ ];
+    coinc_event stage           []  [$ ];
 
     coinc_event all_events      [$];
     coinc_due   rejects         [$];
@@ -106,6 +109,7 @@ package mlh_coinc_ref_pkg;
       this.num_ports    = num_ports;
       this.pix_per_port = num_pixels / num_ports;
       owed              = new[num_ports];
+      stage             = new[num_ports];
       for (int parity = 0; parity < 2; parity++) begin
         cal[parity]     = new[num_pixels];
         totals[parity]  = new[num_pixels];
@@ -145,6 +149,10 @@ package mlh_coinc_ref_pkg;
       order.delete();
       held.delete();
       foreach (owed[port]) owed[port].delete();
+      foreach (stage[port]) begin
+        foreach (stage[port][k]) stage[port][k].cleared = 1'b1;
+        stage[port].delete();
+      end
       rejects.delete();
       losses.delete();
       for (int half = 0; half < 2; half++) begin
@@ -287,36 +295,43 @@ package mlh_coinc_ref_pkg;
 
     // -------------------------------------------------------------------------
     // Push of one port in one cycle: an unfiltered delivered event of this
-    // cycle, else the oldest owed final event if the FIFO has room. A copy
-    // that leaves the line is final with the marks of its last compare, so
-    // it may go before its marks would otherwise let it.
+    // cycle, else the head of the output stage if the FIFO has room. A stage
+    // that held fewer than two events at the start of the cycle takes the
+    // oldest owed final event. A copy that leaves the line is final with the
+    // marks of its last compare, so it may be taken before its marks would
+    // otherwise let it, and it is lost if the stage cannot take it.
     // -------------------------------------------------------------------------
     function coinc_event push(int port, coinc_event unfiltered, bit fifo_full, int cycle);
       coinc_event chosen;
       coinc_event kept[$];
+      int         held;
       chosen = null;
+      held   = stage[port].size();
       if (unfiltered != null) begin
         chosen = unfiltered;
-      end else if (!fifo_full) begin
-        foreach (owed[port][k]) begin
-          coinc_event entry;
-          entry = owed[port][k];
-          if (!entry.owed || !entry.coincident) continue;
-          if (entry.final_cycle + PUSH_AFTER_FINAL > cycle
-              && entry.cycle + hold + LEAVE_AFTER != cycle)
-            continue;
-          chosen = entry;
-          break;
-        end
+      end else if (!fifo_full && stage[port].size() > 0) begin
+        chosen = stage[port].pop_front();
       end
       if (chosen != null) begin
         chosen.pushed     = 1'b1;
         chosen.push_cycle = cycle;
-        if (chosen.filtered) chosen.owed = 1'b0;
         n_pushed++;
       end
 
-      // a final event not pushed by the cycle its copy leaves is lost
+      if (held < STAGE_DEPTH) begin
+        foreach (owed[port][k]) begin
+          coinc_event entry;
+          entry = owed[port][k];
+          if (!entry.owed || !entry.coincident) continue;
+          if (entry.final_cycle + TAKE_AFTER_FINAL > cycle
+              && entry.cycle + hold + LEAVE_AFTER != cycle) continue;
+          entry.owed = 1'b0;
+          stage[port].push_back(entry);
+          break;
+        end
+      end
+
+      // a final event still in the line when its copy leaves is lost
       foreach (owed[port][k]) begin
         coinc_event entry;
         entry = owed[port][k];

@@ -541,7 +541,7 @@ module tb_coinc;
       end
     end
     owed_left = 0;
-    foreach (model.owed[port]) owed_left += model.owed[port].size();
+    foreach (model.owed[port]) owed_left += model.owed[port].size() + model.stage[port].size();
     expect_eq("rejects not yet seen", model.rejects.size(), 0);
     expect_eq("losses not yet seen", model.losses.size(), 0);
     expect_eq("events still owed", owed_left, 0);

@@ -509,8 +509,8 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Final events lost at expiry behind a full port FIFO, and an unfiltered
-  // event not pushed into it
+  // Final events lost at expiry behind a full port FIFO and a full output
+  // stage, and an unfiltered event not pushed into the FIFO
   // ---------------------------------------------------------------------------
   task automatic test_loss();
     int start;
@@ -521,21 +521,24 @@
     fire_in(1, 1'b0, 1'b1, start);
     start += 10;
 
+    // four final events, of which the output stage holds two
     @(negedge clk);
     fifo_full[0] = 1'b1;
     put(3, 0, 100, start);
     put(4, 0, 100, start + 2);
-    put(6, 1, 100, start + 4);
-    put(7, 0, 300, start + 6);
+    put(5, 0, 100, start + 4);
+    put(6, 0, 100, start + 6);
+    put(9, 1, 100, start + 8);
+    put(12, 0, 300, start + 10);
     wait_plans();
     idle(int'(hold) + 20);
     @(negedge clk);
     fifo_full[0] = 1'b0;
     settle();
 
-    expect_eq("pushes of pixels 3 and 4", pushes_of(0, 3) + pushes_of(0, 4), 0);
-    expect_eq("pushes of the unfiltered pixel 6", pushes_of(0, 6), 0);
-    expect_eq("rejects of pixel 7", total_of(0, 7), 1);
+    expect_pushed(0, '{3, 4}, 1);
+    expect_pushed(0, '{5, 6, 9}, 0);
+    expect_eq("rejects of pixel 12", total_of(0, 12), 1);
     expect_eq("losses", losses_seen, 2);
   endtask
 
