@@ -134,9 +134,6 @@ lost as a port overrun (section Event Router, Port FIFO and overrun). This
 cannot happen inside the sensor contract, because the marker pushes one
 event a cycle and a copy is held at least 464 cycles.
 
-An event of an unfiltered row that finds the port FIFO full is not pushed. It
-is lost as a port overrun, as in a run without the filter.
-
 A reset clears the marker with the rest of the router. Copies, marks and
 reject totals are lost.
 
@@ -226,6 +223,5 @@ The router gains the ports below. P stands for ``NUM_PORTS`` and N for
    ``o_stat_coinc_rejects``      out  32                ``COINC_REJECTS`` statistic
    ============================  ===  ================  ================================================
 
-``o_reject_dec`` is registered, and it shows a reject in the cycle after the
-one in which ``o_reject`` first shows it. The shot sequencer subtracts it
-from the in-flight count of each half with the other decrements.
+``o_reject_dec`` is registered. The shot sequencer subtracts it from the
+in-flight count of each half with the other decrements.
