@@ -85,9 +85,15 @@ package mlh_coinc_ref_pkg;
     coinc_event owed            []  [$ ];
     coinc_event stage           []  [$ ];
 
+    // owed events whose marks are final, per port, oldest first
+    coinc_event finals          []  [$ ];
+
     coinc_event all_events      [$];
-    coinc_due   rejects         [$];
-    coinc_due   losses          [$];
+    // rejects and losses not yet seen, by the cycle they are due
+    coinc_due   rejects[int]        [$ ];
+    coinc_due   losses[int]         [$ ];
+    int         rejects_left              = 0;
+    int         losses_left               = 0;
     int         next_id                   = 0;
     int         next_group                = 0;
 
@@ -110,6 +116,7 @@ package mlh_coinc_ref_pkg;
       this.pix_per_port = num_pixels / num_ports;
       owed              = new[num_ports];
       stage             = new[num_ports];
+      finals            = new[num_ports];
       for (int parity = 0; parity < 2; parity++) begin
         cal[parity]     = new[num_pixels];
         totals[parity]  = new[num_pixels];
@@ -143,9 +150,14 @@ package mlh_coinc_ref_pkg;
           owed[port][k].owed = 1'b0;
         end
       end
-      foreach (rejects[k]) rejects[k].source.cleared = 1'b1;
-      n_rejects -= rejects.size();
-      n_lost -= losses.size();
+      foreach (rejects[seen]) begin
+        foreach (rejects[seen][k]) rejects[seen][k].source.cleared = 1'b1;
+      end
+      foreach (finals[port]) finals[port].delete();
+      n_rejects -= rejects_left;
+      n_lost -= losses_left;
+      rejects_left = 0;
+      losses_left  = 0;
       order.delete();
       held.delete();
       foreach (owed[port]) owed[port].delete();
@@ -175,7 +187,15 @@ package mlh_coinc_ref_pkg;
         entry.coincident  = 1'b1;
         entry.final_cycle = cycle;
         if (entry.admitted) n_coincident++;
+        if (entry.owed) add_final(entry);
       end
+    endfunction
+
+    function void add_final(coinc_event entry);
+      int place;
+      place = finals[entry.port].size();
+      while (place > 0 && finals[entry.port][place-1].cycle > entry.cycle) place--;
+      finals[entry.port].insert(place, entry);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -229,6 +249,7 @@ package mlh_coinc_ref_pkg;
       if (entry.admitted) begin
         entry.owed = 1'b1;
         owed[port].push_back(entry);
+        if (entry.coincident) add_final(entry);
       end
       return entry;
     endfunction
@@ -241,7 +262,8 @@ package mlh_coinc_ref_pkg;
       item.source    = entry;
       item.seen      = seen;
       item.group     = group;
-      rejects.push_back(item);
+      rejects[seen].push_back(item);
+      rejects_left++;
       n_rejects++;
       if (group >= 0) n_retire_rejects++;
     endfunction
@@ -303,7 +325,7 @@ package mlh_coinc_ref_pkg;
     // -------------------------------------------------------------------------
     function coinc_event push(int port, coinc_event unfiltered, bit fifo_full, int cycle);
       coinc_event chosen;
-      coinc_event kept[$];
+      coinc_event kept   [$];
       int         held;
       chosen = null;
       held   = stage[port].size();
@@ -319,12 +341,13 @@ package mlh_coinc_ref_pkg;
       end
 
       if (held < STAGE_DEPTH) begin
-        foreach (owed[port][k]) begin
+        foreach (finals[port][k]) begin
           coinc_event entry;
-          entry = owed[port][k];
-          if (!entry.owed || !entry.coincident) continue;
+          entry = finals[port][k];
+          if (!entry.owed) continue;
           if (entry.final_cycle + TAKE_AFTER_FINAL > cycle
-              && entry.cycle + hold + LEAVE_AFTER != cycle) continue;
+              && entry.cycle + hold + LEAVE_AFTER != cycle)
+            continue;
           entry.owed = 1'b0;
           stage[port].push_back(entry);
           break;
@@ -332,11 +355,11 @@ package mlh_coinc_ref_pkg;
       end
 
       // a final event still in the line when its copy leaves is lost
-      foreach (owed[port][k]) begin
+      foreach (finals[port][k]) begin
         coinc_event entry;
-        entry = owed[port][k];
+        entry = finals[port][k];
         if (!entry.owed) continue;
-        if (entry.coincident && cycle >= entry.cycle + hold + LEAVE_AFTER) begin
+        if (cycle >= entry.cycle + hold + LEAVE_AFTER) begin
           coinc_due item;
           entry.owed  = 1'b0;
           entry.lost  = 1'b1;
@@ -344,13 +367,14 @@ package mlh_coinc_ref_pkg;
           item.source = entry;
           item.seen   = cycle + 1;
           item.group  = -1;
-          losses.push_back(item);
+          losses[item.seen].push_back(item);
+          losses_left++;
           n_lost++;
           continue;
         end
         kept.push_back(entry);
       end
-      owed[port] = kept;
+      finals[port] = kept;
       return chosen;
     endfunction
 
@@ -358,30 +382,25 @@ package mlh_coinc_ref_pkg;
     // Rejects and losses seen in a cycle; rejects also enter the totals
     // -------------------------------------------------------------------------
     function void due_rejects(int cycle, ref coinc_due found[$]);
-      coinc_due kept[$];
       found.delete();
-      foreach (rejects[k]) begin
-        if (rejects[k].seen == cycle) begin
-          coinc_event source;
-          source = rejects[k].source;
-          found.push_back(rejects[k]);
-          if (totals[source.half][source.pixel] < TOTAL_MAX) totals[source.half][source.pixel]++;
-          if (stat < STAT_MAX) stat++;
-        end else begin
-          kept.push_back(rejects[k]);
-        end
+      if (!rejects.exists(cycle)) return;
+      found = rejects[cycle];
+      rejects.delete(cycle);
+      rejects_left -= found.size();
+      foreach (found[k]) begin
+        coinc_event source;
+        source = found[k].source;
+        if (totals[source.half][source.pixel] < TOTAL_MAX) totals[source.half][source.pixel]++;
+        if (stat < STAT_MAX) stat++;
       end
-      rejects = kept;
     endfunction
 
     function void due_losses(int cycle, ref coinc_due found[$]);
-      coinc_due kept[$];
       found.delete();
-      foreach (losses[k]) begin
-        if (losses[k].seen == cycle) found.push_back(losses[k]);
-        else kept.push_back(losses[k]);
-      end
-      losses = kept;
+      if (!losses.exists(cycle)) return;
+      found = losses[cycle];
+      losses.delete(cycle);
+      losses_left -= found.size();
     endfunction
 
     function void pass_start(bit half);

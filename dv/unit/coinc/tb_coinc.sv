@@ -541,9 +541,12 @@ module tb_coinc;
       end
     end
     owed_left = 0;
-    foreach (model.owed[port]) owed_left += model.owed[port].size() + model.stage[port].size();
-    expect_eq("rejects not yet seen", model.rejects.size(), 0);
-    expect_eq("losses not yet seen", model.losses.size(), 0);
+    foreach (model.owed[port]) begin
+      foreach (model.owed[port][k]) owed_left += int'(model.owed[port][k].owed);
+      owed_left += model.stage[port].size();
+    end
+    expect_eq("rejects not yet seen", model.rejects_left, 0);
+    expect_eq("losses not yet seen", model.losses_left, 0);
     expect_eq("events still owed", owed_left, 0);
     expect_eq("pushes", pushes_seen, model.n_pushed);
     expect_eq("reject decrements", decs_seen, model.n_rejects);
