@@ -868,6 +868,11 @@ pixel-shot it shows that the pixel's discard count rises at the retire exactly
 when one of its events was dropped or its port went down, and that a
 pixel-shot counted as discarded delivered nothing unless its port went down.
 
+With the coincidence marker in the router, the induction of the two router
+tasks above does not close, so these statements are not proved at present
+and ``make formal`` fails on them. The job's README gives the failing
+invariants and what is missing.
+
 With every row filtered, task ``coinc`` of the router job shows from reset,
 for 17 cycles, that an admitted event leaves once, is counted in one reject
 total or is lost when its copy leaves the line, never two of these, that
