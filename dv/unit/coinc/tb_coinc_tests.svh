@@ -621,23 +621,29 @@
         end
       end
 
-      // targets over runs of pixels, some with a burst
+      // targets over runs of pixels, some with a burst, and some whose
+      // neighbors sit exactly W or W + 1 steps apart
       for (int target = 0; target < 2; target++) begin
         int low;
         int high;
         int when;
+        bit on_edge;
         low  = $urandom_range(0, NPIX - 1);
         high = low + $urandom_range(0, 6);
         when = $urandom_range(0, 3000);
+        on_edge = ($urandom_range(0, 3) == 0);
         if (high >= NPIX) high = NPIX - 1;
         for (int pixel = low; pixel <= high; pixel++) begin
           int count;
-          count = ($urandom_range(0, 19) == 0) ? 64 : $urandom_range(1, 3);
+          int offset;
+          count  = ($urandom_range(0, 19) == 0) ? 64 : $urandom_range(1, 3);
+          offset = ((pixel - low) % 2) * (width + $urandom_range(0, 1));
           for (int k = 0; k < count; k++) begin
             draw_t one;
             one.pixel    = pixel;
             one.tag      = tag;
-            one.ctime    = when + model.cal[parity][pixel] + $urandom_range(0, width / 2 + 2)
+            one.ctime    = on_edge ? when + model.cal[parity][pixel] + offset :
+                           when + model.cal[parity][pixel] + $urandom_range(0, width / 2 + 2)
                            - (width / 4 + 1);
             one.half     = half;
             one.parity   = parity;
