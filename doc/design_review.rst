@@ -566,3 +566,87 @@ plan, the specification or the model. Each is fixed as given.
        fine pass follows a coarse readout, whose sums are not read. The
        accumulator section states the rule.
      - ``acc_interleave``, ``top_il_short_*``
+
+Coincidence filtering
+=====================
+
+The neighbor coincidence filter was reviewed before its design by a reviewer
+who had the requirements, the plan and the block's specification, and no
+RTL. The faults shown are given in the table below with the fix that the
+plan and the specification now hold, and the tests and runs that cover
+each.
+
+.. list-table:: Coincidence filtering review
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CF-1
+     - high
+     - A hold sized from one 64-event burst (128 cycles) misses partners
+       on adjacent ports that are a whole port backlog apart. A wall across
+       the row with port 0 sending pixel 15 last and port 1 sending pixel
+       16 first puts every partner pair 226 to 254 cycles apart, and both
+       pixels lose the echo into their reject totals.
+     - The minimum hold covers the backlog of one port and shot (464
+       cycles) plus the window, and commit rule 13 checks the 464. The
+       line holds ``COINC_HOLD_MAX / 2`` = 240 copies a port in flops
+       (section Coincidence Filter, Minimum hold and Line size).
+     - ``tc_coinc_cf1_*`` (wall across a port boundary at the target load,
+       boundary pixel last on one port and first on the next, every record
+       against the model), ``tc_coinc_cf1_limit_*`` (partners at the
+       contract's backlog), ``cm_hold_edge``, ``cm_boundary``
+   * - CF-2
+     - high
+     - Events held until their hold ends or their tag retires leave
+       together at the retire, so the last coarse shot's events reach the
+       bank queues about 230 cycles late and the 512-bin zoom decision
+       misses 12 us.
+     - An admitted event leaves once its mark is final and only its copy
+       stays. A retire counts the tag's unmatched admitted copies in one
+       cycle and sends the count to the in-flight count, so a pass end
+       needs no flush of the line.
+     - ``cm_retire``, ``cm_tag_reuse``, ``cm_random`` (push and reject
+       cycles against the reference), ``seq_reject``, ``seq_il_reject``,
+       the filtered points of ``make measure`` (``top_meas_cf_*``,
+       including the late-event points)
+   * - CF-3
+     - medium
+     - The first echo events of pixels 15 and 16 enter the markers of
+       ports 0 and 1 in the same cycle. Each compares only with held copies
+       of the other, so the pair is never tested and both are rejected.
+     - Each probe is compared with the probes of the adjacent ports in the
+       same cycle and with the copies in its own line, which the probe
+       enters in its compare cycle, so every pair is tested once.
+     - ``tc_coinc_cf3_*`` (same-cycle partners on adjacent ports and
+       back-to-back partners on one port, both builds), ``cm_adjacent``,
+       ``cm_back_to_back``, ``cm_boundary``
+   * - CF-4
+     - medium
+     - Port 1 down for a whole filtered row with ``coinc_min`` 2: pixels
+       15 and 32 lose every partner on one side and report a full
+       denominator, no echo, zero ambient and no flag.
+     - In a filtered row a valid shot that overlaps a down interval of
+       port ``k`` is a discarded pixel-shot of the two pixels next to the
+       port's group and sets their link flag. A link error also flags the
+       neighbors of its pixel.
+     - ``tc_coinc_cf4_part_*``, ``tc_coinc_cf4_whole_*``,
+       ``tc_coinc_cf4_parity_*``, ``tc_coinc_down_il_*``,
+       ``tc_coinc_link_il_*`` (denominators and flags against the model)
+   * - CF-5
+     - medium
+     - With a dead span of 0 and strong ambient, the uniform reject rule
+       leaves the neighbors' live fraction in the filtered bins, so the
+       corrected ambient falls from 1.00 to 0.22 across the range.
+     - The lane adds the rejects to the dead-span sums as a uniform
+       density and divides out the neighbors' live fraction once more for
+       ``coinc_min`` 1 and row ends and twice for ``coinc_min`` 2. A
+       filtered row with a dead span of 0 is refused at commit.
+     - ``pu_filtered``, ``pu_lane_*``, ``lm_coinc_cases`` (integer rule
+       against the lane model), ``tc_coinc_rule13_*``, ``rg_regs_coinc``
+       (dead span 0 refused), ``top_coinc_physics_*`` (surviving shares and
+       flatness against the photon-physics model)
