@@ -190,7 +190,8 @@ With ``C = max(z.coarse_denom, 1)`` and ``(q, l)`` the reciprocal of ``C``
    rho     = (D x q) >> (21 - l)                          ratio, UQ11.16
    sigma_i = min((e_i x rho + 32,768) >> 16, 2^24 - 1)    scaled seed
 
-In a coarse pass ``sigma_i`` is 0.
+In a coarse pass ``sigma_i`` is 0, except in a filtered row (section Filtered
+rows).
 
 As an example, take ``D`` = 1,000 in both passes, one SPAD, coarse bins of
 1 ns, fine bins of 125 ps, a dead span of 64 fine bins (8 ns), a window start
@@ -227,6 +228,7 @@ The live count of bin ``i`` and the corrected bin ``c_i`` are::
 and the shift truncates. A bin with ``bin_ok`` clear gives ``c_i`` = 0 and
 does not set ``live_clamp``. With no events in the dead span and no seed,
 ``live_i = S`` and ``c_i = h_i x 256`` exactly, whatever ``D`` and ``G``.
+A filtered row multiplies ``c_i`` further, as section Filtered rows sets out.
 
 A pixel with ``D`` = 0 is not corrected. Every bin gives ``c_i`` = 0,
 ``no_denom`` is set on every item of the pixel and ``live_clamp`` is clear.
@@ -270,9 +272,11 @@ The reject density per coarse bin ``d`` uses the reciprocal of ``B``, so no
 divider is needed. The lane forms the reciprocal of ``B`` of each row parity
 from its registered row settings, one parity a cycle, and holds it. A change
 of ``coarse_bins`` therefore reaches the lane after 14 cycles, which is long
-before the first item of the row, and the reciprocal is not cleared by a
-reset. The first item of a filtered row must leave the buffer at least 14
-cycles after the row set was last changed. The rejects in the dead span of bin ``i``, ``a_i``, are
+before the first item of the row. The reciprocal is not cleared by a reset,
+but while ``i_rst_n`` is low only that of parity 0 is formed. The first item
+of a filtered row must leave the buffer at least 14 cycles after the row set
+was last changed and at least 14 cycles after the first reset following
+power-up has ended. The rejects in the dead span of bin ``i``, ``a_i``, are
 rounded to the nearest integer::
 
    (q_B, l_B) = reciprocal of B
