@@ -117,13 +117,39 @@ task automatic tc_coinc_smoke();
   check(model.stats[STAT_COINC_REJECTS] > 0, "no event of the filtered rows was rejected");
 endtask
 
+// two interleaved rows, the first filtered and the second not, so that the
+// passes of both meet on every port
+task automatic tc_coinc_mixed();
+  mlh_row_cfg plain;
+  test_name = "tc_coinc_mixed";
+  cf_cfg(1, 16);
+  cf_scene(0.0004);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  apply_reset(8);
+  cf_admissions();
+  num_rows = 2;
+  start_run(2);
+  // the first set is taken at the first row start, before the first fire
+  while (u_laser.shots.size() < 1) @(posedge clk);
+  plain          = cfg.copy();
+  plain.coinc_en = 1'b0;
+  program_set(plain);
+  commit();
+  wait_packets(2);
+  check_rows();
+  check(model.rows.size() == 2 && model.rows[0].cfg.coinc_en && !model.rows[1].cfg.coinc_en,
+        "the rows did not run filtered and then unfiltered");
+  check(model.stats[STAT_COINC_REJECTS] > 0, "no event of the filtered row was rejected");
+endtask
+
 // Design review CF-1: a wall at the target load, port 0 sending pixel 15
 // last and port 1 sending pixel 16 first, so that their partners are a
 // whole port backlog apart
 task automatic tc_coinc_cf1();
   longint gap;
   test_name = "tc_coinc_cf1";
-  cf_cfg(1, 16);
+  // two partners needed, so pixels 15 and 16 need each other
+  cf_cfg(2, 16);
   // 400 kHz at the testbench clock
   cfg.shot_period = 1125;
   cf_scene(0.0002);
@@ -137,6 +163,7 @@ task automatic tc_coinc_cf1();
   u_sensor.clear_order();
 
   gap = cf_largest_gap(15, 16);
+  $display("%s: pixels 15 and 16 up to %0d cycles apart", test_name, gap);
   check(gap >= 200, $sformatf("pixels 15 and 16 at most %0d cycles apart, the case needs 200",
                               gap));
   check(gap < model.regs.coinc_hold_run, $sformatf(
@@ -146,6 +173,71 @@ task automatic tc_coinc_cf1();
   check(cf_rejects(0, p) <= cf_ambient_sent(p), $sformatf(
         "pixel %0d: %0d rejects, only %0d ambient events sent", p, cf_rejects(0, p),
         cf_ambient_sent(p)));
+endtask
+
+// CF-1 at the sensor contract's backlog: ports 0 and 1 carry about 216 events
+// a shot at the smallest hold, so partners of pixels 15 and 16 come close to
+// the hold apart
+task automatic tc_coinc_cf1_limit();
+  longint gap;
+  test_name = "tc_coinc_cf1_limit";
+  // two partners needed, so pixels 15 and 16 need each other
+  cf_cfg(2, 16);
+  cfg.shot_period = 1125;
+  cf_scene(0.0);
+  // about 13.5 detections a pixel-shot from sixteen SPADs
+  u_sensor.scene.add_span(0, 2 * TB_PIX_PER_PORT - 1, real'(cfg.coarse_range() / 2), 0.0, 30.0);
+  u_sensor.send_last(0, 15);
+  u_sensor.send_first(1, 16);
+  apply_reset(8);
+  cf_admissions();
+  u_apb.write(REG_GLB_COINC, 32'(COINC_HOLD_MIN));
+  run_rows(1);
+  u_sensor.clear_order();
+
+  gap = cf_largest_gap(15, 16);
+  $display("%s: pixels 15 and 16 up to %0d cycles apart", test_name, gap);
+  check(gap >= 380 && gap < COINC_HOLD_MIN, $sformatf(
+        "pixels 15 and 16 at most %0d cycles apart, the case needs 380 to %0d", gap,
+        COINC_HOLD_MIN - 1));
+  for (int p = 15; p <= 16; p++)
+  check(cf_rejects(0, p) == 0, $sformatf("pixel %0d: %0d rejects without ambient light", p,
+                                         cf_rejects(0, p)));
+endtask
+
+// The same scene with a hold of 300 written after the commit, which the run
+// takes unchecked, so partners of pixels 15 and 16 fall on both sides of it
+task automatic tc_coinc_hold_edge();
+  longint gap;
+  test_name = "tc_coinc_hold_edge";
+  // two partners needed, so pixels 15 and 16 need each other
+  cf_cfg(2, 16);
+  cfg.shot_period = 1125;
+  cf_scene(0.0);
+  u_sensor.scene.add_span(0, 2 * TB_PIX_PER_PORT - 1, real'(cfg.coarse_range() / 2), 0.0, 30.0);
+  u_sensor.send_last(0, 15);
+  u_sensor.send_first(1, 16);
+  apply_reset(8);
+  cf_admissions();
+  num_rows = 1;
+  u_apb.write(REG_GLB_DMA_BASE, DMA_BASE);
+  u_apb.write(REG_GLB_ROWS, 32'd1);
+  program_set(cfg);
+  commit();
+  u_apb.write(REG_GLB_COINC, 32'd300);
+  u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
+  wait_packets(1);
+  check_rows();
+  u_sensor.clear_order();
+
+  gap = cf_largest_gap(15, 16);
+  $display("%s: pixels 15 and 16 up to %0d cycles apart, hold %0d", test_name, gap,
+           model.regs.coinc_hold_run);
+  check(model.regs.coinc_hold_run == 300, "the model did not take the hold of the run start");
+  check(gap >= 380, $sformatf("pixels 15 and 16 at most %0d cycles apart", gap));
+  check(cf_rejects(0, 15) > 0 && cf_rejects(0, 16) > 0, $sformatf(
+        "pixels 15 and 16 with %0d and %0d rejects, partners beyond the hold expected",
+        cf_rejects(0, 15), cf_rejects(0, 16)));
 endtask
 
 // Design review CF-3: partners entering adjacent ports in the same cycle and
@@ -315,7 +407,10 @@ task automatic coinc_cf_test();
   if (!$value$plusargs("coinc=%s", name)) $fatal(1, "test coinc_cf needs +coinc=NAME");
   case (name)
     "smoke":       tc_coinc_smoke();
+    "mixed":       tc_coinc_mixed();
     "cf1":         tc_coinc_cf1();
+    "cf1_limit":   tc_coinc_cf1_limit();
+    "hold_edge":   tc_coinc_hold_edge();
     "cf3":         tc_coinc_cf3();
     "cf4_part":    tc_coinc_cf4_down(1'b0);
     "cf4_whole":   tc_coinc_cf4_down(1'b1);
