@@ -567,8 +567,19 @@ listed below.
                    partner needed; ``smoke_il`` runs two interleaved rows            beat, both
                                                                                      modes
    ``cf1``         400 kHz, a wall of about 8 detections a pixel-shot over the row,  CF-1
-                   port 0 sending pixel 15 last and port 1 sending pixel 16 first;
-                   their events must lie 200 cycles or more apart, within the hold
+                   port 0 sending pixel 15 last and port 1 sending pixel 16 first,
+                   two partners needed; their events must lie 200 cycles or more
+                   apart, within the hold
+   ``mixed_il``    two interleaved rows, the first filtered and the second not      both modes,
+                   (taken by a commit after the first fire)                          mixed rows
+   ``cf1_limit``   400 kHz, no ambient light, about 13.5 detections a pixel-shot on  CF-1 at the
+                   pixels 0 to 31 (216 events a shot on ports 0 and 1), the same     contract
+                   port orders, two partners needed, hold 464; the events of pixels  backlog
+                   15 and 16 must lie 380 to 463 cycles apart, and neither may have
+                   a reject
+   ``hold_edge``   the ``cf1_limit`` scene with ``GLB_COINC`` written to 300 after   hold at run
+                   the commit and before the run start, which the run takes          start, the
+                   unchecked; pixels 15 and 16 must lose partners beyond the hold    hold bound
    ``cf3``         no ambient light, a wall over pixels 12 to 19 and two pixels at  CF-3, row ends
                    each row end, two partners needed; pixels 15 and 16 must enter
                    their ports in one cycle and port 0 must send partners back to
