@@ -553,7 +553,8 @@ filter fields as zero (open question 6).
 
 The tests of the filter run in both builds, as ``tc_coinc_<name>_large`` and
 ``tc_coinc_<name>_small``, with short passes of 16 shots, a coarse dead span
-of 4 bins, a fine dead span of 8 bins and the totals beat. Every field of
+of 4 bins, a fine dead span of 8 bins and the totals beat. Interleaved runs
+dump only the fine passes, since a row with a coarse dump runs unpaired. Every field of
 every record, the dumps and the statistics are compared with the model, and
 the admission monitor gives the model the decisions at the router. They are
 listed below.
@@ -589,6 +590,10 @@ listed below.
    ``cf4_whole``   port 1 down from before the first shot to the end of the row      CF-4
    ``cf4_parity``  a lower-half parity error on pixel 16, the only pixel of port 1   CF-4
                    with events
+   ``link_il``     two interleaved rows, the first filtered and the second not,      CF-4, IR-2
+                   port 1 sending only pixel 16, a lower-half parity error on it
+                   while the tags of both coarse passes are live; pixel 16 must be
+                   flagged in both rows and its neighbors in the first only
    ``rule13``      reset values of ``GLB_COINC`` and ``ROW_COINC``, commits with     rule 13, hold
                    ``coinc_min`` 0 and 3 and each dead span 0, holds 463, 464,       at run start
                    480, 481, 0 and 1,023, then a run at a hold of 464 with

@@ -15,6 +15,8 @@ function automatic void cf_cfg(int coinc_min, int window);
   cfg.totals_beat      = 1'b1;
   cfg.coarse_dead_span = 4;
   cfg.fine_dead_span   = 8;
+  // a row with a coarse dump runs unpaired, so interleaved runs dump fine passes only
+  cfg.dump_coarse      = !interleave_mode;
 endfunction
 
 // scene with ambient light only, targets added by each test
@@ -53,7 +55,7 @@ function automatic longint cf_largest_gap(int a, int b);
   return gap;
 endfunction
 
-// shots in which two pixels sent an event in the same cycle
+// pairs of events of two pixels and one shot sent in the same cycle
 function automatic int cf_same_cycle(int a, int b);
   int n;
   n = 0;
@@ -102,7 +104,8 @@ endfunction
 // ===========================================================================
 // Cases
 // ===========================================================================
-// filtered rows with the totals beat, ambient and a wall over the row
+// filtered rows with the totals beat, ambient and a wall over the row, and
+// with +coinc_stall two rows with the stream and the dump stalled
 task automatic tc_coinc_smoke();
   int rows;
   test_name = "tc_coinc_smoke";
@@ -110,6 +113,13 @@ task automatic tc_coinc_smoke();
   cf_cfg(1, 16);
   cf_scene(0.0004);
   u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  if ($test$plusargs("coinc_stall")) begin
+    test_name              = "tc_coinc_stall";
+    rows                   = 2;
+    u_sink.stall_percent   = 25;
+    u_axi.aw_ready_percent = 70;
+    u_axi.w_ready_percent  = 70;
+  end
   apply_reset(8);
   cf_admissions();
   run_rows(rows);
@@ -140,6 +150,45 @@ task automatic tc_coinc_mixed();
   check(model.rows.size() == 2 && model.rows[0].cfg.coinc_en && !model.rows[1].cfg.coinc_en,
         "the rows did not run filtered and then unfiltered");
   check(model.stats[STAT_COINC_REJECTS] > 0, "no event of the filtered row was rejected");
+endtask
+
+// Two rows with calibration tables of opposite sign, 300 steps apart on
+// adjacent pixels, so a wall pairs only where each row's own offsets are
+// taken off
+task automatic tc_coinc_cal();
+  mlh_row_cfg  second;
+  mlh_tb_scene first_scene;
+  mlh_tb_scene second_scene;
+  test_name = "tc_coinc_cal";
+  cf_cfg(1, 16);
+  foreach (cfg.cal[p]) cfg.cal[p] = ((p % 2) ? 150 : -150) + p % 7;
+  cfg.retire_time = cfg.retire_minimum(LINK_LATENCY);
+  second = cfg.copy();
+  foreach (second.cal[p]) second.cal[p] = -cfg.cal[p];
+
+  cf_scene(0.0004);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  first_scene  = u_sensor.scene.copy();
+  second_scene = u_sensor.scene.copy();
+  foreach (second.cal[p]) second_scene.cal[p] = second.cal[p];
+  u_sensor.row_scene[0] = first_scene;
+  u_sensor.row_scene[1] = second_scene;
+
+  apply_reset(8);
+  cf_admissions();
+  num_rows = 2;
+  start_run(2);
+  while (u_laser.shots.size() < 1) @(posedge clk);
+  program_set(second);
+  commit();
+  wait_packets(2);
+  u_sensor.row_scene.delete();
+  check_rows();
+  check(model.rows.size() == 2 && model.rows[1].cfg.cal[0] == 150,
+        "the second row did not take its own calibration");
+  check(model.coinc_events > model.stats[STAT_COINC_REJECTS], $sformatf(
+        "%0d coincident events and %0d rejects, the wall should pair", model.coinc_events,
+        model.stats[STAT_COINC_REJECTS]));
 endtask
 
 // Design review CF-1: a wall at the target load, port 0 sending pixel 15
@@ -323,6 +372,48 @@ task automatic tc_coinc_cf4_parity();
   check(!pixel_flags(0, 18) [FLAG_LINK_ERR], "pixel 18 has a link flag");
 endtask
 
+// Design review CF-4 in an interleaved run: a parity error on pixel 16 while
+// the tags of filtered row 0 and unfiltered row 1 are both live flags pixel 16
+// in both rows and its neighbors in row 0 only
+task automatic tc_coinc_link_il();
+  mlh_row_cfg plain;
+  test_name = "tc_coinc_link_il";
+  cf_cfg(1, 16);
+  cf_scene(0.0);
+  for (int p = 0; p < TB_PIX_PER_PORT; p++) u_sensor.scene.ambient[p] = 0.0004;
+  u_sensor.scene.add_span(12, 16, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  expect_clean = 1'b0;
+  u_monitor.check_contract = 1'b0;
+  apply_reset(8);
+  cf_admissions();
+  num_rows = 2;
+  start_run(2);
+  while (u_laser.shots.size() < 1) @(posedge clk);
+  plain          = cfg.copy();
+  plain.coinc_en = 1'b0;
+  program_set(plain);
+  commit();
+  il_wait_fires(1, 1);
+  u_sensor.inject(1, INJ_SINGLE_LO);
+  wait_packets(2);
+  check_rows();
+
+  check(model.rows.size() == 2 && model.rows[0].cfg.coinc_en && !model.rows[1].cfg.coinc_en,
+        "the rows did not run filtered and then unfiltered");
+  if (model.rows.size() == 2 && model.rx[1].pulses.size() > 0)
+    $display("%s: pixel %0d lost an event in cycle %0d, row 0 live until %0d, row 1 fired in %0d",
+             test_name, model.rx[1].pulses[0].pixel, model.rx[1].pulses[0].cycle,
+             model.shots[cfg.coarse_shots-1].last_live(), model.rows[1].first_fire[0]);
+  if (model.rows.size() == 2) begin
+    check(model.rows[0].link_err[0][16] && model.rows[1].link_err[0][16],
+          "the parity error did not reach both coarse passes");
+    check(model.rows[0].link_err[0][15] && model.rows[0].link_err[0][17],
+          "the neighbors of pixel 16 have no link flag in the filtered row");
+    check(!model.rows[1].link_err[0][15] && !model.rows[1].link_err[0][17],
+          "the neighbors of pixel 16 have a link flag in the unfiltered row");
+  end
+endtask
+
 // Commit rule 13, the settings' reset values and the hold taken at run start
 task automatic tc_coinc_rule13();
   logic [31:0] data;
@@ -408,6 +499,7 @@ task automatic coinc_cf_test();
   case (name)
     "smoke":       tc_coinc_smoke();
     "mixed":       tc_coinc_mixed();
+    "cal":         tc_coinc_cal();
     "cf1":         tc_coinc_cf1();
     "cf1_limit":   tc_coinc_cf1_limit();
     "hold_edge":   tc_coinc_hold_edge();
@@ -415,6 +507,7 @@ task automatic coinc_cf_test();
     "cf4_part":    tc_coinc_cf4_down(1'b0);
     "cf4_whole":   tc_coinc_cf4_down(1'b1);
     "cf4_parity":  tc_coinc_cf4_parity();
+    "link_il":     tc_coinc_link_il();
     "rule13":      tc_coinc_rule13();
     default:       $fatal(1, "unknown coincidence case '%s'", name);
   endcase
