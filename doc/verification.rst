@@ -571,6 +571,11 @@ listed below.
                    port 0 sending pixel 15 last and port 1 sending pixel 16 first,
                    two partners needed; their events must lie 200 cycles or more
                    apart, within the hold
+   ``stall``       the ``smoke`` scene over two rows, the stream stalled on 25% of  backpressure
+                   cycles and the dump's address and data ready on 70%
+   ``cal``         two rows with calibration offsets of about +150 and -150 steps    calibration
+                   on alternate pixels and of opposite sign in the second row, a     of each row
+                   wall and ambient light; ``cal_il`` runs them interleaved          parity
    ``mixed_il``    two interleaved rows, the first filtered and the second not      both modes,
                    (taken by a commit after the first fire)                          mixed rows
    ``cf1_limit``   400 kHz, no ambient light, about 13.5 detections a pixel-shot on  CF-1 at the
