@@ -586,6 +586,9 @@ listed below.
    ``hold_edge``   the ``cf1_limit`` scene with ``GLB_COINC`` written to 300 after   hold at run
                    the commit and before the run start, which the run takes          start, the
                    unchecked; pixels 15 and 16 must lose partners beyond the hold    hold bound
+   ``window_edge`` sharp returns of about 8 detections a pixel-shot, pixel ``p``    window bound
+                   at ``200 + 8p + p/2`` steps, window 8, two partners needed; only
+                   the two row-end pixels may keep events
    ``cf3``         no ambient light, a wall over pixels 12 to 19 and two pixels at  CF-3, row ends
                    each row end, two partners needed; pixels 15 and 16 must enter
                    their ports in one cycle and port 0 must send partners back to

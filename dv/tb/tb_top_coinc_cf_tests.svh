@@ -289,6 +289,27 @@ task automatic tc_coinc_hold_edge();
         cf_rejects(0, 15), cf_rejects(0, 16)));
 endtask
 
+// Sharp returns whose times step by the window and by one step more from
+// pixel to pixel, two partners needed, so only the row-end pixels keep
+// their events
+task automatic tc_coinc_window_edge();
+  test_name = "tc_coinc_window_edge";
+  cf_cfg(2, 8);
+  cf_scene(0.0);
+  u_sensor.scene.pulse_sigma = 0.0;
+  for (int p = 0; p < NUM_PIXELS; p++)
+  u_sensor.scene.add_target(p, real'(200 + 8 * p + p / 2), 12.0);
+  apply_reset(8);
+  cf_admissions();
+  run_rows(1);
+
+  check(cf_rejects(0, 0) == 0 && cf_rejects(0, NUM_PIXELS - 1) == 0,
+        "a row-end pixel lost events to its partner at the window");
+  for (int p = 1; p < NUM_PIXELS - 1; p++)
+  check(model.rows[0].hist[p].sum() == 0 && cf_rejects(0, p) > 0, $sformatf(
+        "pixel %0d kept events with a neighbor one step beyond the window", p));
+endtask
+
 // Design review CF-3: partners entering adjacent ports in the same cycle and
 // back to back on one port, with row ends, and two partners needed
 task automatic tc_coinc_cf3();
@@ -504,6 +525,7 @@ task automatic coinc_cf_test();
     "cf1_limit":   tc_coinc_cf1_limit();
     "hold_edge":   tc_coinc_hold_edge();
     "cf3":         tc_coinc_cf3();
+    "window_edge": tc_coinc_window_edge();
     "cf4_part":    tc_coinc_cf4_down(1'b0);
     "cf4_whole":   tc_coinc_cf4_down(1'b1);
     "cf4_parity":  tc_coinc_cf4_parity();
