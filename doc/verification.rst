@@ -602,6 +602,10 @@ listed below.
                    port 1 sending only pixel 16, a lower-half parity error on it
                    while the tags of both coarse passes are live; pixel 16 must be
                    flagged in both rows and its neighbors in the first only
+   ``down_il``     the rows of ``link_il`` with a wall and ambient light on every    CF-4, IR-2
+                   pixel, two partners needed, port 1 down for 60 cycles while the
+                   tags of both coarse passes are live; pixel 15 must lose
+                   pixel-shots and take the link flag in the first row only
    ``rule13``      reset values of ``GLB_COINC`` and ``ROW_COINC``, commits with     rule 13, hold
                    ``coinc_min`` 0 and 3 and each dead span 0, holds 463, 464,       at run start
                    480, 481, 0 and 1,023, then a run at a hold of 464 with

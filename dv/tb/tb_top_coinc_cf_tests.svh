@@ -435,6 +435,43 @@ task automatic tc_coinc_link_il();
   end
 endtask
 
+// Design review CF-4 in an interleaved run: port 1 goes down while the tags
+// of filtered row 0 and unfiltered row 1 are both live, which discards the
+// boundary pixel-shots of row 0 only
+task automatic tc_coinc_down_il();
+  mlh_row_cfg plain;
+  test_name = "tc_coinc_down_il";
+  cf_cfg(2, 16);
+  cf_scene(0.0004);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(cfg.coarse_range() / 2), 0.0, 4.0);
+  expect_clean = 1'b0;
+  u_monitor.check_contract = 1'b0;
+  apply_reset(8);
+  cf_admissions();
+  num_rows = 2;
+  start_run(2);
+  while (u_laser.shots.size() < 1) @(posedge clk);
+  plain          = cfg.copy();
+  plain.coinc_en = 1'b0;
+  program_set(plain);
+  commit();
+  il_wait_fires(1, 1);
+  u_sensor.inject(1, INJ_DOWN, 60);
+  wait_packets(2);
+  check_rows();
+
+  check(model.rows.size() == 2 && model.rows[0].cfg.coinc_en && !model.rows[1].cfg.coinc_en,
+        "the rows did not run filtered and then unfiltered");
+  if (model.rows.size() == 2) begin
+    check(model.rows[0].link_err[0][16] && model.rows[1].link_err[0][16],
+          "the down port did not reach both coarse passes");
+    check(model.rows[0].discards[0][15] > 0 && model.rows[0].link_err[0][15],
+          "pixel 15 of the filtered row lost no pixel-shot or has no link flag");
+    check(model.rows[1].discards[0][15] == 0 && !model.rows[1].link_err[0][15],
+          "pixel 15 of the unfiltered row lost a pixel-shot or has a link flag");
+  end
+endtask
+
 // Commit rule 13, the settings' reset values and the hold taken at run start
 task automatic tc_coinc_rule13();
   logic [31:0] data;
@@ -530,6 +567,7 @@ task automatic coinc_cf_test();
     "cf4_whole":   tc_coinc_cf4_down(1'b1);
     "cf4_parity":  tc_coinc_cf4_parity();
     "link_il":     tc_coinc_link_il();
+    "down_il":     tc_coinc_down_il();
     "rule13":      tc_coinc_rule13();
     default:       $fatal(1, "unknown coincidence case '%s'", name);
   endcase
