@@ -409,6 +409,8 @@ module mlh_tb_cover
           boundary_cover.sample(
               from_fine ? (to_fine ? KIND_F_TO_F : KIND_F_TO_C) : (to_fine ? KIND_C_TO_F : KIND_C_TO_C),
               cycle - previous_fire < longint'((i_retire_cycles == 0) ? 1 : i_retire_cycles));
+          if (row_filtered(previous_row) || row_filtered(row))
+            coinc_boundary_cover.sample(0, row_filtered(previous_row), row_filtered(row));
         end
         if (!any_fire || row != previous_row) fire_blocks[row]++;
         any_fire      = 1'b1;
@@ -468,6 +470,259 @@ module mlh_tb_cover
   end
 
   // ===========================================================================
+  // Coincidence filter on the pins
+  // ===========================================================================
+  // The pairs and decisions below come from a tracker of the rule of its own
+  // that reads the event halves, o_fire with o_fire_row, and the APB writes of
+  // CAL, GLB_COINC and CTRL. The row settings are those of the active sets
+  // already sampled for the row set cover. It takes a tag's shot from the
+  // fires in turn since reset, sees no invalid shot, refused commit or
+  // admission, and so counts every intact event of a filtered row as admitted.
+  localparam int NUM_PIXELS = 16 * NUM_PORTS;
+  localparam logic [11:0] COINC_ADDR = 12'h02C;
+  localparam logic [11:0] CAL_ADDR = 12'h800;
+
+  typedef enum int {
+    PAIR_ONE_PORT,
+    PAIR_BACK_TO_BACK,
+    PAIR_ACROSS_PORTS,
+    PAIR_SAME_CYCLE
+  } pair_kind_e;
+
+  typedef enum int {
+    END_EXPIRY,
+    END_RETIRE
+  } copy_end_e;
+
+  typedef struct {
+    int     pixel;
+    int     port;
+    longint shot;
+    int     calibrated;
+    longint cycle;
+    longint retire_at;
+    int     window;
+    int     need;
+    bit     lower_hit;
+    bit     upper_hit;
+  } coinc_copy_t;
+
+  covergroup coinc_pair_cg with function sample (int kind);
+    cp_started: coverpoint kind {bins started = {-1};}
+    cp_kind: coverpoint kind {
+      bins one_port = {PAIR_ONE_PORT};
+      bins back_to_back = {PAIR_BACK_TO_BACK};
+      bins across_ports = {PAIR_ACROSS_PORTS};
+      bins same_cycle = {PAIR_SAME_CYCLE};
+    }
+  endgroup
+
+  covergroup coinc_decision_cg with function sample (int need, bit row_end, bit kept, int ending);
+    cp_started: coverpoint need {bins started = {-1};}
+    cp_min_1: coverpoint kept iff (need == 1 && !row_end) {bins rejected = {0}; bins kept = {1};}
+    cp_min_2: coverpoint kept iff (need == 2 && !row_end) {bins rejected = {0}; bins kept = {1};}
+    cp_row_end: coverpoint kept iff (need >= 0 && row_end) {bins rejected = {0}; bins kept = {1};}
+    cp_reject_at: coverpoint ending iff (need >= 0 && !kept) {
+      bins expiry = {END_EXPIRY}; bins retire = {END_RETIRE};
+    }
+  endgroup
+
+  covergroup coinc_total_cg with function sample (int mark, bit saturated);
+    cp_started: coverpoint mark {bins started = {-1};}
+    cp_saturated: coverpoint saturated iff (mark >= 0) {bins saturated = {1};}
+  endgroup
+
+  covergroup coinc_boundary_cg with function sample (int kind, bit from_filtered, bit to_filtered);
+    cp_started: coverpoint kind {bins started = {-1};}
+    cp_filtered: coverpoint {from_filtered, to_filtered} iff (kind >= 0) {
+      bins filtered_to_filtered = {2'b11};
+      bins filtered_to_unfiltered = {2'b10};
+      bins unfiltered_to_filtered = {2'b01};
+    }
+  endgroup
+
+  covergroup coinc_down_cg with function sample (int port, bit filtered);
+    cp_started: coverpoint port {bins started = {-1};}
+    cp_filtered_row: coverpoint filtered iff (port >= 0) {bins filtered = {1};}
+  endgroup
+
+  coinc_pair_cg     coinc_pair_cover = new();
+  coinc_decision_cg coinc_decision_cover = new();
+  coinc_total_cg    coinc_total_cover = new();
+  coinc_boundary_cg coinc_boundary_cover = new();
+  coinc_down_cg     coinc_down_cover = new();
+
+  // shots of the eight tags
+  int               tag_next = 0;
+  longint           tag_shot[8];
+  longint           tag_fire[8];
+  int               tag_row[8];
+  longint           shots_fired = 0;
+  int               last_row = -1;
+  logic [31:0]      down_seen[NUM_PORTS];
+
+  // calibration of the shadow and of each active set, hold of the run
+  logic signed [11:0] cal_shadow[NUM_PIXELS];
+  logic signed [11:0] cal_active[2][NUM_PIXELS];
+  bit               commit_asked = 1'b0;
+  int               hold_written = 472;
+  int               hold_run = 472;
+
+  // event halves and the compare line
+  logic [NUM_PORTS-1:0]       upper_seen;
+  logic [NUM_PORTS-1:0][15:0] upper_half;
+  coinc_copy_t                coinc_line[$];
+
+  // stream position for the totals beats
+  int               beat_index = 0;
+  bit               totals_row = 1'b0;
+  int               record_pixels = 0;
+
+  function automatic bit row_filtered(int row);
+    return i_row_cfg[row%2].coinc_en;
+  endfunction
+
+  function automatic void coinc_close(coinc_copy_t c, int ending);
+    bit row_end;
+    bit kept;
+    row_end = (c.pixel == 0 || c.pixel == NUM_PIXELS - 1);
+    if (row_end) kept = c.lower_hit || c.upper_hit;
+    else kept = (int'(c.lower_hit) + int'(c.upper_hit)) >= c.need;
+    coinc_decision_cover.sample(c.need, row_end, kept, ending);
+  endfunction
+
+  function automatic void coinc_enter(int port, logic [31:0] word);
+    coinc_copy_t e;
+    int          tag;
+    int          parity;
+    tag    = int'(word[3:1]);
+    parity = tag_row[tag] % 2;
+    if (!i_row_cfg[parity].coinc_en) return;
+    e.pixel      = int'(word[31:25]);
+    e.port       = port;
+    e.shot       = tag_shot[tag];
+    e.calibrated = int'(word[24:10]) - int'(cal_active[parity][e.pixel%NUM_PIXELS]);
+    e.cycle      = cycle;
+    e.retire_at  = tag_fire[tag] + longint'((i_row_cfg[parity].retire_time == 0) ? 1
+                                            : i_row_cfg[parity].retire_time);
+    e.window     = int'(i_row_cfg[parity].coinc_window);
+    e.need       = int'(i_row_cfg[parity].coinc_min);
+    e.lower_hit  = 1'b0;
+    e.upper_hit  = 1'b0;
+    foreach (coinc_line[i]) begin
+      int gap;
+      int apart;
+      if (coinc_line[i].shot != e.shot) continue;
+      if (coinc_line[i].pixel != e.pixel - 1 && coinc_line[i].pixel != e.pixel + 1) continue;
+      apart = coinc_line[i].calibrated - e.calibrated;
+      if (apart < -e.window || apart > e.window) continue;
+      gap = int'(e.cycle - coinc_line[i].cycle);
+      if (coinc_line[i].port == port)
+        coinc_pair_cover.sample((gap == 2) ? PAIR_BACK_TO_BACK : PAIR_ONE_PORT);
+      else coinc_pair_cover.sample((gap == 0) ? PAIR_SAME_CYCLE : PAIR_ACROSS_PORTS);
+      if (coinc_line[i].pixel < e.pixel) begin
+        e.lower_hit               = 1'b1;
+        coinc_line[i].upper_hit = 1'b1;
+      end else begin
+        e.upper_hit               = 1'b1;
+        coinc_line[i].lower_hit = 1'b1;
+      end
+    end
+    coinc_line.push_back(e);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_next     = 0;
+      shots_fired  = 0;
+      last_row     = -1;
+      down_seen    = '{default: '0};
+      commit_asked = 1'b0;
+      hold_written = 472;
+      hold_run     = 472;
+      upper_seen   = '0;
+      beat_index   = 0;
+      coinc_line.delete();
+      foreach (cal_shadow[p]) begin
+        cal_shadow[p]    = '0;
+        cal_active[0][p] = '0;
+        cal_active[1][p] = '0;
+      end
+      foreach (tag_row[t]) begin
+        tag_row[t]  = 0;
+        tag_shot[t] = -1;
+        tag_fire[t] = 0;
+      end
+    end else begin
+      // settings written over APB
+      if (apb_done(1'b1)) begin
+        if (i_paddr == COINC_ADDR) hold_written = int'(i_pwdata[9:0]);
+        if (i_paddr >= CAL_ADDR && i_paddr < CAL_ADDR + 12'(4 * NUM_PIXELS))
+          cal_shadow[(i_paddr-CAL_ADDR)/4] = i_pwdata[11:0];
+        if (i_paddr == CTRL_ADDR && i_pwdata[0]) hold_run = hold_written;
+        if (i_paddr == CTRL_ADDR && i_pwdata[2]) commit_asked = 1'b1;
+      end
+      if (row_loaded_r) begin
+        foreach (cal_shadow[p])
+          cal_active[row_loaded_parity_r][p] = commit_asked ? cal_shadow[p]
+                                                            : cal_active[!row_loaded_parity_r][p];
+        commit_asked = 1'b0;
+      end
+
+      // shots by tag
+      if (i_fire) begin
+        tag_shot[tag_next] = shots_fired;
+        tag_fire[tag_next] = cycle;
+        tag_row[tag_next]  = int'(i_fire_row);
+        last_row           = int'(i_fire_row);
+        shots_fired++;
+        tag_next = (tag_next + 1) % 8;
+      end
+
+      // copies that end at their hold or at their tag's retire
+      for (int i = coinc_line.size() - 1; i >= 0; i--) begin
+        if (cycle > coinc_line[i].retire_at) begin
+          coinc_close(coinc_line[i], END_RETIRE);
+          coinc_line.delete(i);
+        end else if (cycle - coinc_line[i].cycle >= longint'(hold_run)) begin
+          coinc_close(coinc_line[i], END_EXPIRY);
+          coinc_line.delete(i);
+        end
+      end
+
+      // events whose lower half arrives intact, lowest port first
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_ev_valid[port]) begin
+          bit good;
+          good = !(^{i_ev_data[port], i_ev_parity[port]});
+          if (good && i_ev_seg[port] && upper_seen[port])
+            coinc_enter(port, {upper_half[port], i_ev_data[port]});
+          upper_seen[port] = good && !i_ev_seg[port];
+          upper_half[port] = i_ev_data[port];
+        end
+      end
+
+      // port-down counts while a filtered row fires
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_stats[port*STAT_PORT_SLOTS+STAT_P_DOWN] > down_seen[port] && last_row >= 0)
+          coinc_down_cover.sample(port, row_filtered(last_row));
+        down_seen[port] = port_stats[port*STAT_PORT_SLOTS+STAT_P_DOWN];
+      end
+
+      // totals beats of each record
+      if (i_tvalid && i_tready) begin
+        if (beat_index == 0) begin
+          totals_row    = i_tdata[40];
+          record_pixels = int'(i_tdata[63:56]) + 1;
+        end else if (totals_row && beat_index <= 3 * record_pixels && beat_index % 3 == 0) begin
+          coinc_total_cover.sample(0, i_tdata[63:48] == 16'hffff || i_tdata[47:32] == 16'hffff);
+        end
+        beat_index = i_tlast ? 0 : beat_index + 1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Start marks
   // ===========================================================================
   // A covergroup that is never sampled reports stale counts in Verilator, so
@@ -485,6 +740,11 @@ module mlh_tb_cover
     lone_row_cover.sample(-1);
     two_parities_cover.sample(-1);
     pass_wait_cover.sample(-1, 1'b0);
+    coinc_pair_cover.sample(-1);
+    coinc_decision_cover.sample(-1, 1'b0, 1'b0, 0);
+    coinc_total_cover.sample(-1, 1'b0);
+    coinc_boundary_cover.sample(-1, 1'b0, 1'b0);
+    coinc_down_cover.sample(-1, 1'b0);
   end
 
   always @(posedge i_clk) begin
