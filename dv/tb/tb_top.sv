@@ -1237,7 +1237,56 @@ module tb_top;
     c.shot_period       = c.retire_time / 8 + 1;
     if (c.shot_period < 450) c.shot_period = 450;
     c.shot_period += pick(0, 100);
+    draw_coinc(c);
     return c;
+  endfunction
+
+  // The filter settings come from a generator of their own, so a seed draws
+  // every other setting as it would without them. A filtered row takes
+  // finite dead spans.
+  mlh_tb_rng coinc_rng;
+
+  function automatic void draw_coinc(mlh_row_cfg c);
+    if (coinc_rng == null) return;
+    c.coinc_en     = coinc_rng.range(0, 1);
+    c.coinc_min    = coinc_rng.range(1, 2);
+    c.coinc_window = (coinc_rng.range(0, 3) == 0) ? 255 * coinc_rng.range(0, 1)
+                                                    : coinc_rng.range(1, 254);
+    c.totals_beat  = coinc_rng.range(0, 2) == 0;
+    if (c.coinc_en && c.coarse_dead_span == 0) c.coarse_dead_span = coinc_rng.range(1, 128);
+    if (c.coinc_en && c.fine_dead_span == 0) c.fine_dead_span = coinc_rng.range(1, 64);
+  endfunction
+
+  // Hold from the smallest that covers the wider window at the testbench
+  // clock up to the build's largest. It is written only for a run with a
+  // filtered row, so an unfiltered draw keeps its APB traffic.
+  task automatic draw_coinc_hold(mlh_row_cfg a, mlh_row_cfg b);
+    int window;
+    int low;
+    if (coinc_rng == null || !(a.coinc_en || b.coinc_en)) return;
+    window = (a.coinc_window > b.coinc_window) ? a.coinc_window : b.coinc_window;
+    low    = 464 + int'($ceil(real'(window) / STEPS_PER_CYCLE));
+    u_apb.write(REG_GLB_COINC, 32'(coinc_rng.range(low, 480)));
+  endtask
+
+  // a return across a random span of pixels of a filtered draw, so that
+  // neighbors find partners beside the chance ones of the ambient
+  function automatic void draw_coinc_wall(mlh_row_cfg a, mlh_row_cfg b);
+    int range;
+    int first;
+    int last;
+    if (coinc_rng == null || !(a.coinc_en || b.coinc_en)) return;
+    range = (a.coarse_range() < b.coarse_range()) ? a.coarse_range() : b.coarse_range();
+    first = coinc_rng.range(0, NUM_PIXELS - 2);
+    last  = coinc_rng.range(first + 1, NUM_PIXELS - 1);
+    begin
+      int at;
+      real signal;
+      at     = coinc_rng.range(0, range - 1);
+      signal = real'(coinc_rng.range(5, 30)) / 10.0;
+      for (int p = first; p <= last; p++)
+        u_sensor.scene.add_target(p, real'(at + coinc_rng.range(-4, 4)), signal);
+    end
   endfunction
 
   function automatic int gate_of(mlh_row_cfg c);
@@ -1347,6 +1396,11 @@ module tb_top;
       2: bad.coarse_dead_span = 129;
       default: bad.fine_bins = 8;
     endcase
+    // a filtered draw also reads the hold back and may break the filter rule
+    if (coinc_rng != null && cfg.coinc_en) begin
+      u_apb.transfer(1'b0, REG_GLB_COINC, '0, '0, data, error);
+      if (coinc_rng.range(0, 1)) bad.coinc_min = 3 * coinc_rng.range(0, 1);
+    end
     program_set(bad);
     u_apb.write(REG_CTRL, 32'(1 << CTRL_COMMIT));
     // a shadow write while the commit is checked is refused
@@ -1361,10 +1415,16 @@ module tb_top;
     cfg  = draw_cfg();
     next = draw_cfg();
     random_scene(cfg, next);
+    draw_coinc_wall(cfg, next);
+    if (coinc_rng != null)
+      $display("%s: filter %0d, min %0d, window %0d, totals beat %0d; then %0d, %0d, %0d, %0d",
+               test_name, cfg.coinc_en, cfg.coinc_min, cfg.coinc_window, cfg.totals_beat,
+               next.coinc_en, next.coinc_min, next.coinc_window, next.totals_beat);
     watch = 0;
     watch += (cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period + 60_000;
     watch += (count - 1) * ((next.coarse_shots + next.fine_shots) * next.shot_period + 60_000);
     u_watchdog.limit = u_watchdog.cycle + watch;
+    draw_coinc_hold(cfg, next);
     start_run(count);
     fork
       if (faults) random_faults(pick(2, 6), draw_seed % 3 == 0);
@@ -2049,6 +2109,9 @@ module tb_top;
     if (!$value$plusargs("rand_seed=%d", draw_seed)) $fatal(1, "test random needs +rand_seed=N");
     test_name = $sformatf("top_rand_%0d", draw_seed);
     rand_rng  = new(64'h7a3d_5eed_0000_0000 + draw_seed);
+    // only seeds listed with +rand_coinc draw filter settings, so the seeds
+    // of earlier releases keep their stimulus
+    if ($test$plusargs("rand_coinc")) coinc_rng = new(64'hc01c_5eed_0000_0000 + draw_seed);
     // the mode comes from a generator of its own, so a seed draws every
     // other setting as it did before the mode existed
     if (!interleave_mode) begin
@@ -2079,6 +2142,7 @@ module tb_top;
     if (draw_seed % 4 == 3) begin
       cfg = draw_cfg();
       random_scene(cfg, cfg);
+      draw_coinc_hold(cfg, cfg);
       start_run(1);
       while (u_laser.shots.size() < pick(3, 12)) @(posedge clk);
       first_access_after_reset();
