@@ -1446,9 +1446,7 @@ module tb_top;
   `include "dv/tb/tb_top_admit_tests.svh"
   `include "dv/tb/tb_top_interleave_tests.svh"
   `include "dv/tb/tb_top_coinc_cf_tests.svh"
-`ifdef MLH_COINC_TESTS
   `include "dv/tb/tb_top_coinc_tests.svh"
-`endif
 
   // ===========================================================================
   // Tests by name
@@ -2500,9 +2498,7 @@ module tb_top;
       "admit":         admit_test();
       "il":            interleave_test();
       "coinc_cf":      coinc_cf_test();
-`ifdef MLH_COINC_TESTS
       "coinc":         coinc_test();
-`endif
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 

@@ -5,9 +5,6 @@
 // ===========================================================================
 // Settings
 // ===========================================================================
-localparam int COINC_HOLD_LOW  = 464;
-localparam int COINC_HOLD_HIGH = 480;
-
 // A filtered row needs finite dead spans, or the commit is refused.
 function automatic void coinc_set(mlh_row_cfg c, bit enable, int min_count, int window,
                                   bit totals);
@@ -46,12 +43,8 @@ endfunction
 // ===========================================================================
 // Stream helpers
 // ===========================================================================
-function automatic int coinc_record_beats(int packet);
-  return u_sink.beats[u_sink.packet_start[packet]][40] ? 3 : 2;
-endfunction
-
 function automatic logic [127:0] coinc_beat(int packet, int pixel, int beat);
-  return u_sink.beats[u_sink.packet_start[packet]+1+coinc_record_beats(packet)*pixel+beat];
+  return u_sink.beats[u_sink.packet_start[packet]+1+pixel_beats(packet)*pixel+beat];
 endfunction
 
 // filter fields of every header against the row's own set, and the pixel
@@ -113,7 +106,7 @@ task automatic coinc_all_reject();
   for (int p = 0; p < NUM_PIXELS; p++)
     u_sensor.scene.add_target(p, real'((p % 2) ? range - 100 : 40), 2.0);
   apply_reset(8);
-  coinc_hold(COINC_HOLD_HIGH);
+  coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_framing();
 
@@ -152,7 +145,7 @@ task automatic coinc_tag_reuse();
   for (int p = 0; p < NUM_PIXELS; p++)
     if (p % 16 <= 2 || p % 16 >= 14) u_sensor.scene.add_target(p, 300.0, 0.6);
   apply_reset(8);
-  coinc_hold(COINC_HOLD_HIGH);
+  coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_framing();
 endtask
@@ -174,7 +167,7 @@ task automatic coinc_burst();
   cfg_next = cfg.copy();
   coinc_set(cfg_next, 1'b1, 2, 16, 1'b1);
   apply_reset(8);
-  coinc_hold(COINC_HOLD_HIGH);
+  coinc_hold(COINC_HOLD_MAX);
   num_rows = 2;
   start_run(2);
   while (u_laser.shots.size() < 6) @(posedge clk);
@@ -199,7 +192,7 @@ task automatic coinc_saturate();
   apply_reset(8);
   u_watchdog.limit = u_watchdog.cycle + (cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period
       + 100_000;
-  coinc_hold(COINC_HOLD_LOW);
+  coinc_hold(COINC_HOLD_MIN);
   run_rows(1);
   coinc_check_framing();
   begin
@@ -241,7 +234,7 @@ task automatic coinc_commit();
   coinc_wall_scene(0.0020, 2.0, 2.0);
   apply_reset(8);
   u_watchdog.limit = u_watchdog.cycle + 600_000;
-  coinc_hold(472);
+  coinc_hold(COINC_HOLD_RESET);
   num_rows = 4;
   start_run(4);
   while (u_laser.shots.size() < 5) @(posedge clk);
@@ -277,7 +270,7 @@ task automatic coinc_interleaved();
   interleave_mode = 1'b1;
   apply_reset(8);
   u_watchdog.limit = u_watchdog.cycle + 600_000;
-  coinc_hold(COINC_HOLD_HIGH);
+  coinc_hold(COINC_HOLD_MAX);
   num_rows = 4;
   start_run(4);
   for (int r = 1; r < 4; r++) begin
@@ -308,7 +301,7 @@ task automatic coinc_stop();
     apply_reset(8);
     u_watchdog.limit = u_watchdog.cycle + 300_000;
     il_clear_stream();
-    coinc_hold(472);
+    coinc_hold(COINC_HOLD_RESET);
     num_rows = 1;
     start_run(0);
     while (u_laser.shots.size() < pass * cfg.coarse_shots + 5) @(posedge clk);
@@ -322,13 +315,15 @@ task automatic coinc_stop();
   end
 endtask
 
+// event forced onto port 0 in the first cycles after a reset
+logic [31:0] coinc_pin_word;
+
 task automatic coinc_reset();
   // Reset while copies are held, with an ID read and the upper half of an
   // event on port 0 in the first cycle after it. The event names tag 0 with
   // no shot fired, so the sensor contract is off for this test. A filtered
   // row with other settings follows.
   logic [31:0] id;
-  logic [31:0] word;
   test_name = "tc_coinc_reset";
   quick_cfg(128, 0, 16);
   coinc_set(cfg, 1'b1, 1, 32, 1'b1);
@@ -336,12 +331,12 @@ task automatic coinc_reset();
   expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
   apply_reset(8);
-  coinc_hold(COINC_HOLD_HIGH);
+  coinc_hold(COINC_HOLD_MAX);
   start_run(1);
   while (u_laser.shots.size() < 6) @(posedge clk);
   repeat (40) @(posedge clk);
 
-  word         = event_word(1, 200, 5, 0, 1'b1);
+  coinc_pin_word = event_word(1, 200, 5, 0, 1'b1);
   shadow_image = null;
   rst_n <= 1'b0;
   repeat (3) @(posedge clk);
@@ -353,13 +348,13 @@ task automatic coinc_reset();
       #(CLK_PERIOD_NS / 4.0);
       force ev_valid  = NUM_PORTS'(1);
       force ev_seg    = '0;
-      force ev_data   = {(NUM_PORTS * TB_HALF_W) {1'b0}} | word[31:16];
-      force ev_parity = NUM_PORTS'(even_parity(word[31:16]));
+      force ev_data   = {(NUM_PORTS * TB_HALF_W) {1'b0}} | coinc_pin_word[31:16];
+      force ev_parity = NUM_PORTS'(even_parity(coinc_pin_word[31:16]));
       @(posedge clk);
       #(CLK_PERIOD_NS / 4.0);
       force ev_seg    = NUM_PORTS'(1);
-      force ev_data   = {(NUM_PORTS * TB_HALF_W) {1'b0}} | word[15:0];
-      force ev_parity = NUM_PORTS'(even_parity(word[15:0]));
+      force ev_data   = {(NUM_PORTS * TB_HALF_W) {1'b0}} | coinc_pin_word[15:0];
+      force ev_parity = NUM_PORTS'(even_parity(coinc_pin_word[15:0]));
       @(posedge clk);
       #(CLK_PERIOD_NS / 4.0);
       release ev_valid;
@@ -376,7 +371,7 @@ task automatic coinc_reset();
   u_sensor.sent.delete();
   fire_cycles.delete();
   coinc_set(cfg, 1'b1, 2, 48, 1'b1);
-  coinc_hold(COINC_HOLD_LOW);
+  coinc_hold(COINC_HOLD_MIN);
   run_rows(1);
   coinc_check_framing();
 endtask
@@ -410,7 +405,7 @@ task automatic coinc_pairs();
   expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
   apply_reset(8);
-  coinc_hold(COINC_HOLD_HIGH);
+  coinc_hold(COINC_HOLD_MAX);
   num_rows = 2;
   start_run(2);
   while (u_laser.shots.size() < 6) @(posedge clk);
