@@ -409,8 +409,6 @@ module mlh_tb_cover
           boundary_cover.sample(
               from_fine ? (to_fine ? KIND_F_TO_F : KIND_F_TO_C) : (to_fine ? KIND_C_TO_F : KIND_C_TO_C),
               cycle - previous_fire < longint'((i_retire_cycles == 0) ? 1 : i_retire_cycles));
-          if (row_filtered(previous_row) || row_filtered(row))
-            coinc_boundary_cover.sample(0, row_filtered(previous_row), row_filtered(row));
         end
         if (!any_fire || row != previous_row) fire_blocks[row]++;
         any_fire      = 1'b1;
@@ -669,8 +667,12 @@ module mlh_tb_cover
         commit_asked = 1'b0;
       end
 
-      // shots by tag
+      // shots by tag, and pass boundaries of interleaved runs next to a
+      // filtered row
       if (i_fire) begin
+        if (run_interleaved && last_row >= 0 && int'(i_fire_row) != last_row
+            && (row_filtered(last_row) || row_filtered(int'(i_fire_row))))
+          coinc_boundary_cover.sample(0, row_filtered(last_row), row_filtered(int'(i_fire_row)));
         tag_shot[tag_next] = shots_fired;
         tag_fire[tag_next] = cycle;
         tag_row[tag_next]  = int'(i_fire_row);
