@@ -524,6 +524,71 @@ unless stated. They are listed below.
                         above zero
    ===================  ===============================================================  ================
 
+Coincidence-filtered rows
+-------------------------
+
+The filter tests run in both builds, as ``tc_coinc_<name>_large`` and
+``tc_coinc_<name>_small``, with 128 coarse bins of 1 ns and 16 shots a pass
+unless stated. Every filtered row is scored in full against the model. Each
+test also checks, from the stream alone, the filter fields of every header
+against the row's own set, the pixel field and beat count of every record and
+the trailer with ``TLAST``. The tests are listed below.
+
+.. table:: Coincidence filter top-level tests
+
+   ===============  ===============================================================  ================
+   Name             Stimulus                                                         Covers
+   ===============  ===============================================================  ================
+   ``all_reject``   even pixels return at 40 steps and odd ones 100 steps before     a row of rejects,
+                    the range end, no ambient and no pulse spread, so no event has   framing, reject
+                    a partner; ``H`` 480 and a retire time 40 cycles short of the    at expiry and at
+                    minimum. No record holds an echo, every pixel's reject totals    retire
+                    equal the events the sensor sent it in each pass, both
+                    out-of-window totals are zero and ``COINC_REJECTS`` equals
+                    the sum
+   ``tag_reuse``    shot period 20, retire time 160 and no dither, so every tag      tag reuse
+                    fires again as it retires while the old shot's copies are
+                    inside the hold; returns of 0.6 photons at 300 steps on
+                    pixels 0 to 2 and 14 to 15 of every port, so many events have
+                    their only neighbor event in the old shot of their tag
+   ``burst``        a 64-event burst every shot on pixel 15 at 700 to 763 steps,     64-event burst
+                    returns on pixels 16 and 14 at 730 and 760 steps, ``W`` 16;      on a boundary
+                    row 0 needs one neighbor and row 1, by a commit in mid-row,      pixel
+                    two
+   ``saturate``     1,024 coarse shots of a 64-event burst on pixel 5 with no        reject total
+                    other event, so 65,536 rejects: the coarse reject total reads    saturation
+                    65,535, the fine one the fine burst events, and
+                    ``COINC_REJECTS`` counts all of them
+   ``commit``       four rows with a wall return and ambient: sets A (``W`` 8, one   commit of filter
+                    neighbor, totals beat), B (``W`` 120, two neighbors) by a        settings
+                    commit in mid-row 0, B carried into row 2, and an unfiltered
+                    set with the totals beat by a commit in mid-row 2; the window
+                    each row ran must be the intended one
+   ``il``           four interleaved rows with windows 4, 200 and 64 and an          filtered pairs,
+                    unfiltered row 3, each set committed three fires into the row    filtered next to
+                    before; rows must pair                                           unfiltered
+   ``stop``         two runs with no row count, stopped in the fifth shot of the     stop in a
+                    coarse and of the fine pass of a filtered row; one row must      filtered pass
+                    be sent
+   ``reset``        reset 40 cycles after the sixth shot of a filtered row, with     reset with copies
+                    an ID read and an event on port 0 in the first cycle after       held, first cycle
+                    it (its upper half at the first edge out of reset, tag 0, no     access
+                    shot fired), then a filtered row with other settings and
+                    ``H`` 464
+   ``pairs``        hand-placed returns with no spread: pixels 15 and 16 at once     pair geometry,
+                    on adjacent ports, 3 and 4 back to back on port 0, the           ``coinc_min``
+                    row-end pixels with their one neighbor, 9 between 8 and 10,      both ways, port
+                    and 12 alone; row 0 needs one neighbor and row 1 two, and        down in a
+                    port 1 goes down for 150 cycles in row 1                         filtered row
+   ===============  ===============================================================  ================
+
+The ``tag_reuse`` case needs a retire time below the sequencer minimum, which
+the register block accepts. With a retire time at or above the minimum, a
+copy has always expired or been closed by its retire before a later shot of
+its tag can deliver an event within ``W`` of it, so the closure at the retire
+cannot be seen at the pins. The light scene keeps every event of the test
+inside its retire time.
+
 Random rows
 -----------
 
@@ -580,6 +645,44 @@ in mid-row of the first, and then the checks below.
    Refused accesses             writes and reads of read-only, unmapped and misaligned addresses,
                                 a shadow write during a commit check, a commit that breaks a rule
    ===========================  ===================================================================
+
+The random rows ``top_rand_coinc_large_31`` to ``_38`` and
+``top_rand_coinc_small_39`` to ``_46`` run as above and, with
+``+rand_coinc``, also draw the filter settings of each row set from a
+generator of their own, seeded from the same seed. The earlier seeds draw
+none and keep their stimulus. A row set is filtered with a chance of one half,
+with ``coinc_min`` 1 or 2 and a window of 0 steps in one draw of eight, of
+255 in another eight and otherwise of 1 to 254 steps. The totals beat is set
+in one draw of three, filtered or not. A filtered set takes dead spans of 1 to 128 coarse and 1 to 64 fine
+bins where its draw gave 0. A run with a filtered row writes a hold from
+``464 + ceil(W / 35.55)`` for the wider window up to 480, and gets a return
+of 0.5 to 3 photons across a random span of adjacent pixels at one random
+time, each pixel within 4 steps of it. Its refused-access probes read the
+hold back and, on one draw in two, also break the filter rule of the refused
+commit. The draws of the listed seeds are given below.
+
+.. table:: Filter draws of the random rows
+
+   ========  ===========  ===========================  ===========================
+   Seed      Run          First set                    Second set
+   ========  ===========  ===========================  ===========================
+   31        release      unfiltered                   ``W`` 44, one, totals
+   32        release      ``W`` 115, two               unfiltered, totals
+   33        interleaved  unfiltered                   ``W`` 208, two
+   34        release      ``W`` 124, two               ``W`` 0, one, totals
+   35        interleaved  unfiltered                   ``W`` 189, one, totals
+   36        interleaved  unfiltered                   unfiltered
+   37        release      ``W`` 170, two, totals       ``W`` 0, two, totals
+   38        interleaved  unfiltered                   ``W`` 204, one
+   39        release      unfiltered, totals           unfiltered
+   40        release      ``W`` 29, two                unfiltered, totals
+   41        interleaved  unfiltered                   ``W`` 0, two
+   42        release      ``W`` 255, two               unfiltered
+   43        interleaved  unfiltered, totals           unfiltered
+   44        interleaved  unfiltered                   unfiltered, totals
+   45        release      ``W`` 28, two                ``W`` 175, two
+   46        interleaved  unfiltered                   ``W`` 0, one
+   ========  ===========  ===========================  ===========================
 
 The admission rows (``top_admit_rand_large_1`` to ``_4`` and
 ``top_admit_rand_small_5`` to ``_8``) draw two legal row sets in the same
@@ -671,6 +774,37 @@ run. The groups of interleaved runs are listed below.
                                      after a statistics clear
    ``pass_wait_cg.cp_pass_wait``     ``PASS_WAIT`` read as zero and as non-zero
    ================================  ========================================================
+
+The groups of the coincidence filter in ``mlh_tb_cover`` take their pairs
+and decisions from a tracker of the rule of their own. It reads the event
+halves on the pins, ``o_fire`` with ``o_fire_row`` (a tag's shot is the
+count of fires since reset), and the APB writes of ``CAL``, ``GLB_COINC`` and
+``CTRL``, and it takes the row settings and retire time from the active sets
+that the row set cover already reads inside the block. It cannot see invalid
+shots, refused commits or admission, so it treats every intact event of a
+filtered row as an admitted event of a valid shot. The totals are read from
+the stream and the port-down counts from the port statistics. The groups are
+listed below.
+
+.. table:: Cover points of the coincidence filter
+
+   ======================================  ========================================================
+   Point                                   Bins
+   ======================================  ========================================================
+   ``coinc_pair_cg.cp_kind``               a partner pair on one port, back to back on one port
+                                           (lower halves two cycles apart), across a port boundary,
+                                           and in the same cycle on adjacent ports
+   ``coinc_decision_cg.cp_min_1``,         an event of a filtered row that is not a row end kept or
+   ``cp_min_2``                            rejected, with ``coinc_min`` 1 and 2
+   ``coinc_decision_cg.cp_row_end``        a row-end pixel's event kept or rejected
+   ``coinc_decision_cg.cp_reject_at``      a rejected event whose copy ended at its hold or at its
+                                           tag's retire
+   ``coinc_total_cg.cp_saturated``         a totals beat with a reject total of 65,535
+   ``coinc_boundary_cg.cp_filtered``       a pass boundary of an interleaved run from a filtered
+                                           row to a filtered or an unfiltered one, and from an
+                                           unfiltered row to a filtered one
+   ``coinc_down_cg.cp_filtered_row``       a port-down count rising while a filtered row fires
+   ======================================  ========================================================
 
 Coverage goal
 -------------
@@ -862,4 +996,8 @@ reading given in the last column.
    5    An event checked in the last live cycle of its tag is           the router section is followed, the
         forwarded, but reaches the router after the retire, where it    event is an orphan
         is an orphan with no discard counted.
+   6    The packet paragraph of the stream section still gives two      the record section is followed,
+        beats a pixel and records at beats 1 to ``2 x NUM_PIXELS``,     three beats a record when the
+        while its record section gives three when ``totals_beat`` is    header's bit 40 is set
+        set.
    ===  ==============================================================  ======================================
