@@ -532,7 +532,10 @@ The filter tests run in both builds, as ``tc_coinc_<name>_large`` and
 unless stated. Every filtered row is scored in full against the model. Each
 test also checks, from the stream alone, the filter fields of every header
 against the row's own set, the pixel field and beat count of every record and
-the trailer with ``TLAST``. The tests are listed below.
+the trailer with ``TLAST``. An unfiltered row must send its minimum and
+window as zero in the header, as release 1.1 does. Every test programs a hold
+no smaller than the specification's minimum for its window at the
+testbench clock. The tests are listed below.
 
 .. table:: Coincidence filter top-level tests
 
@@ -556,9 +559,9 @@ the trailer with ``TLAST``. The tests are listed below.
                     row 0 needs one neighbor and row 1, by a commit in mid-row,      pixel
                     two
    ``saturate``     1,024 coarse shots of a 64-event burst on pixel 5 with no        reject total
-                    other event, so 65,536 rejects: the coarse reject total reads    saturation
-                    65,535, the fine one the fine burst events, and
-                    ``COINC_REJECTS`` counts all of them
+                    other event, ``W`` 0 and ``H`` 464, so 65,536 rejects: the       saturation
+                    coarse reject total reads 65,535, the fine one the fine burst
+                    events, and ``COINC_REJECTS`` counts all of them
    ``commit``       four rows with a wall return and ambient: sets A (``W`` 8, one   commit of filter
                     neighbor, totals beat), B (``W`` 120, two neighbors) by a        settings
                     commit in mid-row 0, B carried into row 2, and an unfiltered
@@ -574,7 +577,7 @@ the trailer with ``TLAST``. The tests are listed below.
                     an ID read and an event on port 0 in the first cycle after       held, first cycle
                     it (its upper half at the first edge out of reset, tag 0, no     access
                     shot fired), then a filtered row with other settings and
-                    ``H`` 464
+                    ``H`` 466, the smallest for its ``W`` of 48
    ``pairs``        hand-placed returns with no spread: pixels 15 and 16 at once     pair geometry,
                     on adjacent ports, 3 and 4 back to back on port 0, the           ``coinc_min``
                     row-end pixels with their one neighbor, 9 between 8 and 10,      both ways, port
@@ -1000,4 +1003,6 @@ reading given in the last column.
         beats a pixel and records at beats 1 to ``2 x NUM_PIXELS``,     three beats a record when the
         while its record section gives three when ``totals_beat`` is    header's bit 40 is set
         set.
+   7    The header section gives bits 50:41 as ``coinc_min`` and        zero in an unfiltered row, as the
+        ``coinc_window`` without saying what an unfiltered row sends.   model sends them
    ===  ==============================================================  ======================================

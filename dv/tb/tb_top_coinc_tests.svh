@@ -57,8 +57,10 @@ function automatic void coinc_check_framing();
     header     = u_sink.beats[u_sink.packet_start[r]];
     c          = model.rows[r].cfg;
     per_record = c.totals_beat ? 3 : 2;
+    // an unfiltered row sends its minimum and window as zero, as release 1.1
     check(header[127:124] == BEAT_HEADER && header[51] == c.coinc_en
-          && header[50:49] == 2'(c.coinc_min) && header[48:41] == 8'(c.coinc_window)
+          && header[50:49] == (c.coinc_en ? 2'(c.coinc_min) : 2'd0)
+          && header[48:41] == (c.coinc_en ? 8'(c.coinc_window) : 8'd0)
           && header[40] == c.totals_beat, $sformatf(
           "row %0d header filter fields 0x%03h, set %0d/%0d/%0d/%0d", r, header[51:40],
           c.coinc_en, c.coinc_min, c.coinc_window, c.totals_beat));
@@ -184,7 +186,7 @@ task automatic coinc_saturate();
   test_name = "tc_coinc_saturate";
   quick_cfg(128, 0, 1024);
   cfg.fine_shots = 16;
-  coinc_set(cfg, 1'b1, 1, 16, 1'b1);
+  coinc_set(cfg, 1'b1, 1, 0, 1'b1);
   coinc_sharp_scene();
   u_sensor.scene.burst_pixel = 5;
   u_sensor.scene.burst_start = 900;
@@ -371,7 +373,7 @@ task automatic coinc_reset();
   u_sensor.sent.delete();
   fire_cycles.delete();
   coinc_set(cfg, 1'b1, 2, 48, 1'b1);
-  coinc_hold(COINC_HOLD_MIN);
+  coinc_hold(COINC_HOLD_MIN + 2);
   run_rows(1);
   coinc_check_framing();
 endtask
