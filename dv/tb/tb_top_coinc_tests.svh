@@ -21,6 +21,15 @@ task automatic coinc_hold(int cycles);
   u_apb.write(REG_GLB_COINC, 32'(cycles));
 endtask
 
+// A wall on many pixels can fill a bank queue past its threshold, so the
+// model takes the admission decisions seen at the router.
+function automatic void coinc_admissions();
+`ifndef MLH_GLS
+  model.admissions       = u_admit_monitor.log;
+  u_admit_monitor.enable = 1'b1;
+`endif
+endfunction
+
 // ===========================================================================
 // Scenes
 // ===========================================================================
@@ -108,6 +117,7 @@ task automatic coinc_all_reject();
   for (int p = 0; p < NUM_PIXELS; p++)
     u_sensor.scene.add_target(p, real'((p % 2) ? range - 100 : 40), 2.0);
   apply_reset(8);
+  coinc_admissions();
   coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_framing();
@@ -147,6 +157,7 @@ task automatic coinc_tag_reuse();
   for (int p = 0; p < NUM_PIXELS; p++)
     if (p % 16 <= 2 || p % 16 >= 14) u_sensor.scene.add_target(p, 300.0, 0.6);
   apply_reset(8);
+  coinc_admissions();
   coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_framing();
@@ -169,6 +180,7 @@ task automatic coinc_burst();
   cfg_next = cfg.copy();
   coinc_set(cfg_next, 1'b1, 2, 16, 1'b1);
   apply_reset(8);
+  coinc_admissions();
   coinc_hold(COINC_HOLD_MAX);
   num_rows = 2;
   start_run(2);
@@ -192,6 +204,7 @@ task automatic coinc_saturate();
   u_sensor.scene.burst_start = 900;
   u_sensor.scene.burst_every = 1;
   apply_reset(8);
+  coinc_admissions();
   u_watchdog.limit = u_watchdog.cycle + (cfg.coarse_shots + cfg.fine_shots) * cfg.shot_period
       + 100_000;
   coinc_hold(COINC_HOLD_MIN);
@@ -235,6 +248,7 @@ task automatic coinc_commit();
   cfg = set_a;
   coinc_wall_scene(0.0020, 2.0, 2.0);
   apply_reset(8);
+  coinc_admissions();
   u_watchdog.limit = u_watchdog.cycle + 600_000;
   coinc_hold(COINC_HOLD_RESET);
   num_rows = 4;
@@ -271,6 +285,7 @@ task automatic coinc_interleaved();
   coinc_wall_scene(0.0020, 2.0, 2.0);
   interleave_mode = 1'b1;
   apply_reset(8);
+  coinc_admissions();
   u_watchdog.limit = u_watchdog.cycle + 600_000;
   coinc_hold(COINC_HOLD_MAX);
   num_rows = 4;
@@ -301,6 +316,7 @@ task automatic coinc_stop();
     coinc_set(cfg, 1'b1, 1, 24, 1'b1);
     coinc_wall_scene(0.0020, 2.0, 2.0);
     apply_reset(8);
+    coinc_admissions();
     u_watchdog.limit = u_watchdog.cycle + 300_000;
     il_clear_stream();
     coinc_hold(COINC_HOLD_RESET);
@@ -333,6 +349,7 @@ task automatic coinc_reset();
   expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
   apply_reset(8);
+  coinc_admissions();
   coinc_hold(COINC_HOLD_MAX);
   start_run(1);
   while (u_laser.shots.size() < 6) @(posedge clk);
@@ -407,6 +424,7 @@ task automatic coinc_pairs();
   expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
   apply_reset(8);
+  coinc_admissions();
   coinc_hold(COINC_HOLD_MAX);
   num_rows = 2;
   start_run(2);
