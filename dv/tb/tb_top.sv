@@ -2135,6 +2135,13 @@ module tb_top;
       u_laser.late_cycles = 160;
     end
     apply_reset(8);
+`ifndef MLH_GLS
+    // walls of the filter draws can fill a bank queue past its threshold
+    if (coinc_rng != null) begin
+      model.admissions       = u_admit_monitor.log;
+      u_admit_monitor.enable = 1'b1;
+    end
+`endif
 
     // reset in mid-traffic, then an access in the first cycle after it
     if (draw_seed % 4 == 3) begin
