@@ -591,7 +591,7 @@ fine bins. Every filtered row is scored in full against the model. Each test
 also checks, from the stream alone, the filter fields of every header
 against the row's own set, the pixel field and beat count of every record and
 the trailer with ``TLAST``. An unfiltered row must send its minimum and
-window as zero (open question 6). Every test programs a hold no smaller than
+window as zero, as the output stream section requires. Every test programs a hold no smaller than
 the specification's minimum for its window at the testbench clock. The tests
 are listed below.
 
@@ -1066,8 +1066,4 @@ reading given in the last column.
    8    A commit checks the hold in ``GLB_COINC``, but a run takes      the run's hold is the value at its
         the value at its start. A hold written between an accepted      start, checked or not
         commit and the run start is never checked.
-   9    The packet paragraph of the stream section still gives two      the record section is followed,
-        beats a pixel and records at beats 1 to ``2 x NUM_PIXELS``,     three beats a record when the
-        while its record section gives three when ``totals_beat`` is    header's bit 40 is set
-        set.
    ===  ==============================================================  ======================================
