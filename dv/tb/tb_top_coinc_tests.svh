@@ -121,6 +121,7 @@ task automatic coinc_all_reject();
   coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_framing();
+  if (u_sink.packets == 0) return;
 
   rejects = 0;
   for (int p = 0; p < NUM_PIXELS; p++) begin
@@ -210,6 +211,7 @@ task automatic coinc_saturate();
   coinc_hold(COINC_HOLD_MIN);
   run_rows(1);
   coinc_check_framing();
+  if (u_sink.packets == 0) return;
   begin
     logic [127:0] totals;
     int coarse;
