@@ -99,6 +99,37 @@ function automatic int coinc_sent(int pixel, int pass);
   return n;
 endfunction
 
+// events whose only neighbor within the window and hold is an event of an
+// earlier shot of the same tag, from the sensor's and laser's records, for
+// rows without calibration offsets
+function automatic int coinc_stale_only(int window, int hold);
+  int n;
+  n = 0;
+  foreach (u_sensor.sent[i]) begin
+    event_t e;
+    bit     same;
+    bit     stale;
+    e     = u_sensor.sent[i];
+    same  = 1'b0;
+    stale = 1'b0;
+    if (e.lost) continue;
+    foreach (u_sensor.sent[j]) begin
+      event_t f;
+      int     apart;
+      f = u_sensor.sent[j];
+      if (f.lost || (f.pixel != e.pixel + 1 && f.pixel + 1 != e.pixel) || f.tag != e.tag) continue;
+      apart = (e.stamp - u_laser.shots[e.shot].dither - u_laser.shots[e.shot].ref_delay)
+            - (f.stamp - u_laser.shots[f.shot].dither - u_laser.shots[f.shot].ref_delay);
+      if (apart < -window || apart > window) continue;
+      if (e.sent_cycle - f.sent_cycle >= hold || f.sent_cycle - e.sent_cycle >= hold) continue;
+      if (f.shot == e.shot) same = 1'b1;
+      else if (f.shot < e.shot) stale = 1'b1;
+    end
+    n += stale && !same;
+  end
+  return n;
+endfunction
+
 // ===========================================================================
 // Tests
 // ===========================================================================
@@ -162,6 +193,12 @@ task automatic coinc_tag_reuse();
   coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_framing();
+  begin
+    int stale;
+    stale = coinc_stale_only(cfg.coinc_window, COINC_HOLD_MAX);
+    $display("%s: %0d events with a neighbor only in the old shot of their tag", test_name, stale);
+    check(stale > 0, "no event had a neighbor only in the old shot of its tag");
+  end
 endtask
 
 task automatic coinc_burst();
