@@ -56,9 +56,19 @@ function automatic logic [127:0] coinc_beat(int packet, int pixel, int beat);
   return u_sink.beats[u_sink.packet_start[packet]+1+pixel_beats(packet)*pixel+beat];
 endfunction
 
+// Events that the model found no router record for, or decisions against
+// the threshold rule. The scoreboard does not report them itself.
+function automatic void coinc_check_admissions();
+  foreach (model.admit_faults[i])
+    if (i < 10) $error("admission: %s", model.admit_faults[i]);
+  check(model.admit_faults.size() == 0, $sformatf("%0d admission faults",
+                                                  model.admit_faults.size()));
+endfunction
+
 // filter fields of every header against the row's own set, and the pixel
 // field and beat count of every record
 function automatic void coinc_check_framing();
+  coinc_check_admissions();
   for (int r = 0; r < u_sink.packets && r < model.rows.size(); r++) begin
     logic       [127:0] header;
     mlh_row_cfg         c;
