@@ -2186,6 +2186,7 @@ module tb_top;
     end
     random_apb_probes();
     check_rows();
+    if (coinc_rng != null) coinc_check_admissions();
   endtask
 
 `ifndef MLH_GLS
