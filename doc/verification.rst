@@ -598,8 +598,9 @@ listed below.
 The tests of framing, tag reuse, bursts, saturation, commits, interleaving,
 stops and resets are named in the same way and run with 128 coarse bins of
 1 ns and 16 shots a pass unless stated. Their dead spans are 16 coarse and 8
-fine bins. Every filtered row is scored in full against the model. Each test
-also checks, from the stream alone, the filter fields of every header
+fine bins. Every filtered row is scored in full against the model, which
+takes the router's admission decisions from the admission monitor, and an
+admission fault of the model fails the test. Each test also checks, from the stream alone, the filter fields of every header
 against the row's own set, the pixel field and beat count of every record and
 the trailer with ``TLAST``. An unfiltered row must send its minimum and
 window as zero, as the output stream section requires. Every test programs a hold no smaller than
@@ -731,7 +732,9 @@ bins where its draw gave 0. A run with a filtered row writes a hold from
 of 0.5 to 3 photons across a random span of adjacent pixels at one random
 time, each pixel within 4 steps of it. Its refused-access probes read the
 hold back and, on one draw in two, also break the filter rule of the refused
-commit. The draws of the listed seeds are given below.
+commit. These seeds give the model the admission decisions at the router,
+as the filter tests do, because a wall can fill a bank queue past its
+threshold. The draws of the listed seeds are given below.
 
 .. table:: Filter draws of the random rows
 
