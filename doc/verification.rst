@@ -853,9 +853,10 @@ run. The groups of interleaved runs are listed below.
 The groups of the coincidence filter in ``mlh_tb_cover`` take their pairs
 and decisions from a tracker of the rule of their own. It reads the event
 halves on the pins, ``o_fire`` with ``o_fire_row`` (a tag's shot is the
-count of fires since reset), and the APB writes of ``CAL``, ``GLB_COINC`` and
-``CTRL``, and it takes the row settings and retire time from the active sets
-that the row set cover already reads inside the block. It cannot see invalid
+count of fires since reset), and the APB writes of ``CAL``, ``GLB_LINK``,
+``GLB_COINC`` and ``CTRL``, skips the pattern words of the PRBS mode, and
+takes the row settings and retire time from the active sets that the row set
+cover already reads inside the block (``row_cfg``). It cannot see invalid
 shots, refused commits or admission, so it treats every intact event of a
 filtered row as an admitted event of a valid shot. The totals are read from
 the stream and the port-down counts from the port statistics. The groups are

@@ -471,12 +471,14 @@ module mlh_tb_cover
   // Coincidence filter on the pins
   // ===========================================================================
   // The pairs and decisions below come from a tracker of the rule of its own
-  // that reads the event halves, o_fire with o_fire_row, and the APB writes of
-  // CAL, GLB_COINC and CTRL. The row settings are those of the active sets
-  // already sampled for the row set cover. It takes a tag's shot from the
-  // fires in turn since reset, sees no invalid shot, refused commit or
-  // admission, and so counts every intact event of a filtered row as admitted.
+  // that reads the event halves, o_fire with o_fire_row, and the APB writes
+  // of CAL, GLB_LINK, GLB_COINC and CTRL. The row settings are those of the
+  // active sets already sampled for the row set cover. It takes a tag's shot
+  // from the fires in turn since reset, sees no invalid shot, refused commit
+  // or admission, and so counts every intact event of a filtered row as
+  // admitted. Pattern words of the PRBS mode are not events and are skipped.
   localparam int NUM_PIXELS = 16 * NUM_PORTS;
+  localparam logic [11:0] LINK_ADDR = 12'h020;
   localparam logic [11:0] COINC_ADDR = 12'h02C;
   localparam logic [11:0] CAL_ADDR = 12'h800;
 
@@ -563,6 +565,7 @@ module mlh_tb_cover
   logic signed [11:0] cal_shadow[NUM_PIXELS];
   logic signed [11:0] cal_active[2][NUM_PIXELS];
   bit               commit_asked = 1'b0;
+  bit               prbs_words = 1'b0;
   int               hold_written = 472;
   int               hold_run = 472;
 
@@ -636,6 +639,7 @@ module mlh_tb_cover
       last_row     = -1;
       down_seen    = '{default: '0};
       commit_asked = 1'b0;
+      prbs_words   = 1'b0;
       hold_written = 472;
       hold_run     = 472;
       upper_seen   = '0;
@@ -654,6 +658,7 @@ module mlh_tb_cover
     end else begin
       // settings written over APB
       if (apb_done(1'b1)) begin
+        if (i_paddr == LINK_ADDR) prbs_words = i_pwdata[0];
         if (i_paddr == COINC_ADDR) hold_written = int'(i_pwdata[9:0]);
         if (i_paddr >= CAL_ADDR && i_paddr < CAL_ADDR + 12'(4 * NUM_PIXELS))
           cal_shadow[(i_paddr-CAL_ADDR)/4] = i_pwdata[11:0];
@@ -697,7 +702,7 @@ module mlh_tb_cover
         if (i_ev_valid[port]) begin
           bit good;
           good = !(^{i_ev_data[port], i_ev_parity[port]});
-          if (good && i_ev_seg[port] && upper_seen[port])
+          if (good && i_ev_seg[port] && upper_seen[port] && !prbs_words)
             coinc_enter(port, {upper_half[port], i_ev_data[port]});
           upper_seen[port] = good && !i_ev_seg[port];
           upper_half[port] = i_ev_data[port];
