@@ -180,18 +180,18 @@ module tb_env_model;
     send(0, 162, event_word(1, 700, 20, 0, 1'b1));
     send(0, 170, event_word(10, 45, 20, 0, 1'b1));
     send(0, 172, event_word(11, 47, 20, 0, 1'b1));
-    // pixels 14 and 15 late on port 0, 471 cycles after pixel 16 on port 1
+    // pixels 14 and 15 late on port 0, exactly the hold after pixel 16 on port 1
     send(0, 600, event_word(15, 1000, 20, 0, 1'b1));
     send(0, 602, event_word(14, 1003, 20, 0, 1'b1));
 
-    // port 1: pixel 16 pairs with 17 only; 20 and 21 are 469 cycles apart and
+    // port 1: pixel 16 pairs with 17 only; 20 and 21 are one cycle short of the hold and
     // 16 steps apart after the offset of 21; 22 pairs with 21; 23 is alone;
     // pixel 18 loses its lower half to a parity error
-    send(1, 128, event_word(16, 1005, 20, 0, 1'b1));
+    send(1, 130, event_word(16, 1005, 20, 0, 1'b1));
     send(1, 140, event_word(17, 1010, 20, 0, 1'b1));
     send(1, 150, event_word(18, 1010, 20, 0, 1'b1), 1'b1);
     send(1, 200, event_word(20, 2000, 20, 0, 1'b1));
-    send(1, 668, event_word(21, 2046, 20, 0, 1'b1));
+    send(1, 669, event_word(21, 2046, 20, 0, 1'b1));
     send(1, 700, event_word(22, 2017, 20, 0, 1'b1));
     send(1, 710, event_word(23, 2040, 20, 0, 1'b1));
     model.run(log);
