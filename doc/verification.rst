@@ -586,6 +586,10 @@ listed below.
    ``hold_edge``   the ``cf1_limit`` scene with ``GLB_COINC`` written to 300 after   hold at run
                    the commit and before the run start, which the run takes          start, the
                    unchecked; pixels 15 and 16 must lose partners beyond the hold    hold bound
+   ``hold_exact``  the ``hold_edge`` scene run twice with the same photons; the    hold bound
+                   second run takes as its hold the largest distance from an event
+                   of pixel 15 to its nearest partner in pixel 16 in the first run,
+                   and pixel 15 must then have a reject
    ``window_edge`` sharp returns of about 8 detections a pixel-shot, pixel ``p``    window bound
                    at ``200 + 8p + p/2`` steps, window 8, two partners needed; only
                    the two row-end pixels may keep events

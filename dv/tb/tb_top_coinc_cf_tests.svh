@@ -310,6 +310,73 @@ task automatic tc_coinc_window_edge();
         "pixel %0d kept events with a neighbor one step beyond the window", p));
 endtask
 
+// Of the events of pixel 15 that have a partner in pixel 16, the largest
+// distance in cycles to its nearest one, in the shots sent so far
+function automatic longint cf_nearest_partner_limit(int window);
+  longint limit;
+  limit = 0;
+  foreach (u_sensor.sent[i]) begin
+    longint nearest;
+    if (u_sensor.sent[i].pixel != 15 || u_sensor.sent[i].lost) continue;
+    nearest = -1;
+    foreach (u_sensor.sent[j]) begin
+      longint d;
+      int     steps;
+      if (u_sensor.sent[j].pixel != 16 || u_sensor.sent[j].shot != u_sensor.sent[i].shot
+          || u_sensor.sent[j].lost)
+        continue;
+      steps = u_sensor.sent[j].stamp - u_sensor.sent[i].stamp;
+      if (steps < -window || steps > window) continue;
+      d = u_sensor.sent[j].sent_cycle - u_sensor.sent[i].sent_cycle;
+      if (d < 0) d = -d;
+      if (nearest < 0 || d < nearest) nearest = d;
+    end
+    if (nearest > limit) limit = nearest;
+  end
+  return limit;
+endfunction
+
+// The hold_edge scene run twice with the same photons: the first run finds
+// an event of pixel 15 whose nearest partner in pixel 16 lies farthest away,
+// and the second runs with exactly that distance as the hold, so that event
+// loses its partner
+task automatic tc_coinc_hold_exact();
+  longint limit;
+  test_name = "tc_coinc_hold_exact";
+  cf_cfg(2, 16);
+  cfg.shot_period = 1125;
+  cf_scene(0.0);
+  u_sensor.scene.add_span(0, 2 * TB_PIX_PER_PORT - 1, real'(cfg.coarse_range() / 2), 0.0, 30.0);
+  u_sensor.send_last(0, 15);
+  u_sensor.send_first(1, 16);
+  num_rows = 1;
+
+  for (int run = 0; run < 2; run++) begin
+    apply_reset(8);
+    u_watchdog.limit = u_watchdog.cycle + 400_000;
+    il_clear_stream();
+    cf_admissions();
+    u_sensor.reseed(64'h5eed_c01c_0000_0015);
+    u_apb.write(REG_GLB_DMA_BASE, DMA_BASE);
+    u_apb.write(REG_GLB_ROWS, 32'd1);
+    program_set(cfg);
+    commit();
+    u_apb.write(REG_GLB_COINC, (run == 0) ? 32'(COINC_HOLD_MAX) : 32'(limit));
+    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
+    wait_packets(1);
+    check_rows();
+    if (run == 0) begin
+      limit = cf_nearest_partner_limit(cfg.coinc_window);
+      $display("%s: nearest partner of pixel 15 up to %0d cycles away", test_name, limit);
+      check(limit > 0 && cf_rejects(0, 15) == 0, $sformatf(
+            "first run: limit %0d, %0d rejects on pixel 15", limit, cf_rejects(0, 15)));
+    end
+  end
+  u_sensor.clear_order();
+  check(model.regs.coinc_hold_run == limit, "the second run did not take the found hold");
+  check(cf_rejects(0, 15) > 0, "no event of pixel 15 lost its partner at the hold");
+endtask
+
 // Design review CF-3: partners entering adjacent ports in the same cycle and
 // back to back on one port, with row ends, and two partners needed
 task automatic tc_coinc_cf3();
@@ -561,6 +628,7 @@ task automatic coinc_cf_test();
     "cf1":         tc_coinc_cf1();
     "cf1_limit":   tc_coinc_cf1_limit();
     "hold_edge":   tc_coinc_hold_edge();
+    "hold_exact":  tc_coinc_hold_exact();
     "cf3":         tc_coinc_cf3();
     "window_edge": tc_coinc_window_edge();
     "cf4_part":    tc_coinc_cf4_down(1'b0);
