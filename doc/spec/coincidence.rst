@@ -178,43 +178,43 @@ admission inputs are combinational outputs of admission in that cycle.
 
 .. table:: Marker ports
 
-   ==================  ===  =================  =====  ============================================
-   Port                Dir  Width              Cycle  Description
-   ==================  ===  =================  =====  ============================================
-   ``i_coinc_en``      in   2                  any    ``coinc_en`` of each row parity
-   ``i_coinc_min``     in   2 x 2              any    ``coinc_min`` of each row parity
-   ``i_coinc_window``  in   2 x 8              any    ``coinc_window`` of each row parity
-   ``i_cal``           in   2 x 16 x 12        any    calibration of the port's own pixels, by
-                                                      parity and local pixel
-   ``i_hold``          in   10                 any    ``H``, held for the run
-   ``i_valid``         in   1                  c0     an event is presented to admission
-   ``i_event``         in   cevent             c0     the event
-   ``i_usable``        in   1                  c0     its tag is usable and its pixel is served
-                                                      by the port
-   ``i_deliver``       in   1                  c0     admission delivers it (steps 2 and 3)
-   ``i_retire``        in   1                  r      retire pulse
-   ``i_retire_tag``    in   3                  r      retiring tag
-   ``i_retire_half``   in   1                  r      half of the retiring shot
-   ``i_pass_start``    in   1                  any    pass start pulse
-   ``i_pass_half``     in   1                  any    half of the pass start
-   ``o_push``          out  1                  any    push into the port FIFO
-   ``o_push_event``    out  bevent             any    the pushed event
-   ``i_fifo_full``     in   1                  any    port FIFO full
-   ``o_probe_lower``   out  probe              c2     probe of pixel ``16k``, to port ``k - 1``
-   ``o_probe_upper``   out  probe              c2     probe of pixel ``16k + 15``, to port
-                                                      ``k + 1``
-   ``i_probe_lower``   in   probe              c2     ``o_probe_upper`` of port ``k - 1``
-   ``i_probe_upper``   in   probe              c2     ``o_probe_lower`` of port ``k + 1``
-   ``o_hit_lower``     out  1                  c3     a copy here matched ``i_probe_lower``
-   ``o_hit_upper``     out  1                  c3     a copy here matched ``i_probe_upper``
-   ``i_hit_lower``     in   1                  c3     ``o_hit_upper`` of port ``k - 1``
-   ``i_hit_upper``     in   1                  c3     ``o_hit_lower`` of port ``k + 1``
-   ``o_reject``        out  2 x 16 x 16        reg    reject total per half and local pixel
-   ``o_reject_dec``    out  2 x 8              reg    rejects added to each half's totals at
-                                                      the previous clock edge
-   ``o_overrun``       out  1                  reg    a final event was lost at expiry
-   ``o_overrun_event`` out  bevent             reg    the lost event
-   ==================  ===  =================  =====  ============================================
+   ===================  ===  =================  =====  ============================================
+   Port                 Dir  Width              Cycle  Description
+   ===================  ===  =================  =====  ============================================
+   ``i_coinc_en``       in   2                  any    ``coinc_en`` of each row parity
+   ``i_coinc_min``      in   2 x 2              any    ``coinc_min`` of each row parity
+   ``i_coinc_window``   in   2 x 8              any    ``coinc_window`` of each row parity
+   ``i_cal``            in   2 x 16 x 12        any    calibration of the port's own pixels, by
+                                                       parity and local pixel
+   ``i_hold``           in   10                 any    ``H``, held for the run
+   ``i_valid``          in   1                  c0     an event is presented to admission
+   ``i_event``          in   cevent             c0     the event
+   ``i_usable``         in   1                  c0     its tag is usable and its pixel is served
+                                                       by the port
+   ``i_deliver``        in   1                  c0     admission delivers it (steps 2 and 3)
+   ``i_retire``         in   1                  r      retire pulse
+   ``i_retire_tag``     in   3                  r      retiring tag
+   ``i_retire_half``    in   1                  r      half of the retiring shot
+   ``i_pass_start``     in   1                  any    pass start pulse
+   ``i_pass_half``      in   1                  any    half of the pass start
+   ``o_push``           out  1                  any    push into the port FIFO
+   ``o_push_event``     out  bevent             any    the pushed event
+   ``i_fifo_full``      in   1                  any    port FIFO full
+   ``o_probe_lower``    out  probe              c2     probe of pixel ``16k``, to port ``k - 1``
+   ``o_probe_upper``    out  probe              c2     probe of pixel ``16k + 15``, to port
+                                                       ``k + 1``
+   ``i_probe_lower``    in   probe              c2     ``o_probe_upper`` of port ``k - 1``
+   ``i_probe_upper``    in   probe              c2     ``o_probe_lower`` of port ``k + 1``
+   ``o_hit_lower``      out  1                  c3     a copy here matched ``i_probe_lower``
+   ``o_hit_upper``      out  1                  c3     a copy here matched ``i_probe_upper``
+   ``i_hit_lower``      in   1                  c3     ``o_hit_upper`` of port ``k - 1``
+   ``i_hit_upper``      in   1                  c3     ``o_hit_lower`` of port ``k + 1``
+   ``o_reject``         out  2 x 16 x 16        reg    reject total per half and local pixel
+   ``o_reject_dec``     out  2 x 8              reg    rejects added to each half's totals at
+                                                       the previous clock edge
+   ``o_overrun``        out  1                  reg    a final event was lost at expiry
+   ``o_overrun_event``  out  bevent             reg    the lost event
+   ===================  ===  =================  =====  ============================================
 
 A probe (``coinc_probe_t``) holds a valid bit, the tag and the bounds
 ``ct - W`` and ``ct + W`` of the entering event, where ``ct`` is its

@@ -178,7 +178,7 @@ takes effect after the clear.
    ``o_discards``       2 x P x 11     retire of a valid shot with the discarded bit
    ``o_pix_overrun``    2 x P          port overrun of an event of the pixel
    ``o_pix_link``       2 x P          link error naming the pixel or, in a filtered
-                                      half, a neighbor pixel, or port down
+                                       half, a neighbor pixel, or port down
    ``o_reject``         2 x P x 16     coincidence reject (section Coincidence Filter)
    first-overrun mark   2 per port     first port overrun of the half (error event)
    ===================  =============  ==============================================
@@ -271,18 +271,18 @@ The statistics below are 32-bit saturating counters cleared by
 
 .. table:: Router statistics
 
-   =====================  ======================================================
-   Statistic              Counts
-   =====================  ======================================================
-   ``STAT_P_OVERRUN``     events of the port lost to a port overrun
-   ``STAT_P_DOWN_SHOTS``  valid shots whose span overlapped a down interval of
-                          the port, both halves
-   ``STAT_ORPHANS``       orphan events of every port
-   ``STAT_DISCARDS``      discarded pixel-shots, the sum of every increment of
-                          ``o_discards``
-   ``STAT_COINC_REJECTS`` coincidence rejects of every port and half, the sum
-                          of ``o_reject_dec``
-   =====================  ======================================================
+   ======================  ======================================================
+   Statistic               Counts
+   ======================  ======================================================
+   ``STAT_P_OVERRUN``      events of the port lost to a port overrun
+   ``STAT_P_DOWN_SHOTS``   valid shots whose span overlapped a down interval of
+                           the port, both halves
+   ``STAT_ORPHANS``        orphan events of every port
+   ``STAT_DISCARDS``       discarded pixel-shots, the sum of every increment of
+                           ``o_discards``
+   ``STAT_COINC_REJECTS``  coincidence rejects of every port and half, the sum
+                           of ``o_reject_dec``
+   ======================  ======================================================
 
 The span of a shot runs from its fire to the cycle before its retire, which is
 the time its tag is usable. The down-shot count is a statistic. Its effect on

@@ -93,7 +93,8 @@ endfunction
 // on every pixel can fill a bank queue past its threshold
 function automatic void cf_admissions();
 `ifndef MLH_GLS
-  model.admissions = u_admit_monitor.log;
+  model.admissions       = u_admit_monitor.log;
+  u_admit_monitor.enable = 1'b1;
 `endif
 endfunction
 
@@ -639,4 +640,5 @@ task automatic coinc_cf_test();
     "rule13":      tc_coinc_rule13();
     default:       $fatal(1, "unknown coincidence case '%s'", name);
   endcase
+  coinc_check_admissions();
 endtask
