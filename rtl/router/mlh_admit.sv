@@ -496,4 +496,35 @@ module mlh_admit
   else $error("port down left a pixel-shot undiscarded");
 `endif
 
+`ifndef SYNTHESIS
+  `define MLH_ADMIT_INVARIANTS
+`endif
+`ifdef FORMAL
+  `define MLH_ADMIT_INVARIANTS
+`endif
+
+`ifdef MLH_ADMIT_INVARIANTS
+  // ===========================================================================
+  // Invariants, also taken as induction hypotheses by the prover
+  // ===========================================================================
+  // A held marker loss is still in flight, so the filter enable of its parity
+  // cannot have fallen.
+  logic inv_held;
+
+  assign inv_held = !held_r || i_coinc_en[held_event_r.ctx.parity];
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      f_inv_held : assert (inv_held);
+    end
+  end
+`else
+  a_inv_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_held)
+  else $error("held marker loss of a parity whose filter is off");
+`endif
+  `undef MLH_ADMIT_INVARIANTS
+`endif
+
 endmodule

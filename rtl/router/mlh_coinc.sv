@@ -865,4 +865,142 @@ module mlh_coinc
   else $error("two line entries in consecutive cycles");
 `endif
 
+`ifndef SYNTHESIS
+  `define MLH_COINC_INVARIANTS
+`endif
+`ifdef FORMAL
+  `define MLH_COINC_INVARIANTS
+`endif
+
+`ifdef MLH_COINC_INVARIANTS
+  // ===========================================================================
+  // Invariants, also taken as induction hypotheses by the prover
+  // ===========================================================================
+  logic inv_line;
+  logic inv_mask;
+  logic inv_stage;
+  logic inv_owed;
+  logic inv_rejects;
+
+  // line span and slot flags
+  always_comb begin
+    int offset;
+    int end_index;
+
+    offset    = 0;
+    end_index = int'(head_r) + int'(count_r);
+    if (end_index >= DEPTH) begin
+      end_index = end_index - DEPTH;
+    end
+    inv_line = (int'(count_r) <= DEPTH) && (int'(head_r) < DEPTH) && (int'(tail_r) < DEPTH)
+               && (int'(tail_r) == end_index);
+    if (marked_valid_r && (int'(marked_index_r) != ((int'(tail_r) == 0) ? DEPTH - 1 :
+                                                     int'(tail_r) - 1))) begin
+      inv_line = 1'b0;
+    end
+    // an empty line is checked without the loop, which spares a simulator
+    if (count_r == '0) begin
+      if ((valid_r != '0) || (owed_r != '0) || (fresh_r != '0) || marked_valid_r) begin
+        inv_line = 1'b0;
+      end
+    end else begin
+      for (int index = 0; index < DEPTH; index++) begin
+        offset = index - int'(head_r);
+        if (offset < 0) begin
+          offset = offset + DEPTH;
+        end
+        if (valid_r[index] != (offset < int'(count_r))) begin
+          inv_line = 1'b0;
+        end
+        if (owed_r[index] && !valid_r[index]) begin
+          inv_line = 1'b0;
+        end
+        if (fresh_r[index] != (marked_valid_r && (int'(marked_index_r) == index))) begin
+          inv_line = 1'b0;
+        end
+        if (fresh_r[index] && !valid_r[index]) begin
+          inv_line = 1'b0;
+        end
+      end
+    end
+  end
+
+  // age order mask against the head
+  always_comb begin
+    inv_mask = 1'b1;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (old_mask_r[index] != (index >= int'(head_r))) begin
+        inv_mask = 1'b0;
+      end
+    end
+  end
+
+  // output stage pointers against its count
+  assign inv_stage = (stage_count_r <= 2'(STAGE_DEPTH))
+                     && ((stage_count_r == 2'd1) == (stage_wr_r != stage_rd_r));
+
+  // An owed event is in flight, and the active set of its parity changes only
+  // at the row start that follows the end of every pass of that parity, so
+  // its filter enable stays set while the marker owes it anything.
+  always_comb begin
+    inv_owed = 1'b1;
+    if (entry_valid_r && entry_owed_r && !i_coinc_en[entry_event_r.ctx.parity]) begin
+      inv_owed = 1'b0;
+    end
+    if (probe_valid_r && probe_owed_r && !i_coinc_en[probe_event_r.ctx.parity]) begin
+      inv_owed = 1'b0;
+    end
+    if (count_r != '0) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (valid_r[index] && owed_r[index] && !i_coinc_en[ctx_r[index].parity]) begin
+          inv_owed = 1'b0;
+        end
+      end
+    end
+    if ((stage_count_r != '0) && !i_coinc_en[stage_r[stage_rd_r].ctx.parity]) begin
+      inv_owed = 1'b0;
+    end
+    if ((stage_count_r == 2'd2) && !i_coinc_en[stage_r[!stage_rd_r].ctx.parity]) begin
+      inv_owed = 1'b0;
+    end
+    if (overrun_r && !i_coinc_en[overrun_event_r.ctx.parity]) begin
+      inv_owed = 1'b0;
+    end
+  end
+
+  // rejects on their way to the decrement are in flight as well
+  assign inv_rejects = (i_coinc_en != '0)
+                       || ((retire_reject_r == '0) && (retire_count_r == '0)
+                           && !expire_reject_r && (reject_dec_r == '0));
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      f_inv_line : assert (inv_line);
+      f_inv_mask : assert (inv_mask);
+      f_inv_stage : assert (inv_stage);
+      f_inv_owed : assert (inv_owed);
+      f_inv_rejects : assert (inv_rejects);
+    end
+  end
+`else
+  a_inv_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_line)
+  else $error("line count, pointers and valid copies disagree");
+  a_inv_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_mask)
+  else $error("age order mask disagrees with the head");
+  a_inv_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_stage)
+  else $error("output stage count disagrees with its pointers");
+  a_inv_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_owed)
+  else $error("owed event of a parity whose filter is off");
+  a_inv_rejects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_rejects)
+  else $error("reject in transit while no parity is filtered");
+`endif
+  `undef MLH_COINC_INVARIANTS
+`endif
+
 endmodule
