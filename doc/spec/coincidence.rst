@@ -224,6 +224,15 @@ toward a lower neighbor and of the last port toward an upper neighbor are
 tied off in the router, and ``o_push`` and ``o_push_event`` are
 combinational, so an unfiltered event reaches the port FIFO in ``c0``.
 
+The filter enable of a parity never falls while the marker owes an event of
+that parity to the port FIFO, holds a reject of it that has not reached
+``o_reject_dec``, or has a loss of it that admission has not yet counted.
+Such events are in flight, and an active set changes only at the start of a
+row of its own parity, after every pass of the previous row of that parity
+has ended. A testbench of the marker or the router must keep the same rule.
+The marker and admission check it with assertions, and the router proof
+uses them as invariants.
+
 The calibrated time is ``ct = ctime - cal[parity][pixel]``, 18 bits signed.
 Two events are partners when they are of the same tag, their pixels are
 adjacent, and ``ct - W <= ct' <= ct + W`` with ``W`` of the row parity of the
