@@ -956,6 +956,8 @@ restrictions. The jobs are listed below.
    ``router/router.sby``       whole router, 2 ports, 16 pixels,      k-induction, depth 2;       ``rt_fv_sim``,
                                2-entry port FIFOs, 4-entry bank       filtered rows bounded to    ``cm_fv_sim``
                                queues, 2-copy marker lines            17
+   ``coinc/coinc.sby``         one coincidence marker, 4-copy line,   k-induction, depth 2        every ``cm_`` and ``rt_``
+                               4 pixels a port, marker invariants                                 test
    ``framing/framing.sby``     formatter at 2 and 4 pixels, framing   k-induction, depth 2        ``fr_two``, ``fr_four``
                                of two- and three-beat records and
                                error records
@@ -973,10 +975,17 @@ pixel-shot it shows that the pixel's discard count rises at the retire exactly
 when one of its events was dropped or its port went down, and that a
 pixel-shot counted as discarded delivered nothing unless its port went down.
 
-With the coincidence marker in the router, the induction of the two router
-tasks above does not close, so these statements are not proved at present
-and ``make formal`` fails on them. The job's README gives the failing
-invariants and what is missing.
+The marker job proves the marker's own invariants (line, age order mask,
+output stage and in-flight events) for any traffic, with the filter enables
+held from reset and every other input free. It covers no marks, matches or
+totals.
+
+The router statements above are proved with unfiltered rows. With the
+coincidence marker in the router, their induction closes on invariants that
+the marker and admission carry in their own assertion sections, which show
+among other things that the marker owes nothing while no row parity is
+filtered. The router job's README lists them, and they run as concurrent
+assertions in every router and marker test.
 
 With every row filtered, task ``coinc`` of the router job shows from reset,
 for 17 cycles, that an admitted event leaves once, is counted in one reject

@@ -416,3 +416,12 @@ banks 0 and 1 for both ports, and the other banks have the same logic. The
 discard properties take every pixel and tag. Link errors, error events and
 statistics are outside the proof. The same properties and their invariants run
 in the simulator as concurrent assertions (``rt_fv_sim``).
+
+The rows of these properties are unfiltered. The induction also uses
+invariants that the coincidence marker and admission keep in their own
+assertion sections: the marker's line and output stage agree with their
+pointers and counts, and every event that the marker owes to the port FIFO,
+every reject on its way to the decrement and every marker loss held by
+admission belongs to a parity whose filter is on (section Coincidence
+Filter, Marker interface). Filtered rows are checked only by a bounded task
+of depth 17, which the test plan describes.
