@@ -47,6 +47,10 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r'(\bif\b|\bcase\b|state|valid|ready|busy|done|start|\bend|full|empty|pending|enable|clear|last|first|grant|req|stall)')
+# checker code that synthesis never sees, nested conditionals included
+CHECKS = re.compile(r'^\s*`(ifndef\s+SYNTHESIS|ifdef\s+FORMAL)\b')
+IFDEF = re.compile(r'^\s*`(ifdef|ifndef)\b')
+ENDIF = re.compile(r'^\s*`endif\b')
 SKIP = re.compile(r'^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|assert|assume|cover|a_|else \$|\$)')
 
 
@@ -68,15 +72,15 @@ def candidates(unit, base=None, files='*'):
         if not fnmatch.fnmatch(os.path.basename(path), files):
             continue
         keep = changed_lines(base, path) if base else None
-        in_assert = False
+        depth = 0
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 body = text.rstrip('\n')
-                if '`ifndef SYNTHESIS' in body:
-                    in_assert = True
-                if in_assert:
-                    if '`endif' in body:
-                        in_assert = False
+                if CHECKS.match(body) or (depth and IFDEF.match(body)):
+                    depth += 1
+                if depth:
+                    if ENDIF.match(body):
+                        depth -= 1
                     continue
                 if not body.strip() or SKIP.match(body):
                     continue
