@@ -624,6 +624,49 @@ module tb_pileup;
     end
   endtask
 
+  // The fine window of the worked example moved to step 8,256, past 2^13,
+  // so the dead span of the reject term needs the top bits of the window
+  // start. Every bin of the window lies past X = 128, so a = 40, and bin 0,
+  // with no event before it, keeps the live count of 960. Bins 0 and 16 hold
+  // 100 events each, so that a wrong live count shows in the corrected bins.
+  localparam int FAR_START = 8256;
+
+  task automatic far_window_pixel(input bit parity, input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[300];
+    int       fine_h             [] = new[32];
+    int       base;
+    row_cfg[parity].coinc_en          = 1'b1;
+    row_cfg[parity].coinc_min         = 2'd1;
+    row_cfg[parity].coarse_bins       = 300;
+    row_cfg[parity].coarse_width      = 2'd1;
+    row_cfg[parity].coarse_spads_log2 = 3'd0;
+    row_cfg[parity].coarse_dead_span  = 16;
+    row_cfg[parity].fine_spads_log2   = 3'd0;
+    row_cfg[parity].fine_dead_span    = 64;
+    row_cfg[parity].fine_width        = 2'd1;
+    ctx.denom                         = 1000;
+    ctx.reject                        = 3000;
+    foreach (h[i]) h[i] = 0;
+    add_block(1'b0, parity, lpix, 0, 300, h, ctx, 1'b1, 1'b1);
+
+    zoom[parity][lpix]                  = '0;
+    zoom[parity][lpix].coarse_denom     = 1000;
+    zoom[parity][lpix].coarse_reject    = 3000;
+    zoom[parity][lpix].windows[0].valid = 1'b1;
+    zoom[parity][lpix].windows[0].start = STAMP_W'(FAR_START);
+    foreach (fine_h[i]) fine_h[i] = 0;
+    fine_h[0]  = 100;
+    fine_h[16] = 100;
+    base       = exp_live_q.size();
+    add_block(1'b1, parity, lpix, 0, 32, fine_h, ctx, 1'b1, 1'b1);
+    if (exp_live_q[base] != 960) begin
+      errors++;
+      $error("model: far window live count %0d at bin 0, 960 expected", exp_live_q[base]);
+    end
+    mode_checks++;
+  endtask
+
   // Readouts in the order of an interleaved pair: Z(r), Z(r+1), R(r), R(r+1),
   // twice over, with dense coarse bins so that a fine block seeded from the
   // other parity's record would come out different.
@@ -730,6 +773,10 @@ module tb_pileup;
         filtered_hand_pixel(1'b0, 0, 1);
         filtered_hand_pixel(1'b1, 1, 2);
       end
+      "far_window": begin
+        far_window_pixel(1'b0, 0);
+        far_window_pixel(1'b1, 1);
+      end
       "interleave": begin
         random_zoom();
         interleave_pair(1'b0);
@@ -739,7 +786,8 @@ module tb_pileup;
       default: $fatal(1, "no mode selected, +test=NAME expected");
     endcase
     // The reciprocal of B needs 14 cycles after the row set is applied.
-    repeat ((filtered_rows != '0 || test_name == "filtered_hand") ? 16 : 3) @(posedge clk);
+    repeat ((filtered_rows != '0 || test_name inside {"filtered_hand", "far_window"}) ? 16 : 3)
+    @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     while (stim_q.size() > 0) begin
