@@ -1006,8 +1006,11 @@ the units. Row interleaving added 12, drawn only from the lines it changed:
 5 in the sequencer and shot table, 4 in the histogram bank and 3 in the
 pile-up lane. The split of the shot sequencer into three modules rewrote the
 lines of three sequencer rows, which left the table, and added 4 drawn from
-the lines it changed. The table's README gives the draws, the outcome of each fault
-and the proofs.
+the lines it changed. Coincidence filtering added 9, again drawn from the lines
+it changed: 4 in the marker, 2 in the pile-up lane and one each in the register
+block, the formatter and the pass tracker. It rewrote the decrement line of one
+sequencer row, which left the table. The table's README gives the draws, the
+outcome of each fault and the proofs.
 
 Open questions
 ==============
