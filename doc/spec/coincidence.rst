@@ -374,6 +374,31 @@ neighbors' live fraction (section Pile-up Correction). A filtered row whose
 ``coarse_dead_span`` or ``fine_dead_span`` is 0 (the whole window) is refused
 at commit, because the uniform rule holds only for a finite dead span.
 
+Both rules are approximations, so the corrected ambient stays flat only in a
+bounded range of ambient rate and SPAD dead time. The range below is taken
+from a photon-physics model (``dv/model/coinc_physics.py --range``, 512 coarse
+bins of 1 ns, 16 SPADs a pixel), as the largest deviation of a quarter of the
+range from the flat ambient of a filter without dead time. Rates are photons
+a SPAD per 512 ns of the range.
+
+.. table:: Range of a flat corrected ambient, within 10%
+
+   ======  =============  ==========================================================
+   ``W``   ``coinc_min``  Flat within 10%
+   ======  =============  ==========================================================
+   16      1              0.25 to 4 photons, dead time up to 40 ns
+   16      2              0.25 to 4 photons up to 40 ns, except 4 photons at 40 ns
+   64      1              up to 2 photons at 40 ns
+   64      2              up to 1 photon at 40 ns
+   255     1              up to 1 photon at 40 ns
+   255     2              up to 4 photons at 4 ns, and not 1 photon at 40 ns
+   ======  =============  ==========================================================
+
+The rows for ``W`` of 64 and 255 are sampled at rates of 0.25, 1, 2 and 4
+photons and dead times of 4 and 40 ns only. Outside the range the corrected
+ambient rises toward the end of the range, by 21% at ``W`` = 64, 4 photons
+and 40 ns.
+
 Interfaces
 ----------
 
