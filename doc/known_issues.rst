@@ -55,8 +55,8 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
-- Of the later work of the requirements, row interleaving is built. The
-  rest is not: neighbour-pixel coincidence filtering, retroreflector ghost
+- Of the later work of the requirements, row interleaving and neighbor-pixel
+  coincidence filtering are built. The rest is not: retroreflector ghost
   rejection, ECC on the histogram SRAM and compressed histogram export.
   Without the interleaved mode the laser idles during the zoom decision of
   each row, as in release 1.0.
@@ -85,6 +85,13 @@ The parts below are not built, or not predicted by the transaction model.
   change and the router's marking, nor between ``o_row_start`` and the first
   ``o_fire``. The model uses nominal offsets and prints a note for any
   decision within 4 cycles of such an edge. No test printed one.
+- Overruns of filtered rows are taken from the router monitor like other
+  overruns. A final event that the coincidence marker loses at the end of
+  its hold is not modelled, and no test reaches that loss, which needs a
+  port FIFO held full for the whole hold.
+- The model assumes that the admission stage of a neighbor port sees a port
+  go down in the same cycle as the port's own stage. No pin shows the
+  offset.
 - The model numbers rows over one run. A second run after a run end is not
   scored, so ``top_cover_commit_phases`` checks the second run only at its
   commit registers and its header.
@@ -291,3 +298,94 @@ The weaknesses below were found by tests, probes or reasoning.
   RTL did not change moved by up to 4.3% in cells, and the large build's
   estimate went from +285 ps to +225 ps on a path from an event receiver
   into the formatter's error queues, which the split did not touch.
+- The coincidence reject total of a pixel counts its non-coincident
+  admitted events at any corrected time, and the pile-up lane spreads it
+  over the coarse range only. Rejects that arrived outside the range are
+  therefore counted in the dead spans too, which overstates the rejects of
+  a dead span by the ratio of the arrival span to the range, about 4.5% at
+  512 bins of 1 ns and about 15% at 128 bins of 1 ns with the testbench's
+  dither and reference delay.
+- Commit rule 13 checks ``GLB_COINC`` when a filtered row is committed, but
+  a run takes the hold at its start without a check, so writing
+  ``GLB_COINC`` after the commit runs the filter with a hold below the
+  minimum (``tc_coinc_hold_edge`` runs with 300, on purpose). The ``W``
+  term of the minimum hold depends on the clock and is left to software.
+- The eight coincidence markers of the large build come to about 1.05
+  million cells and 143,000 um2 (eight times ``make synth UNIT=mlh_coinc``),
+  over four times the rest of the router, because every held copy is
+  compared in every cycle, as the architecture chose.
+- With the markers in the block, an unfiltered large-build top-level test
+  runs about 2.7 times slower in the simulator (``top_row_large`` 13.1 s
+  against 35.4 s) and about 4 times slower in Verilator (4.9 s against
+  20.1 s), measured side by side on one machine. Most of the CI time added
+  by the filter comes from this and from the new filtered tests.
+- The router proof covers filtered rows only by a bounded check of depth
+  17 (task ``coinc`` of ``dv/formal/router``), with events in the first
+  seven cycles on four pixels and two tags, calibration 0, windows of 0 to
+  3 steps, a hold of 4 and every bank ready. The tasks ``deliver`` and
+  ``whole`` prove unfiltered rows by induction, with invariants of the
+  marker and admission that show the markers owe nothing there. The
+  marker's own invariants are proved by induction for any traffic
+  (``dv/formal/coinc``). Marks, matches and reject totals have no
+  unbounded proof.
+- Three of those invariants (``inv_owed``, ``inv_rejects``, ``inv_held``)
+  hold only while a parity's filter enable never falls under an owed
+  marker event, which the active-set and pass-end rules give at the top
+  level and the specification states. Only the filtered top-level tests
+  check it there.
+- A filtered event reaches its bank queue seven cycles after it reached the
+  router, against two for an unfiltered one, and the rejects of a retire
+  reach the in-flight count seven cycles after the retire pulse.
+- A marker can release up to one event a cycle, twice the port rate, so at
+  the largest queue threshold (63) a 64-event burst can fill a bank queue.
+  Filtered events then wait in the marker, but an unfiltered event of the
+  other row parity on that port could be lost to a port overrun. The router
+  section states this, and no top-level test reaches it.
+- The hold limit ``COINC_HOLD_MAX`` (480) is set in three places: the
+  marker package, the register block's parameter and the top's parameter.
+  Only the line depth follows the top's parameter, and nothing checks that
+  the limit stays within the 10-bit field.
+- The hazard of a reused tag finding the old shot's copies cannot arise at
+  legal settings, because a copy has expired or closed before a tag with a
+  retire time at its minimum is reused. ``tc_coinc_tag_reuse`` therefore
+  runs a retire time of 160 cycles, below the shot sequencer's minimum,
+  which a commit does not check. The marker's unit tests use retire times
+  of 300 to 700 cycles, so some seeds never reach the expiry path.
+- The photon-physics check of the filter (``top_coinc_physics_*``) measures
+  the flatness of the corrected ambient by applying the integer lane model
+  to the dumped coarse histograms, because the block's corrected bins are
+  not visible at the pins. The record's ambient field is compared with the
+  transaction model only. The physics model uses the testbench's sensor
+  physics (no afterpulsing or crosstalk) and assumes every partner pair
+  lies within the hold. The top-level check runs at 1 photon a SPAD per
+  512 ns, because the port backlog of the sensor contract allows about 1.3
+  at 1 ns bins, so the 4-photon edge of the flat range is checked in the
+  standalone model only.
+- In a fine pass the lane takes the rejects from the coarse reject density
+  scaled to the fine denominator, not from the fine pass's own reject
+  total. The reject term is rounded to whole coarse counts before the
+  scaling (up to half a count a bin), and the ratio ``S / live`` saturates
+  at 256, where the live count is near its clamp.
+- The lane's reciprocal of ``coarse_bins`` needs 14 cycles after a change
+  of the row set. A simulation assertion checks it, not the hardware.
+- A filtered item takes four cycles more through the pile-up lane, and the
+  first unfiltered item after a filtered readout can wait up to four cycles
+  to keep the order. Runs with no filtered row keep the release latency.
+- With a sensor pixel order set, the testbench's sensor holds a shot's
+  events behind earlier-ranked pixels, so a scene with ambient light across
+  the gate could push events late. The tests that set an order stay inside
+  the contract.
+- The cover module tells trailer and error-record beats by their top four
+  bits, so record beats of pixels 112 to 127, and totals beats, can be
+  sampled as trailers or error records. This touches cover sampling only.
+  Its coincidence pairs are counted from the pins and differ a little from
+  the model's (1,425 against 1,398 in ``tc_coinc_pairs``).
+- Fault M55 (a loop bound of the marker's oldest-first pick) is waived: at
+  a line depth of 240 the loop stops at the same shift under both bounds,
+  and the equivalence script cannot read the marker (the unroll limit, and
+  memory when it is raised). Any later fault of the marker can only be
+  killed or waived. M56 is caught by ``cm_loss`` alone.
+- The router's unit testbench leaves the filter inputs ``i_cal`` and
+  ``i_coinc_hold`` unconnected and does not check the reject outputs. The
+  marker's unit tests and the top-level tests do.
+
