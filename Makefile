@@ -130,7 +130,7 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_UNITS := mlh_peak mlh_pileup mlh_regs mlh_zoom mlh_hist_bank mlh_bank_queue mlh_crossbar \
              mlh_range mlh_hist_dma mlh_out_fmt mlh_admit mlh_readout_seq mlh_bin_map mlh_shot_seq \
              mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats mlh_router \
-             mlh_peak_filter mlh_peak_collect mlh_peak_ambient mlh_peak_measure
+             mlh_peak_filter mlh_peak_collect mlh_peak_ambient mlh_peak_measure mlh_coinc
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
@@ -155,8 +155,11 @@ PNR_PARAMS_mlh_peak_ambient := PIX_PER_BANK=16
 PNR_PARAMS_mlh_peak_measure := PIX_PER_BANK=16
 PNR_PARAMS_mlh_lane_err    :=
 PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
-# a middle port of the large build, so both neighbor sides are built
-PNR_PARAMS_mlh_coinc       := PORT=1 NUM_PORTS=8 PIX_PER_PORT=16
+# A marker of the full 240-copy line is about 131,500 cells, so it is laid
+# out with a 32-copy line, at a middle port of the large build so that both
+# neighbor sides are built. COINC_UNIT_DEPTH=240 gives the full line.
+COINC_UNIT_DEPTH           ?= 32
+PNR_PARAMS_mlh_coinc       := PORT=1 NUM_PORTS=8 PIX_PER_PORT=16 DEPTH=$(COINC_UNIT_DEPTH)
 PNR_PARAMS_mlh_bank_queue  := BANK=0 NUM_PORTS=8 DEPTH=96
 PNR_PARAMS_mlh_crossbar    := NUM_PORTS=2 QUEUE_DEPTH=16
 PNR_PARAMS_mlh_regs        := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
