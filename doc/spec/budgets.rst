@@ -128,10 +128,11 @@ Each port has one marker, whose line holds 240 copies (``COINC_HOLD_MAX / 2``).
 A copy holds about 70 bits, all in flops, and every copy has two window
 compares of 19 bits, one against its own port's probe and one against the
 probe of the adjacent port that its pixel borders. The figures of one marker
-of a middle port of the large build, synthesized alone at the slow corner by
-``make synth UNIT=mlh_coinc``, are listed below. They were taken on a machine
-under a load average of about 16 from other jobs, which changes only the run
-time (33 s of CPU, 20 s of wall time).
+of a middle port of the large build, synthesized alone at the slow corner
+with the full line by ``make synth UNIT=mlh_coinc COINC_UNIT_DEPTH=240``, are
+listed below. They were taken on a machine under a load average of about 16
+from other jobs, which changes only the run time (33 s of CPU, 20 s of wall
+time).
 
 .. table:: One coincidence marker, 240 copies
 
@@ -154,7 +155,8 @@ The large build has eight markers, so the markers alone come to about eight
 times these figures, some 1.05 million cells and 143,000 um2, over four
 times the rest of the router (over 240,000 cells). This is the cost of
 comparing every held copy in every cycle. The router's layout unit is built
-with 16-copy lines for that reason.
+with 16-copy lines for that reason, and the marker's own layout unit with a
+32-copy line (``make pnr UNIT=mlh_coinc``).
 
 A filtered row adds a few cycles to the drain of a pass. A final event is
 pushed five cycles after admission instead of in the same cycle, and the
