@@ -35,15 +35,17 @@ target that measured it.
    * - Layout of the whole block
      - by unit only
      - ``make pnr``. The block is laid out unit by unit, and the top-level
-       glue of ``mlh_top`` (848 cells in the large build, no registers) is
-       in no unit. The zoom controller, the crossbar, the readout sequencer
-       and the router are laid out at reduced sizes. The peak detector
-       (121,076 placed cells), the pile-up lane, the registers, the range
-       estimator and the formatter are laid out whole, above the
-       40,000-cell unit size. Of the peak detector's modules laid out as
-       units of their own, the filter and the collector fit that size, and
-       the ambient and threshold stage (42,860) and the measurement stage
-       (46,656) do not.
+       glue of ``mlh_top`` is in no unit. The zoom controller, the
+       crossbar, the readout sequencer, the router (16-copy marker lines)
+       and the coincidence marker (32 copies) are laid out at reduced
+       sizes, and the marker of 240 copies only synthesized. Even reduced,
+       the router is 70,170 placed cells and the zoom controller 54,004.
+       The peak detector (126,002 placed cells), the pile-up lane
+       (84,921), the registers, the range estimator (57,418) and the
+       formatter (42,396) are laid out whole, above the 40,000-cell unit
+       size. Of the peak detector's modules laid out as units of their own,
+       the filter and the collector fit that size, and the ambient and
+       threshold stage (44,024) and the measurement stage (49,965) do not.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
@@ -195,8 +197,8 @@ The weaknesses below were found by tests, probes or reasoning.
   as a storage register that holds its value through a mux, or a stage of
   one gate. Hold repair lengthens each of them to the 50 ps clock
   uncertainty, the register's hold time and the 20 ps repair margin, as it
-  would in the integrated block. By ``make pnr`` the range estimator has
-  14,853 hold buffers, where it had 17,017 with the minimum delays counted
+  would in the integrated block. By ``make pnr`` the range estimator had
+  14,853 hold buffers before the filter (18,987 with its totals), where it had 17,017 with the minimum delays counted
   from the ideal clock, and the crossbar 11,095, where it had 12,035. The
   crossbar has 78 input bits, so nearly all of its buffers are internal. A
   probe layout of the range estimator with its minimum input delays raised
@@ -388,4 +390,14 @@ The weaknesses below were found by tests, probes or reasoning.
 - The router's unit testbench leaves the filter inputs ``i_cal`` and
   ``i_coinc_hold`` unconnected and does not check the reject outputs. The
   marker's unit tests and the top-level tests do.
+- The gate-level row test of ``make gls`` runs an unfiltered row, so no
+  gate-level run passes through the coincidence markers.
+- The readout sequencer doubled in placed cells (9,818 to 20,828, with
+  5,449 hold buffers), because it selects the reject and out-of-window
+  totals of every pixel at readout. The bin mapping's hold slack at the
+  fast corner is down to 5.3 ps (``make pnr``), still positive.
+- The large build's cell area without macros grew from 215,667 um2 to
+  385,602 um2 (``make synth``), mostly the eight markers and 140,237 cells
+  of the pile-up lanes' filtered-row rule, which every lane carries whether
+  a row is filtered or not.
 
