@@ -32,6 +32,7 @@ rtl/event/mlh_shot_seq.sv
 
 // router
 rtl/router/mlh_admit.sv
+rtl/router/mlh_coinc_reject.sv
 rtl/router/mlh_coinc.sv
 rtl/router/mlh_bank_queue.sv
 rtl/router/mlh_crossbar.sv

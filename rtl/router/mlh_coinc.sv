@@ -61,7 +61,6 @@ module mlh_coinc
 
   localparam int AGE_W = COINC_HOLD_W + 1;
   localparam int LAST_LOCAL = PIX_PER_PORT - 1;
-  localparam logic [PIX_TOTAL_W-1:0] TOTAL_MAX = '1;
 
   // ---------------------------------------------------------------------------
   // Unfiltered pass-through and line entry
@@ -656,123 +655,34 @@ module mlh_coinc
   end
 
   // ---------------------------------------------------------------------------
-  // Reject counts
+  // Reject counts and totals
   // ---------------------------------------------------------------------------
-  // The retire count is a population count per pixel of the settled line.
-  // The copies to reject are registered first and counted in the next cycle,
-  // which is safe because a held copy that is not expiring keeps its slot. A
-  // count per pixel and tag kept up to date would need the same adders for
-  // the many copies that one probe can mark in a cycle.
-  localparam int TREE = 1 << $clog2(DEPTH);
-
-  function automatic logic [REJECT_DEC_W-1:0] popcount(logic [DEPTH-1:0] bits);
-    logic [REJECT_DEC_W-1:0] node[2*TREE];
-    for (int leaf = 0; leaf < TREE; leaf++) begin
-      node[TREE+leaf] = '0;
-    end
-    for (int leaf = 0; leaf < DEPTH; leaf++) begin
-      node[TREE+leaf] = REJECT_DEC_W'(bits[leaf]);
-    end
-    for (int parent = TREE - 1; parent >= 1; parent--) begin
-      node[parent] = node[2*parent] + node[2*parent+1];
-    end
-    return node[1];
-  endfunction
-
-  logic [       DEPTH-1:0]                   retire_reject_r;
-  logic                                      retire_reject_half_r;
-  logic [PIX_PER_PORT-1:0][       DEPTH-1:0] reject_of_pixel;
-  logic [PIX_PER_PORT-1:0][REJECT_DEC_W-1:0] retire_count;
-  logic [PIX_PER_PORT-1:0][REJECT_DEC_W-1:0] retire_count_r;
-  logic                                      retire_count_half_r;
-  logic                                      expire_reject_r;
-  logic                                      expire_half_r;
-  logic [     LOCAL_W-1:0]                   expire_local_r;
-
-  // Most cycles have nothing to count, and the gate spares a simulator the
-  // adder trees in those cycles.
-  always_comb begin
-    reject_of_pixel = '0;
-    retire_count    = '0;
-    if (|retire_reject_r) begin
-      for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
-        for (int index = 0; index < DEPTH; index++) begin
-          reject_of_pixel[pix][index] = retire_reject_r[index] && (local_r[index] == LOCAL_W'(pix));
-        end
-        retire_count[pix] = popcount(reject_of_pixel[pix]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_reject_r <= '0;
-      retire_count_r  <= '0;
-      expire_reject_r <= 1'b0;
-    end else begin
-      retire_reject_r <= retire_reject;
-      retire_count_r  <= retire_count;
-      expire_reject_r <= expire_reject;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    retire_reject_half_r <= retire_half_d_r[2];
-    retire_count_half_r  <= retire_reject_half_r;
-    expire_half_r        <= head_event.ctx.half;
-    expire_local_r       <= head_local;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Reject totals per half and pixel, and the decrement
-  // ---------------------------------------------------------------------------
-  logic [1:0][PIX_PER_PORT-1:0][PIX_TOTAL_W-1:0] reject_r;
-  logic [1:0][REJECT_DEC_W-1:0]                  reject_dec_r;
-  logic [1:0][REJECT_DEC_W-1:0]                  reject_dec;
-  logic [1:0]                                    half_clear;
+  logic [DEPTH-1:0][LOCAL_W-1:0] line_local;
 
   always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      half_clear[half] = i_pass_start && (i_pass_half == half[0]);
-      reject_dec[half] = '0;
-      if (retire_count_half_r == half[0]) begin
-        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
-          reject_dec[half] = reject_dec[half] + retire_count_r[pix];
-        end
-      end
-      if (expire_reject_r && (expire_half_r == half[0])) begin
-        reject_dec[half] = reject_dec[half] + 1'b1;
-      end
+    for (int index = 0; index < DEPTH; index++) begin
+      line_local[index] = local_r[index];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reject_r     <= '0;
-      reject_dec_r <= '0;
-    end else begin
-      reject_dec_r <= reject_dec;
-      for (int half = 0; half < 2; half++) begin
-        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
-          logic [PIX_TOTAL_W-1:0] base;
-          logic [  PIX_TOTAL_W:0] sum;
-          base = half_clear[half] ? '0 : reject_r[half][pix];
-          sum  = {1'b0, base};
-          if (retire_count_half_r == half[0]) begin
-            sum = sum + (PIX_TOTAL_W + 1)'(retire_count_r[pix]);
-          end
-          if (expire_reject_r && (expire_half_r == half[0])
-              && (expire_local_r == LOCAL_W'(pix))) begin
-            sum = sum + 1'b1;
-          end
-          reject_r[half][pix] <= sum[PIX_TOTAL_W] ? TOTAL_MAX : sum[PIX_TOTAL_W-1:0];
-        end
-      end
-    end
-  end
-
-  assign o_reject     = reject_r;
-  assign o_reject_dec = reject_dec_r;
+  mlh_coinc_reject #(
+      .PIX_PER_PORT(PIX_PER_PORT),
+      .DEPTH       (DEPTH)
+  ) u_reject (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_coinc_en     (i_coinc_en),
+      .i_retire_reject(retire_reject),
+      .i_retire_half  (retire_half_d_r[2]),
+      .i_local        (line_local),
+      .i_expire_reject(expire_reject),
+      .i_expire_half  (head_event.ctx.half),
+      .i_expire_local (head_local),
+      .i_pass_start   (i_pass_start),
+      .i_pass_half    (i_pass_half),
+      .o_reject       (o_reject),
+      .o_reject_dec   (o_reject_dec)
+  );
 
   // ---------------------------------------------------------------------------
   // Final event lost at expiry
@@ -880,7 +790,6 @@ module mlh_coinc
   logic inv_mask;
   logic inv_stage;
   logic inv_owed;
-  logic inv_rejects;
 
   // line span and slot flags
   always_comb begin
@@ -968,11 +877,6 @@ module mlh_coinc
     end
   end
 
-  // rejects on their way to the decrement are in flight as well
-  assign inv_rejects = (i_coinc_en != '0)
-                       || ((retire_reject_r == '0) && (retire_count_r == '0)
-                           && !expire_reject_r && (reject_dec_r == '0));
-
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -980,7 +884,6 @@ module mlh_coinc
       f_inv_mask : assert (inv_mask);
       f_inv_stage : assert (inv_stage);
       f_inv_owed : assert (inv_owed);
-      f_inv_rejects : assert (inv_rejects);
     end
   end
 `else
@@ -996,9 +899,6 @@ module mlh_coinc
   a_inv_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_owed)
   else $error("owed event of a parity whose filter is off");
-  a_inv_rejects :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_rejects)
-  else $error("reject in transit while no parity is filtered");
 `endif
   `undef MLH_COINC_INVARIANTS
 `endif

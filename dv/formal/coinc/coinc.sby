@@ -17,11 +17,12 @@ smtbmc bitwuzla
 
 [script]
 plugin -i slang
-read_slang -DSYNTHESIS -DFORMAL --top mlh_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_coinc.sv mlh_coinc_fv.sv
+read_slang -DSYNTHESIS -DFORMAL --top mlh_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_coinc_reject.sv mlh_coinc.sv mlh_coinc_fv.sv
 prep -top mlh_coinc_fv
 
 [files]
 rtl/pkg/mlh_pkg.sv
 rtl/router/mlh_coinc_pkg.sv
+rtl/router/mlh_coinc_reject.sv
 rtl/router/mlh_coinc.sv
 dv/formal/coinc/mlh_coinc_fv.sv

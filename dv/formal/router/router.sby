@@ -39,11 +39,11 @@ coinc: abc bmc3
 
 [script]
 plugin -i slang
-deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE -G USED_BANKS=8 -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
-coinc: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
-coinc_cover: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
-cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+deliver: read_slang -DSYNTHESIS -DFORMAL -DPROVE_DELIVER -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc_reject.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+whole: read_slang -DSYNTHESIS -DFORMAL -DPROVE_WHOLE -G USED_BANKS=8 -G SHOT_TAGS=8 --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc_reject.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
+coinc: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc_reject.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
+coinc_cover: read_slang -DSYNTHESIS -DFORMAL --top mlh_router_coinc_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc_reject.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_coinc_fv.sv
+cover: read_slang -DSYNTHESIS -DFORMAL -DPROVE_COVER --top mlh_router_fv mlh_pkg.sv mlh_coinc_pkg.sv mlh_fifo.sv mlh_sat_counter.sv mlh_admit.sv mlh_coinc_reject.sv mlh_coinc.sv mlh_bank_queue.sv mlh_crossbar.sv mlh_router.sv mlh_router_fv.sv
 deliver: prep -top mlh_router_fv
 whole: prep -top mlh_router_fv
 cover: prep -top mlh_router_fv
@@ -56,6 +56,7 @@ rtl/router/mlh_coinc_pkg.sv
 rtl/common/mlh_fifo.sv
 rtl/common/mlh_sat_counter.sv
 rtl/router/mlh_admit.sv
+rtl/router/mlh_coinc_reject.sv
 rtl/router/mlh_coinc.sv
 rtl/router/mlh_bank_queue.sv
 rtl/router/mlh_crossbar.sv

@@ -3,6 +3,7 @@
 // =============================================================================
 -f rtl/mlh_sim.f
 rtl/router/mlh_admit.sv
+rtl/router/mlh_coinc_reject.sv
 rtl/router/mlh_coinc.sv
 rtl/router/mlh_bank_queue.sv
 rtl/router/mlh_crossbar.sv
