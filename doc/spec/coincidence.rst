@@ -224,6 +224,10 @@ toward a lower neighbor and of the last port toward an upper neighbor are
 tied off in the router, and ``o_push`` and ``o_push_event`` are
 combinational, so an unfiltered event reaches the port FIFO in ``c0``.
 
+The reject counts, the reject totals and ``o_reject_dec`` are kept in a
+submodule of the marker (``mlh_coinc_reject``), which takes the rejects of a
+retire, the local pixel of every copy and the reject of the expiring copy.
+
 The filter enable of a parity never falls while the marker owes an event of
 that parity to the port FIFO, holds a reject of it that has not reached
 ``o_reject_dec``, or has a loss of it that admission has not yet counted.
