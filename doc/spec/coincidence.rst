@@ -79,7 +79,8 @@ in time. The hold must therefore be at least::
 
 which is 472 cycles at 450 MHz and ``W`` = 255. A commit of a filtered row
 checks the clock-independent part, ``coinc_hold`` >= 464, and that the hold
-does not exceed the build's ``COINC_HOLD_MAX`` (480). The ``W`` term depends
+does not exceed the build parameter ``COINC_HOLD_MAX`` (480 in both shipped
+builds, section Overview). The ``W`` term depends
 on the clock and is not checked, so software must program the hold to
 ``H_min`` or more for the clock in use.
 

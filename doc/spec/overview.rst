@@ -19,16 +19,24 @@ below.
 
 .. table:: Build parameters
 
-   ==============  =======  =======
-   Parameter       Large    Small
-   ==============  =======  =======
-   ``NUM_PIXELS``  128      32
-   ``NUM_PORTS``   8        2
-   ``NUM_ECHOES``  4        2
-   Banks           8        8
-   Pixels a bank   16       4
-   Pixels a port   16       16
-   ==============  =======  =======
+   ==================  =======  =======
+   Parameter           Large    Small
+   ==================  =======  =======
+   ``NUM_PIXELS``      128      32
+   ``NUM_PORTS``       8        2
+   ``NUM_ECHOES``      4        2
+   ``COINC_HOLD_MAX``  480      480
+   Banks               8        8
+   Pixels a bank       16       4
+   Pixels a port       16       16
+   ==================  =======  =======
+
+``COINC_HOLD_MAX`` is the largest coincidence hold that a commit accepts, in
+cycles, and sets the depth of each coincidence marker to half of it. It must
+lie from 464 to 511. The lower end is the minimum hold, and the upper end is
+set by the marker's reject count of one cycle, which is 8 bits wide and
+therefore serves a line of at most 255 copies. A build outside this range is
+refused at elaboration.
 
 Pixel ``p`` is held in bank ``p mod 8`` at local index ``p div 8``, and it is
 served by event port ``p div 16``.

@@ -9,7 +9,7 @@ module mlh_regs
     parameter int NUM_PIXELS = 128,
     parameter int NUM_PORTS  = 8,
     parameter int NUM_ECHOES     = 4,
-    parameter int COINC_HOLD_MAX = 480
+    parameter int COINC_HOLD_MAX = mlh_coinc_pkg::COINC_HOLD_MAX
 ) (
     input logic i_clk,
     input logic i_rst_n,

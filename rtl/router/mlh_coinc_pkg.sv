@@ -6,7 +6,7 @@ package mlh_coinc_pkg;
 
   import mlh_pkg::*;
 
-  localparam int COINC_HOLD_MAX = 480;  // largest hold of the build
+  localparam int COINC_HOLD_MAX = 480;  // default largest hold of a build
   localparam int COINC_DEPTH = COINC_HOLD_MAX / 2;
   localparam int CCAL_W = CTIME_W + 1;  // calibrated time, signed
   localparam int BOUND_W = CCAL_W + 1;  // calibrated time plus or minus W

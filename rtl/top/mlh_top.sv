@@ -10,7 +10,7 @@ module mlh_top
   parameter int NUM_ECHOES = 4,
 
   // largest coincidence hold of the build, cycles
-  parameter int COINC_HOLD_MAX = 480
+  parameter int COINC_HOLD_MAX = mlh_coinc_pkg::COINC_HOLD_MAX
 ) (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
@@ -696,5 +696,20 @@ module mlh_top
     .o_err_valid    (err_valid[NUM_PORTS+2]),
     .o_err          (err[NUM_PORTS+2])
   );
+
+  // ---------------------------------------------------------------------------
+  // Build checks
+  // ---------------------------------------------------------------------------
+  // The hold limit must fit the 10-bit hold field and reach the minimum hold.
+  // Each marker counts the rejects of one cycle in REJECT_DEC_W bits, which
+  // also bounds its line of COINC_HOLD_MAX / 2 copies.
+  if ((COINC_HOLD_MAX < COINC_HOLD_MIN) || (COINC_HOLD_MAX >= (1 << COINC_HOLD_W))) begin : g_hold_field
+    $error("COINC_HOLD_MAX %0d outside %0d to %0d", COINC_HOLD_MAX, COINC_HOLD_MIN,
+           (1 << COINC_HOLD_W) - 1);
+  end
+  if ((COINC_HOLD_MAX / 2) >= (1 << mlh_coinc_pkg::REJECT_DEC_W)) begin : g_hold_line
+    $error("COINC_HOLD_MAX %0d gives a marker line too deep for its reject count",
+           COINC_HOLD_MAX);
+  end
 
 endmodule
