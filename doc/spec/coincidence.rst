@@ -79,7 +79,8 @@ in time. The hold must therefore be at least::
 
 which is 472 cycles at 450 MHz and ``W`` = 255. A commit of a filtered row
 checks the clock-independent part, ``coinc_hold`` >= 464, and that the hold
-does not exceed the build's ``COINC_HOLD_MAX`` (480). The ``W`` term depends
+does not exceed the build parameter ``COINC_HOLD_MAX`` (480 in both shipped
+builds, section Overview). The ``W`` term depends
 on the clock and is not checked, so software must program the hold to
 ``H_min`` or more for the clock in use.
 
@@ -223,6 +224,10 @@ calibrated time. The probe outputs are registered. ``o_hit_lower`` and
 toward a lower neighbor and of the last port toward an upper neighbor are
 tied off in the router, and ``o_push`` and ``o_push_event`` are
 combinational, so an unfiltered event reaches the port FIFO in ``c0``.
+
+The reject counts, the reject totals and ``o_reject_dec`` are kept in a
+submodule of the marker (``mlh_coinc_reject``), which takes the rejects of a
+retire, the local pixel of every copy and the reject of the expiring copy.
 
 The filter enable of a parity never falls while the marker owes an event of
 that parity to the port FIFO, holds a reject of it that has not reached
