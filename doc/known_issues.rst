@@ -343,10 +343,12 @@ The weaknesses below were found by tests, probes or reasoning.
   Filtered events then wait in the marker, but an unfiltered event of the
   other row parity on that port could be lost to a port overrun. The router
   section states this, and no top-level test reaches it.
-- The hold limit ``COINC_HOLD_MAX`` (480) is set in three places: the
-  marker package, the register block's parameter and the top's parameter.
-  Only the line depth follows the top's parameter, and nothing checks that
-  the limit stays within the 10-bit field.
+- The hold limit ``COINC_HOLD_MAX`` (480) is a build parameter of the top
+  with its default in the marker package. It must stay from 464 to 511,
+  because the marker counts one cycle's rejects in 8 bits, and the top
+  refuses other values at elaboration. The transaction model and the
+  register unit test take 480 as a constant, so a build with another
+  limit is checked only at the top level.
 - The hazard of a reused tag finding the old shot's copies cannot arise at
   legal settings, because a copy has expired or closed before a tag with a
   retire time at its minimum is reused. ``tc_coinc_tag_reuse`` therefore
