@@ -16,8 +16,9 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-No test fails in ``make test`` or ``make coverage``, and no test is marked
-``known``.
+No test fails in ``make test`` or ``make coverage``, and no test of those
+lists is marked ``known``. Seven points of the measurement list are marked
+``known`` because they have not been run (below).
 
 Missed targets
 ==============
@@ -46,6 +47,14 @@ target that measured it.
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
        threshold stage (44,024) and the measurement stage (49,965) do not.
+   * - Targets of interleaved filtered rows at 1,024 shots
+     - not measured
+     - ``make measure`` (``top_meas_cf_il_*_s1024``, and the two late
+       1,024-shot points ``top_meas_cf_b512_w0_s1024_late`` and
+       ``top_meas_cf_b512_w1_s1024_late``). These seven points are listed
+       ``known`` in the measurement list and were not run, because with the
+       markers one 1,024-shot point takes 7 to 30 minutes of one core. Every
+       other filtered point meets all four targets (README).
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
