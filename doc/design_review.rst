@@ -650,3 +650,93 @@ each.
        against the lane model), ``tc_coinc_rule13_*``, ``rg_regs_coinc``
        (dead span 0 refused), ``top_coinc_physics_*`` (surviving shares and
        flatness against the photon-physics model)
+
+Coincidence filtering integration
+=================================
+
+Building and integrating the coincidence filter found the faults below, in
+the specification, the RTL or the testbench. Each is fixed as given.
+
+.. list-table:: Coincidence filtering integration
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CFI-1
+     - high
+     - Partners H - 1 and H - 2 cycles apart, with an unfiltered event of
+       the other parity on the same port in the cycle the first copy
+       leaves: the copy became final only in its leave cycle, lost the push
+       to the unfiltered event and was lost as an overrun, inside the
+       sensor contract.
+     - A two-entry output stage takes a final copy a cycle before its push,
+       also in its leave cycle, so the unfiltered push no longer competes
+       with the line.
+     - ``cm_hold_edge_mixed``, ``cm_loss``, ``tc_coinc_mixed_il_*``
+   * - CFI-2
+     - high
+     - The top level left the router's calibration and hold inputs
+       undriven and did not take the reject decrements to the shot
+       sequencer, so every filtered row with an event hung after its coarse
+       pass, and statistic slot 79 read a random start value.
+     - The top connects the router's filter ports, and the pass tracker
+       subtracts the reject decrements from each half's in-flight count.
+     - ``tc_coinc_smoke_*``, ``seq_reject``, ``seq_il_reject``, every
+       top-level test (slot 79 read after reset)
+   * - CFI-3
+     - medium
+     - The header table gave the row's ``coinc_min`` and window in every
+       header, which would change every unfiltered header from release 1.1
+       (those bits were reserved zeros).
+     - Bits 50:41 are zero when ``coinc_en`` is clear. The stream section
+       states it, and the model follows it.
+     - every unfiltered top-level test, ``of_totals``
+   * - CFI-4
+     - medium
+     - After the marker was added, the router proof's induction for
+       unfiltered rows no longer closed: the step could start with stale
+       owed copies in the line, which pushed events or raised overrun
+       decrements with nothing behind them.
+     - Invariants of the marker's line, output stage and owed events, and
+       of admission's held loss, proved with the router and in a marker
+       job of their own.
+     - ``make formal`` (router tasks ``deliver`` and ``whole``,
+       ``dv/formal/coinc``)
+   * - CFI-5
+     - medium
+     - The hold was taken at the edge of a ``CTRL`` write with
+       ``RUN_START`` while ``RUN_BUSY`` was clear, but a run ending at that
+       edge still let the sequencer start the next run, which then kept
+       the old hold.
+     - The hold is taken at the edge where the start pulse finds the
+       sequencer idle.
+     - ``rg_regs_coinc``, ``tc_coinc_rule13_*``
+   * - CFI-6
+     - medium
+     - A short reset could store the reciprocal of ``coarse_bins`` of row
+       parity 1 under parity 0, so the first filtered pixel after it took
+       the wrong reject density.
+     - The parity tag of the reciprocal's pipeline is kept out of reset,
+       so a reset never stores one parity's result under the other, and an
+       assertion checks that the reciprocal has settled before a filtered
+       item.
+     - ``pu_filt_reset``, ``pu_filt_il``
+   * - CFI-7
+     - low
+     - The filtered CF tests of the top level handed the model no
+       admission decisions, so the model fell back to the threshold rule
+       and its admission faults went unreported.
+     - The tests enable the admission monitor and fail on any admission
+       fault of the model.
+     - ``tc_coinc_*``
+   * - CFI-8
+     - low
+     - Fault M59 (a truncated window start in the fine reject term)
+       survived every pile-up test, because no filtered fine window lay
+       just past a multiple of 8,192 steps.
+     - New pile-up case with a filtered window starting at step 8,256.
+     - ``pu_far_window``
