@@ -740,3 +740,12 @@ the specification, the RTL or the testbench. Each is fixed as given.
        just past a multiple of 8,192 steps.
      - New pile-up case with a filtered window starting at step 8,256.
      - ``pu_far_window``
+   * - CFI-9
+     - low
+     - The new random totals of the accumulator testbench moved its later
+       draws, and in Verilator its interleaved case then ended a pass while
+       one readout waited and another ran, which the shot sequencer never
+       does, so the readout sequencer's schedule assertion stopped it.
+     - The testbench ends a pass only while at most one readout waits or
+       runs, as the sequencer does.
+     - ``acc_interleave`` in both simulators

@@ -453,6 +453,11 @@ module tb_accum;
       end
     end
 
+    // The sequencer ends a pass only while at most one readout waits or
+    // runs, so the random traffic of a short pass waits here for that.
+    while ((32'(u_readout_seq.queue_level) + 32'(u_readout_seq.readout_running)) > 1)
+      @(posedge clk);
+
     clear_ok[half] = 1'b0;
     pass_end_info             <= '0;
     pass_end_info.ctx.half    <= half;
