@@ -55,6 +55,13 @@ target that measured it.
        ``known`` in the measurement list and were not run, because with the
        markers one 1,024-shot point takes 7 to 30 minutes of one core. Every
        other filtered point meets all four targets (README).
+   * - CI time
+     - 32.7 min on 8 cores
+     - ``.ci/run`` on commit abb4f13, 214 minutes of CPU time, against the
+       aim of 30 minutes on 8 cores. The markers slow every large-build
+       top-level simulation, and the filter added about 150 test runs. A
+       run held to 2 cores was not made, and its CPU time points to about
+       90 minutes, under the 120-minute limit.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
