@@ -197,7 +197,6 @@ module mlh_coinc
   logic      [  DEPTH-1:0] both_r;
   // fields of each copy, unpacked so that a simulator indexes them directly
   logic      [  TAG_W-1:0] tag_r        [DEPTH];
-  logic      [LOCAL_W-1:0] local_r      [DEPTH];
   logic      [ CCAL_W-1:0] ct_r         [DEPTH];
   logic      [  AGE_W-1:0] stamp_r      [DEPTH];
   logic      [PIXEL_W-1:0] pixel_r      [DEPTH];
@@ -218,19 +217,18 @@ module mlh_coinc
   logic                    head_aged;
   logic                    expire;
 
-  always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      head_sel[index] = head_r == INDEX_W'(index);
-      tail_sel[index] = tail_r == INDEX_W'(index);
-    end
-  end
+  assign head_sel = DEPTH'(1) << head_r;
+  assign tail_sel = DEPTH'(1) << tail_r;
+
+  // local pixel of every copy, packed for the reject count
+  logic    [  DEPTH-1:0][LOCAL_W-1:0] local_r;
 
   // head copy, selected by the decoded head pointer
-  logic                  head_valid;
-  logic                  head_owed;
-  logic    [  AGE_W-1:0] head_stamp;
-  logic    [LOCAL_W-1:0] head_local;
-  bevent_t               head_event;
+  logic                               head_valid;
+  logic                               head_owed;
+  logic    [  AGE_W-1:0]              head_stamp;
+  logic    [LOCAL_W-1:0]              head_local;
+  bevent_t                            head_event;
 
   always_comb begin
     head_valid = 1'b0;
@@ -264,6 +262,7 @@ module mlh_coinc
   // Compare, one stage for every copy
   // ---------------------------------------------------------------------------
   logic [DEPTH-1:0] live;
+  logic             any_probe;
   logic [DEPTH-1:0] match_below;
   logic [DEPTH-1:0] match_above;
   logic [DEPTH-1:0] match_lower;
@@ -278,30 +277,45 @@ module mlh_coinc
     return (value >= low) && (value <= high);
   endfunction
 
+  assign live = valid_r & open_r & ~(head_sel &{DEPTH{head_aged}});
+  assign any_probe = probe_valid_r || i_probe_lower.valid || i_probe_upper.valid;
+
   // The neighbor probe of a copy is chosen by its pixel, so every copy has
   // one compare against its own port's probe and one against a neighbor's.
+  // Without a probe or a live copy every match is zero, and the gate spares
+  // a simulator the loop.
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      logic         is_first;
-      logic         is_last;
-      logic         own_hit;
-      logic         side_hit;
-      coinc_probe_t side;
+    logic         is_first;
+    logic         is_last;
+    logic         own_hit;
+    logic         side_hit;
+    coinc_probe_t side;
 
-      is_first = local_r[index] == LOCAL_W'(0);
-      is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
-      live[index] = valid_r[index] && open_r[index] && !(head_sel[index] && head_aged);
+    is_first    = 1'b0;
+    is_last     = 1'b0;
+    own_hit     = 1'b0;
+    side_hit    = 1'b0;
+    side        = '0;
+    match_below = '0;
+    match_above = '0;
+    match_lower = '0;
+    match_upper = '0;
+    if (any_probe && (|live)) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        is_first = local_r[index] == LOCAL_W'(0);
+        is_last = local_r[index] == LOCAL_W'(LAST_LOCAL);
 
-      own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
-          in_bounds(ct_r[index], probe_low_r, probe_high_r);
-      match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
-      match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
+        own_hit = probe_valid_r && live[index] && (tag_r[index] == probe_tag_r) &&
+            in_bounds(ct_r[index], probe_low_r, probe_high_r);
+        match_below[index] = own_hit && probe_below_ok_r && (local_r[index] == probe_below_r);
+        match_above[index] = own_hit && probe_above_ok_r && (local_r[index] == probe_above_r);
 
-      side = is_first ? i_probe_lower : i_probe_upper;
-      side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
-                 && in_bounds(ct_r[index], side.low, side.high);
-      match_lower[index] = side_hit && is_first;
-      match_upper[index] = side_hit && is_last;
+        side = is_first ? i_probe_lower : i_probe_upper;
+        side_hit = side.valid && live[index] && (is_first || is_last) && (tag_r[index] == side.tag)
+                   && in_bounds(ct_r[index], side.low, side.high);
+        match_lower[index] = side_hit && is_first;
+        match_upper[index] = side_hit && is_last;
+      end
     end
   end
 
@@ -363,50 +377,37 @@ module mlh_coinc
   assign o_hit_lower      = |match_lower_r;
   assign o_hit_upper      = |match_upper_r;
 
-  function automatic logic coincident(logic lower, logic upper, logic has_lower, logic has_upper,
-                                      logic both);
-    if (both) begin
-      return (lower || !has_lower) && (upper || !has_upper);
-    end
-    return lower || upper;
+  // Bitwise over the line, the coincidence rule of each copy
+  function automatic logic [DEPTH-1:0] coincident_line(
+      logic [DEPTH-1:0] lower, logic [DEPTH-1:0] upper, logic [DEPTH-1:0] has_lower,
+      logic [DEPTH-1:0] has_upper, logic [DEPTH-1:0] both);
+    return (both & (lower | ~has_lower) & (upper | ~has_upper)) | (~both & (lower | upper));
   endfunction
 
-  // An empty line has no marks to update, and the gate spares a simulator
-  // the loop.
-  always_comb begin
-    logic probe_here;
+  logic [DEPTH-1:0] marked_sel;
+  logic [DEPTH-1:0] seen_lower;
+  logic [DEPTH-1:0] seen_upper;
 
-    probe_here     = 1'b0;
+  assign marked_sel = DEPTH'(marked_valid_r) << marked_index_r;
+  assign seen_lower = mark_lower_r | match_above_r | match_lower_r;
+  assign seen_upper = mark_upper_r | match_below_r | match_upper_r;
+
+  // An empty line has no marks to update, and the gate spares a simulator
+  // the line-wide terms.
+  always_comb begin
     mark_lower_nxt = '0;
     mark_upper_nxt = '0;
     final_now      = '0;
     final_nxt      = '0;
     if (count_r != '0) begin
-      for (int index = 0; index < DEPTH; index++) begin
-        probe_here = marked_valid_r && (marked_index_r == INDEX_W'(index));
-        mark_lower_nxt[index] = mark_lower_r[index] || match_above_r[index]
-                                || match_lower_r[index] || (probe_here && probe_mark_lower);
-        mark_upper_nxt[index] = mark_upper_r[index] || match_below_r[index]
-                                || match_upper_r[index] || (probe_here && probe_mark_upper);
-        final_now[index] = coincident(
-          mark_lower_r[index],
-          mark_upper_r[index],
-          has_lower_r[index],
-          has_upper_r[index],
-          both_r[index]
-        );
-        // The marks after the matches of the last compare decide an expiring
-        // copy. They leave out the probe's own marks, because a probe was
-        // written one cycle ago and is never the head while the hold is 2 or
-        // more.
-        final_nxt[index] = coincident(
-          mark_lower_r[index] || match_above_r[index] || match_lower_r[index],
-          mark_upper_r[index] || match_below_r[index] || match_upper_r[index],
-          has_lower_r[index],
-          has_upper_r[index],
-          both_r[index]
-        );
-      end
+      mark_lower_nxt = seen_lower | (marked_sel & {DEPTH{probe_mark_lower}});
+      mark_upper_nxt = seen_upper | (marked_sel & {DEPTH{probe_mark_upper}});
+      final_now = coincident_line(mark_lower_r, mark_upper_r, has_lower_r, has_upper_r, both_r);
+      // The marks after the matches of the last compare decide an expiring
+      // copy. They leave out the probe's own marks, because a probe was
+      // written one cycle ago and is never the head while the hold is 2 or
+      // more.
+      final_nxt = coincident_line(seen_lower, seen_upper, has_lower_r, has_upper_r, both_r);
     end
   end
 
@@ -446,9 +447,7 @@ module mlh_coinc
   endfunction
 
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      request[index] = valid_r[index] && owed_r[index] && final_now[index];
-    end
+    request     = valid_r & owed_r & final_now;
     request_old = request & old_mask_r;
     pick_old    = '0;
     pick_all    = '0;
@@ -571,6 +570,30 @@ module mlh_coinc
   assign closing      = retire_d_r[0];
   assign probe_closed = closing && (probe_tag_r == retire_tag_d_r[0]);
 
+  // slots written, expired, settled and closed in this cycle
+  logic [DEPTH-1:0] write_sel;
+  logic [DEPTH-1:0] expire_sel;
+  logic [DEPTH-1:0] settle_sel;
+  logic [DEPTH-1:0] close_sel;
+  logic [DEPTH-1:0] old_mask_nxt;
+
+  assign write_sel    = tail_sel & {DEPTH{probe_valid_r}};
+  assign expire_sel   = head_sel & {DEPTH{expire}};
+  assign settle_sel   = (take_sel & {DEPTH{take}}) | retire_reject;
+  assign old_mask_nxt = ~((DEPTH'(1) << head_nxt) - DEPTH'(1));
+
+  always_comb begin
+    close_sel = '0;
+    if (closing) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        close_sel[index] = tag_r[index] == retire_tag_d_r[0];
+      end
+    end
+  end
+
+  // A copy written at the last edge takes only its own probe marks, because
+  // the match bits of its slot belong to a copy that a full line gave up. A
+  // write takes a slot over from an expiry, a settle and a close.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r      <= '0;
@@ -586,47 +609,19 @@ module mlh_coinc
       now_r        <= '0;
     end else begin
       now_r <= now_r + 1'b1;
-
-      for (int index = 0; index < DEPTH; index++) begin
-        // A copy written at the last edge takes only its own probe marks,
-        // because the match bits of its slot belong to a copy that a full
-        // line gave up.
-        if (fresh_r[index]) begin
-          mark_lower_r[index] <= probe_mark_lower && marked_valid_r
-                                 && (marked_index_r == INDEX_W'(index));
-          mark_upper_r[index] <= probe_mark_upper && marked_valid_r
-                                 && (marked_index_r == INDEX_W'(index));
-        end else begin
-          mark_lower_r[index] <= mark_lower_nxt[index];
-          mark_upper_r[index] <= mark_upper_nxt[index];
-        end
-        fresh_r[index] <= 1'b0;
-
-        if (closing && (tag_r[index] == retire_tag_d_r[0])) begin
-          open_r[index] <= 1'b0;
-        end
-        if ((take && take_sel[index]) || retire_reject[index]) begin
-          owed_r[index] <= 1'b0;
-        end
-        if (expire && head_sel[index]) begin
-          valid_r[index] <= 1'b0;
-          owed_r[index]  <= 1'b0;
-        end
-        if (probe_valid_r && tail_sel[index]) begin
-          valid_r[index]      <= 1'b1;
-          open_r[index]       <= !probe_closed;
-          owed_r[index]       <= probe_owed_r;
-          fresh_r[index]      <= 1'b1;
-          mark_lower_r[index] <= 1'b0;
-          mark_upper_r[index] <= 1'b0;
-        end
-      end
+      mark_lower_r <= ~write_sel & ((fresh_r & marked_sel & {DEPTH{probe_mark_lower}})
+                                    | (~fresh_r & mark_lower_nxt));
+      mark_upper_r <= ~write_sel & ((fresh_r & marked_sel & {DEPTH{probe_mark_upper}})
+                                    | (~fresh_r & mark_upper_nxt));
+      fresh_r <= write_sel;
+      open_r <= (open_r & ~close_sel & ~write_sel) | (write_sel & {DEPTH{!probe_closed}});
+      owed_r       <= (owed_r & ~settle_sel & ~expire_sel & ~write_sel)
+                      | (write_sel & {DEPTH{probe_owed_r}});
+      valid_r <= (valid_r & ~expire_sel) | write_sel;
 
       head_r <= head_nxt;
       if (expire) begin
-        for (int index = 0; index < DEPTH; index++) begin
-          old_mask_r[index] <= INDEX_W'(index) >= head_nxt;
-        end
+        old_mask_r <= old_mask_nxt;
       end
       if (probe_valid_r) begin
         tail_r <= (tail_r == INDEX_W'(DEPTH - 1)) ? '0 : tail_r + 1'b1;
@@ -637,19 +632,21 @@ module mlh_coinc
 
   // copy contents, written at entry only
   always_ff @(posedge i_clk) begin
-    for (int index = 0; index < DEPTH; index++) begin
-      if (probe_valid_r && tail_sel[index]) begin
-        tag_r[index]       <= probe_tag_r;
-        local_r[index]     <= probe_local_r;
-        ct_r[index]        <= probe_ct_r;
-        stamp_r[index]     <= now_r;
-        has_lower_r[index] <= probe_has_lower_r;
-        has_upper_r[index] <= probe_has_upper_r;
-        both_r[index]      <= probe_both_r;
-        pixel_r[index]     <= probe_event_r.pixel;
-        ctime_r[index]     <= probe_event_r.ctime;
-        tot_r[index]       <= probe_event_r.tot;
-        ctx_r[index]       <= probe_event_r.ctx;
+    if (probe_valid_r) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (tail_sel[index]) begin
+          tag_r[index]       <= probe_tag_r;
+          local_r[index]     <= probe_local_r;
+          ct_r[index]        <= probe_ct_r;
+          stamp_r[index]     <= now_r;
+          has_lower_r[index] <= probe_has_lower_r;
+          has_upper_r[index] <= probe_has_upper_r;
+          both_r[index]      <= probe_both_r;
+          pixel_r[index]     <= probe_event_r.pixel;
+          ctime_r[index]     <= probe_event_r.ctime;
+          tot_r[index]       <= probe_event_r.tot;
+          ctx_r[index]       <= probe_event_r.ctx;
+        end
       end
     end
   end
@@ -657,14 +654,6 @@ module mlh_coinc
   // ---------------------------------------------------------------------------
   // Reject counts and totals
   // ---------------------------------------------------------------------------
-  logic [DEPTH-1:0][LOCAL_W-1:0] line_local;
-
-  always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      line_local[index] = local_r[index];
-    end
-  end
-
   mlh_coinc_reject #(
       .PIX_PER_PORT(PIX_PER_PORT),
       .DEPTH       (DEPTH)
@@ -674,7 +663,7 @@ module mlh_coinc
       .i_coinc_en     (i_coinc_en),
       .i_retire_reject(retire_reject),
       .i_retire_half  (retire_half_d_r[2]),
-      .i_local        (line_local),
+      .i_local        (local_r),
       .i_expire_reject(expire_reject),
       .i_expire_half  (head_event.ctx.half),
       .i_expire_local (head_local),
@@ -718,12 +707,7 @@ module mlh_coinc
 
   // owed copies in the line, for the accounting assertions
   int owed_count;
-  always_comb begin
-    owed_count = 0;
-    for (int index = 0; index < DEPTH; index++) begin
-      owed_count += int'(valid_r[index] && owed_r[index]);
-    end
-  end
+  assign owed_count = $countones(valid_r & owed_r);
 
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> !i_fifo_full)
@@ -835,14 +819,7 @@ module mlh_coinc
   end
 
   // age order mask against the head
-  always_comb begin
-    inv_mask = 1'b1;
-    for (int index = 0; index < DEPTH; index++) begin
-      if (old_mask_r[index] != (index >= int'(head_r))) begin
-        inv_mask = 1'b0;
-      end
-    end
-  end
+  assign inv_mask = old_mask_r == ~((DEPTH'(1) << head_r) - DEPTH'(1));
 
   // output stage pointers against its count
   assign inv_stage = (stage_count_r <= 2'(STAGE_DEPTH))
