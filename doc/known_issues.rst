@@ -16,9 +16,8 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-No test fails in ``make test`` or ``make coverage``, and no test of those
-lists is marked ``known``. Seven points of the measurement list are marked
-``known`` because they have not been run (below).
+No test fails in ``make test``, ``make coverage`` or ``make measure``, and
+no test of those lists is marked ``known``.
 
 Missed targets
 ==============
@@ -47,14 +46,6 @@ target that measured it.
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
        threshold stage (44,024) and the measurement stage (49,965) do not.
-   * - Targets of interleaved filtered rows at 1,024 shots
-     - not measured
-     - ``make measure`` (``top_meas_cf_il_*_s1024``, and the two late
-       1,024-shot points ``top_meas_cf_b512_w0_s1024_late`` and
-       ``top_meas_cf_b512_w1_s1024_late``). These seven points are listed
-       ``known`` in the measurement list and were not run, because with the
-       markers one 1,024-shot point takes 7 to 30 minutes of one core. Every
-       other filtered point meets all four targets (README).
    * - CI time
      - 32.7 min on 8 cores
      - ``.ci/run`` on commit abb4f13, 214 minutes of CPU time, against the
@@ -244,10 +235,11 @@ The weaknesses below were found by tests, probes or reasoning.
   outside the test lists lost no event: the load above on pixels 0 and 16,
   and about 120 events a pixel-shot on the same two pixels placed in one
   sub-bank with 8 ns coarse bins.
-- A 1,024-shot measurement point holds about 3 GB in the simulator, so
-  ``make measure`` with five points side by side beside other jobs ran out
-  of the machine's 23 GB once (the process was stopped by the system, the
-  point passed when run alone).
+- A 1,024-shot measurement point holds about 3 GB in the simulator, and 4
+  to 5 GB with filtered rows, so ``make measure`` with five points side by
+  side beside other jobs ran out of the machine's 23 GB once (the process
+  was stopped by the system, the point passed when run alone). Three
+  filtered 1,024-shot points side by side peaked at about 15 GB.
 - Rows of the fault table whose old text occurs more than once within 100
   lines of their line (M01, M05, M14, M15, M21, M25, M26, M29, M33, M43,
   M44, M46, M53, M54) stop the mutant run as ambiguous when their line moves, and
