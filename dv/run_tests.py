@@ -20,7 +20,8 @@ is done, from a random initial state drawn from the seed. A build that fails
 fails every test of its key. The simulator compiles and runs each test in
 one call, since it shares no compile between runs of different seeds.
 
-Runs start one a core (JOBS sets another count). They go longest first by
+Runs start one a core (JOBS sets another count), and each simulator run
+is held to a core of its own (see Cores). They go longest first by
 the times that the last runs kept in durations.tsv of the build folder (of
 its verilator folder for Verilator runs), behind runs not yet timed, which
 go by long_first.
@@ -283,16 +284,49 @@ def log_path(build, test):
     return os.path.join(build, f"{test['name']}_s{test['seed']}.log")
 
 
-def run_template(test, template, build, timeout, cwd=None):
-    """One simulator call from the template, run in cwd. The result also
-    tells how the run ended (see run_end)."""
+class Cores:
+    """Cores lent one a run, where two or more runs go side by side and
+    they are no more than the cores.
+
+    A simulation that may use several cores starts a helper thread for each
+    of them, and the helpers take more CPU time than they save once every
+    core runs a simulation of its own. Each run is therefore held to the
+    core it is lent."""
+
+    def __init__(self, jobs):
+        cores = sorted(os.sched_getaffinity(0)) if hasattr(os, 'sched_getaffinity') else []
+        self.free = queue.Queue()
+        self.used = bool(shutil.which('taskset')) and 1 < jobs <= len(cores)
+        if self.used:
+            for core in cores[:jobs]:
+                self.free.put(core)
+
+    def lend(self):
+        return self.free.get() if self.used else None
+
+    def give_back(self, core):
+        if core is not None:
+            self.free.put(core)
+
+
+def run_template(test, template, build, timeout, cwd=None, cores=None):
+    """One simulator call from the template, run in cwd, on a core lent by
+    cores if given. The result also tells how the run ended (see run_end)."""
     log = log_path(build, test)
     status = os.path.abspath(os.path.splitext(log)[0] + '.status')
     if os.path.exists(status):
         os.remove(status)
     cmd = template.format(status=shlex.quote(status), **test)
+    core = cores.lend() if cores else None
+    words = shlex.split(cmd)
+    if core is not None:
+        words = ['taskset', '-c', str(core)] + words
     start = time.time()
-    code, out = call(shlex.split(cmd), log, timeout, header=cmd, cwd=cwd)
+    try:
+        code, out = call(words, log, timeout, header=cmd, cwd=cwd)
+    finally:
+        if cores:
+            cores.give_back(core)
     ok = code == 0 and 'TEST PASSED' in out
     return dict(test=test, ok=ok, secs=time.time() - start, log=log,
                 end=run_end(ok, code, status))
@@ -513,9 +547,10 @@ def main():
     else:
         durations = read_durations(build)
         pool = Pool(jobs)
+        cores = Cores(jobs)
         for number, test in enumerate(tests):
             pool.submit((longest_first(test, durations), number), test, run_template, test,
-                        template, build, timeout)
+                        template, build, timeout, None, cores)
         for _ in tests:
             test, value, error = pool.done.get()
             report(value if error is None else run_error(test, error))

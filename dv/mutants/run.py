@@ -12,7 +12,8 @@ may be waived. A row whose line cannot be found (see table.py), a copy that
 does not build, a time-out with no kill or a proof that does not pass fails
 the run.
 
-The faults run side by side, one worker a core (JOBS). A fault's tests run
+The faults run side by side, one worker a core (JOBS), and each simulator
+run is held to a core of its own as in run_tests.py. A fault's tests run
 one at a time, shortest first by the times of the last make test, and the
 first kill stops the fault. The tests of a fault listed in equivalent.tsv or
 waivers.tsv must all pass, so they go first and side by side, and its proof
@@ -119,11 +120,12 @@ def prepare(fault):
     return number, None
 
 
-def run_one(fault, test, template, timeout):
+def run_one(fault, test, template, timeout, cores):
     # runs still queued for a settled fault are dropped
     if fault.outcome is not None:
         return None
-    return run_tests.run_template(test, template, fault.logs, timeout, cwd=fault.work)
+    return run_tests.run_template(test, template, fault.logs, timeout, cwd=fault.work,
+                                  cores=cores)
 
 
 def main():
@@ -148,6 +150,7 @@ def main():
 
     counts = dict(killed=0, proved=0, waived=0, survived=0, failed=0)
     pool = run_tests.Pool(jobs)
+    cores = run_tests.Cores(jobs)
     for index, row in enumerate(rows):
         tier = LISTED if row['ident'] in equivalent or row['ident'] in waived else OTHER
         fault = Fault(row, index, tier, selected(row['test'], durations), build)
@@ -164,7 +167,7 @@ def main():
             if fault.sent < len(fault.tests):
                 test = fault.tests[fault.sent]
                 pool.submit(fault.rank(fault.sent), ('run', fault, test), run_one, fault, test,
-                            template, timeout)
+                            template, timeout, cores)
                 fault.sent += 1
 
     def finish(fault):
