@@ -4,7 +4,11 @@
 
 # simulator, compile and run in one step; {seed} and {dut} are filled per test
 # and {status} names the file where the simulator records how the run ended.
-# One simulation thread a run, since the runners start one run a core.
+# One simulation thread a run, since the runners start one run a core. The
+# runners also hold each run to one core, because with --threads 1 a run that
+# sees more cores still starts a helper thread for each of them. A cap of
+# --build-threads 0 leaves one thread too, but it made top_dr13_intensity
+# three times slower, so it is not given.
 SIM_CMD      ?= poppy sim --threads 1 -f {filelist} {tb} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} --status {status} {defines} {plusargs}
 
 # first word of the status file: the run reached its end, or the design was
