@@ -248,27 +248,54 @@ gls: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
 # -----------------------------------------------------------------------------
-FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
+FORMAL_JOBS  := $(wildcard dv/formal/*/*.sby)
+FORMAL_DIR   := $(BUILD)/formal
+FORMAL_CORES  = $(or $(JOBS),$(shell nproc))
+
+# Every task of every job is a target of its own, named job.task (or job for
+# a job without tasks), and the tasks and the solvers they start share one
+# pool of job slots, one a core. The longest tasks are started first, so
+# that none of them is left to run alone at the end. The other tasks follow
+# in job order.
+FORMAL_FIRST := router.coinc framing_prove.prove router.coinc_cover accum.readback router.deliver
 
 formal: | $(BUILD)
 	@test -n "$(FORMAL_JOBS)" || { echo "no formal job found"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@rm -f $(BUILD)/formal/*.rc
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*.rc $(FORMAL_DIR)/tasks.txt
 	@for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  ( sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
-	    echo $$? > $(BUILD)/formal/$$name.rc ) & \
-	done; wait; \
-	status=0; \
+	  tasks=$$(sby --dumptasks $$job) || { echo "formal: no task list from $$job"; exit 1; }; \
+	  if [ -z "$$tasks" ]; then echo $$name; else for task in $$tasks; do echo $$name.$$task; done; fi; \
+	done > $(FORMAL_DIR)/tasks.txt
+	@all=$$(cat $(FORMAL_DIR)/tasks.txt); \
+	first=$$(for task in $(FORMAL_FIRST); do grep -qxF "$$task" <<< "$$all" && echo $$task; done); \
+	rest=$$(grep -vxF "$$first" <<< "$$all"); \
+	$(MAKE) --no-print-directory -j$(FORMAL_CORES) -k formal-tasks FORMAL_TASKS="$$(echo $$first $$rest)" || true
+	@status=0; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  if [ "$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null)" = 0 ]; then \
+	  failed=""; \
+	  for task in $$(grep -x "$$name\(\..*\)\?" $(FORMAL_DIR)/tasks.txt); do \
+	    if [ "$$(cat $(FORMAL_DIR)/$$task.rc 2>/dev/null)" != 0 ]; then \
+	      tail -20 $(FORMAL_DIR)/$$task.log 2>/dev/null; failed="$$failed $$task"; \
+	    fi; \
+	  done; \
+	  if [ -z "$$failed" ]; then \
 	    echo "formal: $$job passed"; \
 	  else \
-	    tail -20 $(BUILD)/formal/$$name.log; echo "formal: $$job FAILED"; status=1; \
+	    echo "formal: $$job FAILED ($${failed# })"; status=1; \
 	  fi; \
 	done; \
 	exit $$status
+
+formal-tasks: $(addprefix formal-task-,$(FORMAL_TASKS))
+
+# $* is job or job.task, and the task's folder is job or job_task
+formal-task-%:
+	+@sby -f -d $(FORMAL_DIR)/$(subst .,_,$*) $(filter %/$(word 1,$(subst ., ,$*)).sby,$(FORMAL_JOBS)) \
+	  $(word 2,$(subst ., ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; \
+	echo $$? > $(FORMAL_DIR)/$*.rc
 
 # -----------------------------------------------------------------------------
 # One-line RTL faults, each on a copy against its catching test, and the
