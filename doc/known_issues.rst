@@ -324,11 +324,19 @@ The weaknesses below were found by tests, probes or reasoning.
   million cells and 143,000 um2 (eight times ``make synth UNIT=mlh_coinc``),
   over four times the rest of the router, because every held copy is
   compared in every cycle, as the architecture chose.
-- With the markers in the block, an unfiltered large-build top-level test
-  runs about 2.7 times slower in the simulator (``top_row_large`` 13.1 s
-  against 35.4 s) and about 4 times slower in Verilator (4.9 s against
-  20.1 s), measured side by side on one machine. Most of the CI time added
-  by the filter comes from this and from the new filtered tests.
+- The markers still slow an unfiltered large-build top-level test. In the
+  simulator, ``top_row_large`` took 29.4 s of CPU time with the markers as
+  first built, 14.5 to 16.1 s after their per-copy loops were rewritten as
+  line-wide expressions gated on work to do (commit 3595429), 7.9 s with a
+  4-copy line and 6.6 s before the filter (one core each, runs side by side
+  with the simulator's repeatable path, under a load average of 10 to 20
+  from other jobs). A copy of the RTL without the head copy's read (a loop
+  over the whole line that the simulator evaluates every cycle) and without
+  the reject counter took 9.7 to 9.9 s, so most of what remains is there. A
+  registered head copy would remove that loop and shorten the marker's
+  expiry path, but it adds registers and is not built. Most of the
+  CI time added by the filter comes from this and from the new filtered
+  tests.
 - The router proof covers filtered rows only by a bounded check of depth
   17 (task ``coinc`` of ``dv/formal/router``), with events in the first
   seven cycles on four pixels and two tags, calibration 0, windows of 0 to
