@@ -112,13 +112,12 @@ module mlh_coinc_reject
   logic [1:0][REJECT_DEC_W-1:0]                  reject_dec_r;
   logic [1:0][REJECT_DEC_W-1:0]                  reject_dec;
   logic [1:0]                                    half_clear;
-  logic                                          total_change;
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       half_clear[half] = i_pass_start && (i_pass_half == half[0]);
       reject_dec[half] = '0;
-      if ((retire_count_half_r == half[0]) && (retire_count_r != '0)) begin
+      if (retire_count_half_r == half[0]) begin
         for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
           reject_dec[half] = reject_dec[half] + retire_count_r[pix];
         end
@@ -129,32 +128,26 @@ module mlh_coinc_reject
     end
   end
 
-  // Totals change only at a clear or a count, and the gate spares a
-  // simulator the adders in the other cycles.
-  assign total_change = i_pass_start || expire_reject_r || (retire_count_r != '0);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reject_r     <= '0;
       reject_dec_r <= '0;
     end else begin
       reject_dec_r <= reject_dec;
-      if (total_change) begin
-        for (int half = 0; half < 2; half++) begin
-          for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
-            logic [PIX_TOTAL_W-1:0] base;
-            logic [  PIX_TOTAL_W:0] sum;
-            base = half_clear[half] ? '0 : reject_r[half][pix];
-            sum  = {1'b0, base};
-            if (retire_count_half_r == half[0]) begin
-              sum = sum + (PIX_TOTAL_W + 1)'(retire_count_r[pix]);
-            end
-            if (expire_reject_r && (expire_half_r == half[0])
-                && (expire_local_r == LOCAL_W'(pix))) begin
-              sum = sum + 1'b1;
-            end
-            reject_r[half][pix] <= sum[PIX_TOTAL_W] ? TOTAL_MAX : sum[PIX_TOTAL_W-1:0];
+      for (int half = 0; half < 2; half++) begin
+        for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
+          logic [PIX_TOTAL_W-1:0] base;
+          logic [  PIX_TOTAL_W:0] sum;
+          base = half_clear[half] ? '0 : reject_r[half][pix];
+          sum  = {1'b0, base};
+          if (retire_count_half_r == half[0]) begin
+            sum = sum + (PIX_TOTAL_W + 1)'(retire_count_r[pix]);
           end
+          if (expire_reject_r && (expire_half_r == half[0])
+              && (expire_local_r == LOCAL_W'(pix))) begin
+            sum = sum + 1'b1;
+          end
+          reject_r[half][pix] <= sum[PIX_TOTAL_W] ? TOTAL_MAX : sum[PIX_TOTAL_W-1:0];
         end
       end
     end
