@@ -320,8 +320,9 @@ The weaknesses below were found by tests, probes or reasoning.
   ``GLB_COINC`` after the commit runs the filter with a hold below the
   minimum (``tc_coinc_hold_edge`` runs with 300, on purpose). The ``W``
   term of the minimum hold depends on the clock and is left to software.
-- The eight coincidence markers of the large build come to about 1.05
-  million cells and 143,000 um2 (eight times ``make synth UNIT=mlh_coinc``),
+- The eight coincidence markers of the large build come to about 1.06
+  million cells and 145,000 um2 (eight times ``make synth UNIT=mlh_coinc
+  COINC_UNIT_DEPTH=240``),
   over four times the rest of the router, because every held copy is
   compared in every cycle, as the architecture chose.
 - The markers still slow an unfiltered large-build top-level test. In the
