@@ -405,7 +405,7 @@ The weaknesses below were found by tests, probes or reasoning.
   a line depth of 240 the loop stops at the same shift under both bounds,
   and the equivalence script cannot read the marker (the unroll limit, and
   memory when it is raised). Any later fault of the marker can only be
-  killed or waived. M56 is caught by ``cm_loss`` alone.
+  killed or waived.
 - The router's unit testbench leaves the filter inputs ``i_cal`` and
   ``i_coinc_hold`` unconnected and does not check the reject outputs. The
   marker's unit tests and the top-level tests do.
