@@ -47,12 +47,19 @@ target that measured it.
        the filter and the collector fit that size, and the ambient and
        threshold stage (44,024) and the measurement stage (49,965) do not.
    * - CI time
-     - 32.7 min on 8 cores
-     - ``.ci/run`` on commit abb4f13, 214 minutes of CPU time, against the
-       aim of 30 minutes on 8 cores. The markers slow every large-build
-       top-level simulation, and the filter added about 150 test runs. A
-       run held to 2 cores was not made, and its CPU time points to about
-       90 minutes, under the 120-minute limit.
+     - 35.4 min on 8 cores; 2 cores not measured
+     - ``.ci/run`` on a clean clone of commit 6029b8e with an empty
+       ``HOME``, 166 minutes of CPU time, against the aims of 30 minutes on
+       8 cores and 75 minutes held to 2 cores. Another job ran a coverage
+       build on the same machine during the first half of the run. By its
+       CPU time a run held to 2 cores would take at least 83 minutes, under
+       the 120-minute limit and over the aim. A run held to 2 cores
+       (``env HOME= taskset -c 0,1 bash .ci/run``) on commit 4d329c9, with
+       the marker rewrite and without the runner changes, was stopped
+       after 32 minutes of its test stage, with 153 of 552 test runs done
+       under a load average of 16 to 19 from other jobs. The markers still
+       roughly double the simulation time of a large-build test (see the
+       weaknesses below), and the filter added about 150 test runs.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
