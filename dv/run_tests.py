@@ -58,6 +58,8 @@ VERILATOR_FLAGS = [
 ]
 COVERAGE_FLAGS = ['--coverage-line', '--coverage-user']
 LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_large.sh')
+# read before the sources, so that it leaves their lines and branches out
+COVERAGE_SCOPE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'coverage', 'scope.vlt')
 
 # The top-level testbench is one coroutine of some 18 MB of C++, which must
 # be a compile of its own so that only it falls to -O0 in cxx_large.sh. Eight
@@ -150,8 +152,8 @@ def verilator_build(test, folder, timeout, coverage=False, optimize='-O0', jobs=
     flags += ['-MAKEFLAGS', settings, '--build-jobs', str(jobs)]
     if groups:
         flags += ['--output-groups', str(groups)]
-    cmd = [VERILATOR] + flags + ['-Mdir', os.path.join(folder, 'obj'),
-                                 '--top-module', test['top'], '-f', test['filelist']]
+    cmd = [VERILATOR] + flags + ['-Mdir', os.path.join(folder, 'obj'), '--top-module', test['top']]
+    cmd += ([COVERAGE_SCOPE] if coverage else []) + ['-f', test['filelist']]
     cmd += test['defines'].split() + ([test['tb']] if test['tb'] else [])
     code, out = call(cmd, os.path.join(folder, 'build.log'), timeout)
     binary = os.path.join(folder, 'obj', 'V' + test['top'])

@@ -3,7 +3,9 @@
 # run_coverage.py : line and branch coverage of the RTL in Verilator
 # =============================================================================
 """Figures are taken over the files under rtl/, less rtl/models/, from the
-passing tests only.
+passing tests only. The models hold no line or branch point outside those
+files (scope.vlt), so that the runs do not count what is never read, and
+they hold every covergroup bin.
 
 line    a source line inside a block or arm that Verilator marks, hit
         when a block or arm spanning it ran
