@@ -14,10 +14,12 @@
 # at its start, so an object never outlives the Verilator it came from.
 runtime=""
 target=""
+source=""
 previous=""
 for arg; do
   case $arg in
     */include/verilated*.cpp) runtime=$arg ;;
+    *.cpp) source=$arg ;;
   esac
   [ "$previous" = "-o" ] && target=$arg
   previous=$arg
@@ -40,32 +42,48 @@ fi
 # -----------------------------------------------------------------------------
 # Very large sources at -O0
 # -----------------------------------------------------------------------------
-# Verilator inlines every top-level test into one coroutine of some 18 MB of
-# C++, which GCC takes over ten minutes to optimize. A source that is, or
-# includes, a file over 4 MB is therefore compiled at -O0.
+# Verilator inlines every test of a testbench into one coroutine, about 26 MB
+# of C++ for the top level and over 100 MB for the accumulator, which GCC
+# takes over ten minutes to optimize. A source over 4 MB is therefore
+# compiled at -O0 and without exception handling, which took a third of the
+# time and 1.3 GB of the memory of the top-level compile. The models neither
+# throw nor catch, so an exception from the library ends the run either way.
+# A compile reads its source and the sources that it includes, two levels
+# deep, because the one compile of a unit model includes group files, and
+# these include the model files.
+LARGE_BYTES=4000000
+
+[ -n "$source" ] && [ -f "$source" ] || exec "$@"
+folder=$(dirname "$source")
+
+included() {
+  sed -n 's/^#include "\(.*\.cpp\)"$/\1/p' "$1" | while read -r name; do
+    [ -f "$name" ] || name="$folder/$name"
+    [ -f "$name" ] && printf '%s\n' "$name"
+  done
+}
+
+is_large() {
+  [ "$(wc -c < "$1")" -gt $LARGE_BYTES ]
+}
+
+# every source of the compile
+sources=$( { printf '%s\n' "$source"; for first in $(included "$source"); do
+  printf '%s\n' "$first"; included "$first"; done; } )
 large=0
-for arg; do
-  case $arg in
-    *.cpp)
-      [ -f "$arg" ] || continue
-      folder=$(dirname "$arg")
-      for source in "$arg" $(sed -n 's/^#include "\(.*\.cpp\)"$/\1/p' "$arg"); do
-        [ -f "$source" ] || source="$folder/$source"
-        if [ -f "$source" ] && [ "$(wc -c < "$source")" -gt 4000000 ]; then large=1; fi
-      done
-      ;;
-  esac
+for name in $sources; do
+  if is_large "$name"; then large=1; fi
 done
+[ $large = 1 ] || exec "$@"
+
 # the precompiled header was built at the higher level, so the header itself
 # is included instead
-if [ $large = 1 ]; then
-  for arg; do
-    shift
-    case $arg in
-      -O1 | -O2 | -O3 | -Os) set -- "$@" -O0 ;;
-      *__pch.h.fast | *__pch.h.slow) set -- "$@" "${arg%.*}" ;;
-      *) set -- "$@" "$arg" ;;
-    esac
-  done
-fi
-exec "$@"
+for arg; do
+  shift
+  case $arg in
+    -O1 | -O2 | -O3 | -Os) set -- "$@" -O0 ;;
+    *__pch.h.fast | *__pch.h.slow) set -- "$@" "${arg%.*}" ;;
+    *) set -- "$@" "$arg" ;;
+  esac
+done
+exec "$@" -fno-exceptions
