@@ -61,10 +61,16 @@ LARGE_SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'cxx_lar
 # read before the sources, so that it leaves their lines and branches out
 COVERAGE_SCOPE = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'coverage', 'scope.vlt')
 
-# The top-level testbench is one coroutine of some 18 MB of C++, which must
+# The top-level testbench is one coroutine of some 26 MB of C++, which must
 # be a compile of its own so that only it falls to -O0 in cxx_large.sh. Eight
 # groups of about 10 MB leave it alone.
 BLOCK_GROUPS = 8
+
+# Unit models are built at -O0, the cheapest build, because their runs are
+# short. The shot sequencer's are not: at -O0 its period-edge tests took
+# about 300 s of CPU in coverage, three quarters of all unit runs, and 40 s
+# at -O1, which cost 4 s more to build.
+UNIT_OPTIMIZED = ('dv/unit/shot_seq/tb_shot_seq.sv',)
 
 
 def whole_block(test):
@@ -325,8 +331,8 @@ def verilator_model(models, timeout, optimize, coverage=False, workers=1):
 
     Models of the whole block are built at optimize, each with half the
     workers, because their runs take nearly all of the time. A unit model
-    is built at -O0 in one compile, which is the fastest build and leaves
-    its short runs short."""
+    is built in one compile, at -O0 unless its testbench is listed in
+    UNIT_OPTIMIZED."""
     runtime = os.path.abspath(os.path.join(models, 'runtime'))
     shutil.rmtree(runtime, ignore_errors=True)
 
@@ -335,7 +341,7 @@ def verilator_model(models, timeout, optimize, coverage=False, workers=1):
         if whole_block(group[0]):
             settings = dict(optimize=optimize, jobs=max(1, workers // 2), groups=BLOCK_GROUPS)
         else:
-            settings = dict(optimize='-O0')
+            settings = dict(optimize=optimize if group[0]['tb'] in UNIT_OPTIMIZED else '-O0')
         binary, out = verilator_build(group[0], folder, timeout, coverage=coverage,
                                       runtime=runtime, **settings)
         if binary is None:
