@@ -704,9 +704,22 @@ module mlh_coinc
     else $fatal(1, "marker depth or port size out of range");
   end
 
-  // owed copies in the line, for the accounting assertions
-  int owed_count;
-  assign owed_count = $countones(valid_r & owed_r);
+  // The line-wide terms of the assertions are reduced to one bit or a count
+  // outside the properties, where the simulator took about a fifth less time
+  // on a large-build row than with the terms inside them.
+  int   owed_count;
+  int   retire_reject_count;
+  logic take_many;
+  logic take_unowed;
+  logic tail_held;
+  logic owed_twice;
+
+  assign owed_count          = $countones(valid_r & owed_r);
+  assign retire_reject_count = $countones(retire_reject);
+  assign take_many           = (take_sel & (take_sel - DEPTH'(1))) != '0;
+  assign take_unowed         = !(|(take_sel & owed_r & valid_r));
+  assign tail_held           = |(valid_r & tail_sel);
+  assign owed_twice          = |(retire_reject & take_sel & {DEPTH{take}});
 
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> !i_fifo_full)
@@ -715,10 +728,10 @@ module mlh_coinc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_push && pop))
   else $error("two pushes in one cycle");
   a_take_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_sel))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_many)
   else $error("output stage took two copies");
   a_take_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> |(take_sel & owed_r & valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !take_unowed)
   else $error("output stage took a copy that is not owed");
   a_stage_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_count_r <= 2'(STAGE_DEPTH))
@@ -732,11 +745,10 @@ module mlh_coinc
   else $error("line full within the hold limit");
   a_tail_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (probe_valid_r && !expire) |-> !(|(valid_r & tail_sel)))
+    (probe_valid_r && !expire) |-> !tail_held)
   else $error("copy written over a held copy");
   a_owed_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(|(retire_reject & take_sel & {DEPTH{take}})))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_twice)
   else $error("copy both taken and rejected");
   a_owed_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_count == $past(
@@ -745,8 +757,8 @@ module mlh_coinc
       probe_valid_r && probe_owed_r
   )) - int'($past(
       take
-  )) - $countones(
-      $past(retire_reject)
+  )) - $past(
+      retire_reject_count
   ) - int'($past(
       expire_reject
   )) - int'($past(
