@@ -46,20 +46,6 @@ target that measured it.
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
        threshold stage (44,024) and the measurement stage (49,965) do not.
-   * - CI time
-     - 35.4 min on 8 cores; 2 cores not measured
-     - ``.ci/run`` on a clean clone of commit 6029b8e with an empty
-       ``HOME``, 166 minutes of CPU time, against the aims of 30 minutes on
-       8 cores and 75 minutes held to 2 cores. Another job ran a coverage
-       build on the same machine during the first half of the run. By its
-       CPU time a run held to 2 cores would take at least 83 minutes, under
-       the 120-minute limit and over the aim. A run held to 2 cores
-       (``env HOME= taskset -c 0,1 bash .ci/run``) on commit 4d329c9, with
-       the marker rewrite and without the runner changes, was stopped
-       after 32 minutes of its test stage, with 153 of 552 test runs done
-       under a load average of 16 to 19 from other jobs. The markers still
-       roughly double the simulation time of a large-build test (see the
-       weaknesses below), and the filter added about 150 test runs.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
@@ -262,15 +248,18 @@ The weaknesses below were found by tests, probes or reasoning.
   file is reported as rewritten, and its row is set by hand, as M05 and M08
   were when the shot sequencer was split.
 - One Verilator build holds every top-level test, and Verilator inlines its
-  tests into one coroutine of about 18 MB of C++, which is compiled at
-  ``-O0`` (``dv/cxx_large.sh``) because ``-O1`` had not finished after 13
-  minutes. The rest of a top-level model is built at ``-O1`` in eight
-  compile groups. Keeping the tasks apart (``-fno-inline-funcs`` or the
+  tests into one coroutine of about 26 MB of C++, which is compiled at
+  ``-O0`` without exception handling (``dv/cxx_large.sh``) because ``-O1``
+  had not finished after 13 minutes. That compile took about 157 s of CPU
+  time and 4.7 GB, against 232 s and 6.1 GB with exception handling. The
+  rest of a top-level model is built at ``-O1`` in eight compile groups.
+  Keeping the tasks apart (``-fno-inline-funcs`` or the
   ``no_inline_task`` metacomment) builds only with ``IMPURE`` waived, which
   Verilator warns may schedule a task's reads of module variables wrongly,
   and ``--output-split-cfuncs`` does not split a coroutine, so neither is
-  used. The accumulator testbench's coroutine is about 88 MB, the largest
-  compile of ``make coverage`` (about 6.6 GB and 5 minutes of one core).
+  used. The accumulator testbench's coroutine is about 112 MB, the largest
+  compile of ``make coverage`` (about 7.2 GB and 6 minutes of one core
+  when it was last timed alone, with exception handling).
 - Coverage runs the top-level tests about 1.5 times slower than the same
   model without coverage, because every line, branch and cover bin is
   counted. Both kinds are needed by the coverage goal.
@@ -332,19 +321,29 @@ The weaknesses below were found by tests, probes or reasoning.
   COINC_UNIT_DEPTH=240``),
   over four times the rest of the router, because every held copy is
   compared in every cycle, as the architecture chose.
-- The markers still slow an unfiltered large-build top-level test. In the
-  simulator, ``top_row_large`` took 29.4 s of CPU time with the markers as
-  first built, 14.5 to 16.1 s after their per-copy loops were rewritten as
-  line-wide expressions gated on work to do (commit 3595429), 7.9 s with a
-  4-copy line and 6.6 s before the filter (one core each, runs side by side
-  with the simulator's repeatable path, under a load average of 10 to 20
-  from other jobs). A copy of the RTL without the head copy's read (a loop
-  over the whole line that the simulator evaluates every cycle) and without
-  the reject counter took 9.7 to 9.9 s, so most of what remains is there. A
-  registered head copy would remove that loop and shorten the marker's
-  expiry path, but it adds registers and is not built. Most of the
-  CI time added by the filter comes from this and from the new filtered
-  tests.
+- The markers still slow an unfiltered large-build top-level test, in the
+  simulator's two-state mode that the test runner uses. Runs of
+  ``top_row_large`` on one core each, two to four side by side with the
+  simulator's repeatable path on a machine with no other job, outside
+  ``make``, took in CPU time:
+
+  - 6.8 to 7.7 s before the filter (commit 63099b4), and 7.6 to 8.9 s with
+    each marker cut to its unfiltered pass-through;
+  - 28.4 s on commit 11cd7ec, 17.8 to 18.0 s on commit 3595429 and 19.7 to
+    23.3 s on commit 18af3bc (compare gated on live copies only, reject
+    totals ungated);
+  - 8.0 to 8.5 s on commit 18af3bc with a 4-copy line, 14.5 to 15.5 s
+    without the marker's assertions, 13.2 s in four states and 11.6 to
+    11.9 s with every assertion of the block dropped by a simulator option;
+  - 15.0 to 16.7 s once the line-wide terms of the marker's assertions were
+    reduced to one bit or a count outside the properties (the present RTL).
+
+  So the 240-copy line costs about 6 s in two-state mode beside its
+  assertions, and no one block was found to hold it: a copy that gated the
+  head copy's read, the reject totals or the line update each ran within
+  the spread of the unchanged RTL, so the head copy's read is not evaluated
+  every cycle, as this list said before. Most of the CI time added by the
+  filter comes from this and from the new filtered tests.
 - The router proof covers filtered rows only by a bounded check of depth
   17 (task ``coinc`` of ``dv/formal/router``), with events in the first
   seven cycles on four pixels and two tags, calibration 0, windows of 0 to
