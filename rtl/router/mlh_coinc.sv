@@ -710,14 +710,14 @@ module mlh_coinc
   int   owed_count;
   int   retire_reject_count;
   logic take_many;
-  logic take_unowed;
+  logic take_owed;
   logic tail_held;
   logic owed_twice;
 
   assign owed_count          = $countones(valid_r & owed_r);
   assign retire_reject_count = $countones(retire_reject);
   assign take_many           = (take_sel & (take_sel - DEPTH'(1))) != '0;
-  assign take_unowed         = !(|(take_sel & owed_r & valid_r));
+  assign take_owed           = |(take_sel & owed_r & valid_r);
   assign tail_held           = |(valid_r & tail_sel);
   assign owed_twice          = |(retire_reject & take_sel & {DEPTH{take}});
 
@@ -731,7 +731,7 @@ module mlh_coinc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_many)
   else $error("output stage took two copies");
   a_take_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !take_unowed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> take_owed)
   else $error("output stage took a copy that is not owed");
   a_stage_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_count_r <= 2'(STAGE_DEPTH))
