@@ -341,9 +341,10 @@ The weaknesses below were found by tests, probes or reasoning.
   So the 240-copy line costs about 6 s in two-state mode beside its
   assertions, and no one block was found to hold it: a copy that gated the
   head copy's read, the reject totals or the line update each ran within
-  the spread of the unchanged RTL, so the head copy's read is not evaluated
-  every cycle, as this list said before. Most of the CI time added by the
-  filter comes from this and from the new filtered tests.
+  the spread of the unchanged RTL. This list said before that the head
+  copy's read held most of it, which these runs do not bear out. Most of
+  the CI time added by the filter comes from this and from the new
+  filtered tests.
 - The router proof covers filtered rows only by a bounded check of depth
   17 (task ``coinc`` of ``dv/formal/router``), with events in the first
   seven cycles on four pixels and two tags, calibration 0, windows of 0 to
