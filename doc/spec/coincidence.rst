@@ -77,12 +77,12 @@ in time. The hold must therefore be at least::
 
    H_min = 464 + ceil(f_clk x 62.5 ps x W)
 
-which is 472 cycles at 450 MHz and ``W`` = 255. A commit of a filtered row
-checks the clock-independent part, ``coinc_hold`` >= 464, and that the hold
-does not exceed the build parameter ``COINC_HOLD_MAX`` (480 in both shipped
-builds, section Overview). The ``W`` term depends
-on the clock and is not checked, so software must program the hold to
-``H_min`` or more for the clock in use.
+which is 472 cycles at 450 MHz and ``W`` = 255. A write of ``GLB_COINC``
+that would leave the hold below the clock-independent part, 464, or above
+the build parameter ``COINC_HOLD_MAX`` (480 in both shipped builds, section
+Overview) is refused (section Registers), so every run takes a hold in that
+range. The ``W`` term depends on the clock and is not checked, so software
+must program the hold to ``H_min`` or more for the clock in use.
 
 Coincidence marker
 ------------------
@@ -93,7 +93,8 @@ live. Events of an unfiltered row pass the marker in the cycle they leave
 admission, with no added latency.
 
 Every event of a filtered row with a usable tag enters the marker's compare
-line in arrival order and is held there as a copy for ``H`` cycles. On entry
+line in arrival order and is held there as a copy for ``H`` cycles, whatever
+its time. On entry
 it is compared with every copy held for its own port, with the held copies of
 the boundary pixels of the adjacent ports, with the events entering the
 adjacent ports in the same cycle and with every event still in the compare
@@ -101,21 +102,31 @@ pipeline of its own and the adjacent ports, so every pair of one shot that
 the rule names is tested exactly once. A match marks both events, each on
 the side of its partner (lower or upper neighbor).
 
-The mark of an event is final when it is coincident. An admitted event leaves
-for the port FIFO once its mark is final, while its copy stays in the line
-until it has been held ``H`` cycles or its tag retires. The marker pushes at
-most one event a cycle into the port FIFO. An event of an unfiltered row is
-pushed in the cycle it arrives, and a filtered event waits for a free cycle.
-An admitted event whose partner was already held is pushed no later than the
+The mark of an event is final when it is coincident, or at entry when its
+calibrated time ``t`` lies outside the coarse range of its row, ``t < 0`` or
+``t >= L`` with ``L = B << (4 + coarse_width)`` as in the coarse pass of bin
+mapping (section Accumulator). Such an event is not filtered. It leaves like
+a coincident one, and bin mapping counts it out of window, or bins it in a
+fine window that reaches past ``L``. Its copy is still a partner of other
+events.
+
+An admitted event leaves for the port FIFO once its mark is final, while its
+copy stays in the line until it has been held ``H`` cycles or its tag
+retires. The marker pushes at most one event a cycle into the port FIFO. An
+event of an unfiltered row is pushed in the cycle it arrives. A filtered
+event waits for a cycle with no unfiltered push and for a push credit, which
+paces the filtered pushes to the port rate (section Marker timing). An
+admitted event whose partner was already held is pushed no later than the
 fifth cycle after the cycle in which admission classified it, when no other
-event waits. Of the
+event waits and the credit is full. Of the
 filtered events whose marks are final, the one that entered first leaves
 first. A filtered event can therefore overtake an older one whose mark is not
 yet final, and filtered events of a port do not keep their arrival order.
 
-An admitted event that is not coincident when its copy expires never enters
-the port FIFO. It is a coincidence reject and is counted once in its pixel's
-reject total of its half. At a retire, every copy of the retiring tag is
+An admitted event whose mark is not final when its copy expires never
+enters the port FIFO. It is a coincidence reject and is counted once in its
+pixel's reject total of its half. Because an event outside the coarse range
+is final at entry, every reject lies inside the coarse range. At a retire, every copy of the retiring tag is
 closed to new matches, so a tag reused by the next shot never finds the old
 shot's events, and every admitted copy of that tag that is not coincident is
 counted as a reject at once. Discarded and orphaned events only serve as
@@ -132,10 +143,12 @@ gives the count of rejects of each half in one cycle, so a retire that
 rejects many events at once is counted in one cycle, and the pass end covers
 the marker with no flush of the line.
 
-A final event that still waits in the line when its copy expires is lost as
-a port overrun (section Event Router, Port FIFO and overrun). This cannot
-happen inside the sensor contract, because the marker pushes one event a
-cycle and a copy is held at least 464 cycles.
+A final event that still waits in the line when its copy expires, and finds
+the output stage full, is lost as a port overrun (section Event Router, Port
+FIFO and overrun). The output stage keeps room for the expiring copy, so this
+needs a port FIFO that stays full for many cycles, which does not happen
+inside the sensor contract and the load of section Event Router, Queue
+sizing.
 
 A reset clears the marker with the rest of the router. Copies, marks and
 reject totals are lost.
@@ -151,11 +164,12 @@ bits use the RAM wrapper. The cells and area of one marker are given in
 section Budgets.
 
 A copy holds the event's tag, local pixel, calibrated time, context, corrected
-time and time-over-threshold, its entry cycle, its two marks and whether it
-is still owed to the port FIFO. The whole copy is in flops, also the fields
-that are only read when the event leaves, because the output stage reads them
-in the cycle the copy is chosen. A two-entry output stage holds events that
-have left the line and wait for the port FIFO.
+time and time-over-threshold, its entry cycle, its two marks, whether it lies
+outside the coarse range and whether it is still owed to the port FIFO. The
+whole copy is in flops, also the fields that are only read when the event
+leaves, because the output stage reads them in the cycle the copy is chosen.
+A four-entry output stage holds events that have left the line and wait for
+the port FIFO.
 
 Marker interface
 ----------------
@@ -185,6 +199,8 @@ admission inputs are combinational outputs of admission in that cycle.
    ``i_coinc_en``       in   2                  any    ``coinc_en`` of each row parity
    ``i_coinc_min``      in   2 x 2              any    ``coinc_min`` of each row parity
    ``i_coinc_window``   in   2 x 8              any    ``coinc_window`` of each row parity
+   ``i_coarse_bins``    in   2 x 10             any    ``coarse_bins`` of each row parity
+   ``i_coarse_width``   in   2 x 2              any    ``coarse_width`` of each row parity
    ``i_cal``            in   2 x 16 x 12        any    calibration of the port's own pixels, by
                                                        parity and local pixel
    ``i_hold``           in   10                 any    ``H``, held for the run
@@ -239,6 +255,9 @@ The marker and admission check it with assertions, and the router proof
 uses them as invariants.
 
 The calibrated time is ``ct = ctime - cal[parity][pixel]``, 18 bits signed.
+It is the time ``t`` of bin mapping. The coarse range test takes ``B`` as 512
+when ``coarse_bins`` is larger, as bin mapping does, and uses the settings of
+the event's own row parity in cycle ``c1``.
 Two events are partners when they are of the same tag, their pixels are
 adjacent, and ``ct - W <= ct' <= ct + W`` with ``W`` of the row parity of the
 event that is compared. Both are events of one shot, so both have the same
@@ -256,7 +275,7 @@ pixel has one neighbor.
    Cycle         Action
    ============  ============================================================
    c0            admission classifies the event
-   c1            calibrated time and bounds are formed
+   c1            calibrated time, bounds and the coarse range test are formed
    c2            the event is the probe, compared with every open copy of its
                  own line, with the boundary-pixel copies of the adjacent
                  lines and with the probes of the adjacent ports, and its copy
@@ -278,21 +297,34 @@ because partners have adjacent pixels. The copy stays one cycle after its
 last compare, so that a partner found in that compare still counts. The line
 therefore holds the copies of ``H`` consecutive cycles, at most ``H / 2``.
 
-The mark of an event is final when ``coinc_min`` is 2 and every neighbor
-pixel that exists holds a mark, or when ``coinc_min`` is 1 and one neighbor
-holds a mark. A pushed event leaves the marker, and its copy stays as a
+The mark of an event is final when its time is outside the coarse range,
+when ``coinc_min`` is 2 and every neighbor pixel that exists holds a mark, or
+when ``coinc_min`` is 1 and one neighbor holds a mark. A pushed event leaves the marker, and its copy stays as a
 partner until it expires.
 
 In each cycle the marker pushes at most one event. An unfiltered delivered
 event is pushed in its cycle ``c0`` and goes first. Otherwise the head of the
-output stage is pushed, provided the port FIFO is not full. A filtered event
-never finds the port FIFO full.
+output stage is pushed, provided the port FIFO is not full and the push
+credit is at least one at the start of the cycle. A filtered event never
+finds the port FIFO full.
 
-The output stage holds two events. In every cycle in which it held fewer than
-two at the start of the cycle, it takes the oldest admitted copy whose mark is
-final (the one nearest the head of the line), and its event leaves the line.
-An event in the output stage is never lost. The copy stays in the line as a
-partner until it expires.
+The push credit paces the filtered pushes. It holds 0 to 2 and is 2 after
+reset. A pace bit, 0 after reset, toggles in every cycle. At the edge that
+ends a cycle the credit loses one for a filtered push in that cycle and then
+gains one if the pace bit was 1 in that cycle, up to 2. Unfiltered pushes
+spend no credit. So in any ``n`` consecutive cycles the marker pushes at most
+``floor(n / 2) + 2`` filtered events, and a burst of filtered events reaches
+its bank no faster than a port delivers events.
+
+The output stage holds four events. In every cycle it takes at most one copy,
+and its event leaves the line. When the copy that expires in the cycle is
+admitted, owed and final, with the marks of its last compare included, it is
+taken if the stage held fewer than four at the start of the cycle. Otherwise
+the stage takes the oldest admitted copy whose mark is final (the one nearest
+the head of the line) if it held fewer than two at the start of the cycle.
+The two entries kept free of ordinary takes absorb the expiring copies while
+the credit drains the stage at the port rate. An event in the output stage is
+never lost. The copy stays in the line as a partner until it expires.
 
 A retire pulse in cycle ``r`` is taken as follows. Copies of the retiring tag
 are compared for the last time in ``r + 1``, which is the compare of the
@@ -307,9 +339,8 @@ A copy that leaves the line in cycle ``c0 + H + 2`` is taken as follows, with
 the marks of its last compare included. If it is admitted, still owed and not
 coincident, it is a reject, its total changes at the edge that ends
 ``c0 + H + 3`` and ``o_reject_dec`` carries it in ``c0 + H + 4``. If it is
-admitted, still owed and final, it is the oldest waiting event and is taken
-into the output stage in that cycle unless the stage is full. Otherwise it is
-lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission counts it as a
+admitted, still owed and final, it is taken into the output stage in that
+cycle unless the stage holds four events. Otherwise it is lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission counts it as a
 port overrun. A copy counted at a retire is not counted again when it
 leaves.
 
@@ -333,16 +364,20 @@ coincidence-reject total.
    =====================  =======  =====================================================
    Total                  Width    Counts, per pixel and half
    =====================  =======  =====================================================
-   reject total           16       admitted events of a filtered row that were not
-                                   coincident, at any corrected time
+   reject total           16       admitted events of a filtered row inside the coarse
+                                   range that were not coincident
    out-of-window total    16       events that reached bin mapping and fell outside the
-                                   window of the pass (section Accumulator)
+                                   window of the pass (section Accumulator), also the
+                                   admitted events of a filtered row outside the coarse
+                                   range
    =====================  =======  =====================================================
 
-An admitted non-coincident event is counted in the reject total whatever its
-time, also outside the coarse range, because it never reaches bin mapping. An
-out-of-window total therefore counts only events that the marker released, or
-every admitted event in an unfiltered row. Both totals saturate at 65,535,
+An admitted event outside the coarse range is final at entry and reaches bin
+mapping, so the reject total holds only rejects inside the coarse range, the
+range over which the pile-up lane spreads it. An out-of-window total counts
+the events that the marker released, or every admitted event in an
+unfiltered row. Every admitted event is therefore binned, or counted once in
+one of the two totals. Both totals saturate at 65,535,
 are cleared at a pass start of their half and never touch SRAM.
 
 The totals reach software in the totals beat of each pixel record when the

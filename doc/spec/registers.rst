@@ -38,6 +38,8 @@ below.
    Register or table of access type RO             write       statistics included
    Row register, walk or calibration entry         write       while a commit is checking or pending
    ``CTRL`` with ``COMMIT`` set                    write       while a commit is checking or pending
+   ``GLB_COINC``                                   write       hold below 464 or above
+                                                               ``COINC_HOLD_MAX``
    ==============================================  ==========  ====================================
 
 From the first clock edge with ``i_rst_n`` low until reset ends,
@@ -186,6 +188,13 @@ edge. It therefore changes in the first cycle of the run. A start that the
 sequencer ignores because a run is in progress leaves it unchanged. After
 reset both hold 472.
 
+A write of ``GLB_COINC`` is refused with PSLVERR, and leaves the register
+unchanged, when the hold it would leave is below 464 or above
+``COINC_HOLD_MAX``. The hold it would leave is the written value in the
+bytes whose strobe is set and the present value in the others. The register
+therefore always holds a hold in that range, and so does every run, whatever
+the order of writes, commits and run starts.
+
 Row set
 -------
 
@@ -327,9 +336,8 @@ positive and zero otherwise. ``E`` is ``NUM_ECHOES``.
    10   ``FINE_SPAN``      ``fine_bins << fine_width`` < ``16 << coarse_width``  a fine window covers at least one coarse bin
    11   ``DEAD_SPAN``      ``coarse_dead_span`` > 128                            the lanes sum a dead span of at most 128 bins
    12   ``MIN_SIGNAL``     ``min_signal`` = 0                                    an empty window must not give an echo
-   13   ``COINC``          ``coinc_en`` set and ``coinc_min`` is 0 or 3, a       section Coincidence Filter
-                           dead span is 0, or ``GLB_COINC`` is below 464 or
-                           above ``COINC_HOLD_MAX``
+   13   ``COINC``          ``coinc_en`` set and ``coinc_min`` is 0 or 3, or a    section Coincidence Filter
+                           dead span is 0
    ===  =================  ====================================================  =================================================
 
 With no dither, reference limit or calibration, 512 coarse bins are legal at
@@ -338,12 +346,6 @@ fields (dither 255, reference limit 1,024), 512 bins are legal at 1 and 2 ns
 and up to 246 bins at 8 ns. The ``FINE_SPAN`` rule refuses, for example,
 64 fine bins of 62.5 ps (4 ns) with 8 ns coarse bins, which would let an
 echo that the coarse pass placed in one bin fall outside its fine window.
-
-Rule 13 reads ``GLB_COINC`` as it is in the last check cycle, not the hold
-taken at the last run start. A run takes the hold at its start without a
-check, so software must commit a filtered row after the ``GLB_COINC`` value
-of that run is written and before the run starts, and must not write
-``GLB_COINC`` between that commit and the run start.
 
 The lower limit of the retire time, which depends on the clock frequency, is
 given by the shot sequencer and is not checked at commit. The fine dead

@@ -354,16 +354,28 @@ therefore cannot happen inside the sensor contract and the load above. The
 lane stall of 25% does not reach the router, because readout works on the
 other half.
 
-A marker can release waiting events of a filtered row at one a cycle, twice
-the port rate, when one probe makes many copies final at once. The average
-rate into a bank stays the same, but a burst of 64 events on one pixel can
-reach its bank queue at one a cycle. The queue then grows by about 32 events
-over the burst, plus about 6 from the other ports and the Poisson spread.
-With the threshold at 48 the level stays below 96. At the largest threshold
-(63) with a level of 62 the 34 entries above it are not enough, and the bank
-queue can fill and stall the port FIFOs that target it. Filtered events that
-then find their port FIFO full wait in the marker and are not lost, but an
-event of an unfiltered row on the same port can be lost to a port overrun.
+One probe can make many copies of a marker final at once, for example a
+64-event burst on a boundary pixel whose partner arrives after the burst.
+Released at one a cycle, such a burst would reach its bank queue at twice the
+port rate and grow it by about 32 events, which at the largest threshold (63)
+could fill the queue, stall the port FIFOs that target the bank and lose an
+unfiltered event of the other row parity to a port overrun. The marker
+therefore paces its filtered pushes with a credit to at most
+``floor(n / 2) + 2`` in any ``n`` cycles (section Coincidence Filter, Marker
+timing). A filtered burst then reaches its bank no faster than an unfiltered
+one, the growth above holds for it, and the margin at the threshold of 63
+is the same 34 entries less the two events of the credit.
+
+A filtered burst that waits for a late partner leaves the marker after its
+events have passed the pins, so in an interleaved run it can meet events of
+the next pass on the same port. When that pass is of an unfiltered row, the
+port pushes up to one event a cycle, the unfiltered events at the port rate
+and the filtered ones in the cycles between. Both streams are then on the
+same bank only when the two rows' pixels of the port fall in that bank, and
+the bank takes two bursts on different pixels as mixed traffic. This case is
+run by the test of interleaved filtered and unfiltered rows at the threshold
+of 63 (section Coincidence Filter), and its margin rests on that test and on
+the accumulator's rates, not on a bound of this section.
 
 The storage is 96 x 33 bits a bank queue (3,168 bits) and 16 x 33 bits a port
 FIFO, all in flops. A bank queue is held as rows of ``NUM_PORTS`` entries, so
