@@ -243,6 +243,23 @@ module mlh_regs
     endcase
   end
 
+  // GLB_COINC hold after the write
+  // The merge takes the register itself, not the read mux, to keep the mux
+  // off the path into the refusal.
+  logic [COINC_HOLD_W-1:0] hold_merged;
+  logic                    hold_illegal;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < GLB_COINC_HOLD_W; bit_index++) begin
+      hold_merged[bit_index] = strb_q[(GLB_COINC_HOLD_LSB+bit_index)/8] ?
+          wdata_q[GLB_COINC_HOLD_LSB+bit_index] : glb_r.coinc_hold[bit_index];
+    end
+  end
+
+  assign hold_illegal = (addr_q == REG_GLB_COINC) &&
+                        ((hold_merged < COINC_HOLD_W'(COINC_HOLD_MIN)) ||
+                         (hold_merged > COINC_HOLD_W'(COINC_HOLD_MAX)));
+
   // Transfers refused with PSLVERR
   assign mapped     = (in_ctl && ctl_hit) ||
                       (in_row && (int'(row_idx) < NUM_ROW_REGS)) ||
@@ -255,7 +272,8 @@ module mlh_regs
   assign locked = (commit_state_r != CMT_IDLE);
   assign refuse     = !aligned || !mapped ||
                       (write_q && read_only) ||
-                      (write_q && locked && (shadow_hit || commit_bit));
+                      (write_q && locked && (shadow_hit || commit_bit)) ||
+                      (write_q && hold_illegal);
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -473,19 +491,17 @@ module mlh_regs
   // Commit
   // ---------------------------------------------------------------------------
   mlh_regs_check #(
-      .NUM_PIXELS    (NUM_PIXELS),
-      .NUM_ECHOES    (NUM_ECHOES),
-      .COINC_HOLD_MAX(COINC_HOLD_MAX)
+      .NUM_PIXELS(NUM_PIXELS),
+      .NUM_ECHOES(NUM_ECHOES)
   ) u_check (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (commit_req),
-      .i_row_cfg   (shadow_row_r),
-      .i_coinc_hold(glb_r.coinc_hold),
-      .i_cal       (shadow_cal_r),
-      .o_busy      (check_busy),
-      .o_done      (check_done),
-      .o_rules     (check_rules)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (commit_req),
+      .i_row_cfg(shadow_row_r),
+      .i_cal    (shadow_cal_r),
+      .o_busy   (check_busy),
+      .o_done   (check_done),
+      .o_rules  (check_rules)
   );
 
   assign commit_refused = check_done && (check_rules != '0);
@@ -566,6 +582,17 @@ module mlh_regs
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // ---------------------------------------------------------------------------
+  // Build checks
+  // ---------------------------------------------------------------------------
+  // GLB_COINC leaves reset at 472, so a smaller hold limit would start the
+  // register outside the range that its writes keep.
+  if ((COINC_HOLD_MAX < int'(RST_COINC_HOLD)) || (COINC_HOLD_MAX >= (1 << COINC_HOLD_W)))
+  begin : g_hold_limit
+    $error("COINC_HOLD_MAX %0d outside %0d to %0d", COINC_HOLD_MAX, RST_COINC_HOLD,
+           (1 << COINC_HOLD_W) - 1);
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -591,6 +618,13 @@ module mlh_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !run_start_take |=> $stable(run_hold_r))
   else $error("run hold changed outside a run start");
+  a_hold_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (glb_r.coinc_hold >= COINC_HOLD_W'(COINC_HOLD_MIN)) &&
+    (glb_r.coinc_hold <= COINC_HOLD_W'(COINC_HOLD_MAX)) &&
+    (run_hold_r >= COINC_HOLD_W'(COINC_HOLD_MIN)) &&
+    (run_hold_r <= COINC_HOLD_W'(COINC_HOLD_MAX)))
+  else $error("coincidence hold outside %0d to %0d", COINC_HOLD_MIN, COINC_HOLD_MAX);
   for (genvar parity = 0; parity < 2; parity++) begin : g_active_check
     localparam int SET_W = $bits(row_cfg_t) + NUM_PIXELS * CAL_W + WALK_ENTRIES * WALK_W;
 

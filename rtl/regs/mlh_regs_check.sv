@@ -6,19 +6,17 @@ module mlh_regs_check
   import mlh_pkg::*;
   import mlh_regmap_pkg::*;
 #(
-    parameter int NUM_PIXELS     = 128,
-    parameter int NUM_ECHOES     = 4,
-    parameter int COINC_HOLD_MAX = mlh_coinc_pkg::COINC_HOLD_MAX
+    parameter int NUM_PIXELS = 128,
+    parameter int NUM_ECHOES = 4
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_start,
-    input  row_cfg_t                               i_row_cfg,
-    input  logic     [COINC_HOLD_W-1:0]            i_coinc_hold,
-    input  logic     [  NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
-    output logic                                   o_busy,
-    output logic                                   o_done,
-    output logic     [   NUM_RULES-1:0]            o_rules
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_start,
+    input  row_cfg_t                             i_row_cfg,
+    input  logic     [NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
+    output logic                                 o_busy,
+    output logic                                 o_done,
+    output logic     [ NUM_RULES-1:0]            o_rules
 );
 
   localparam int PIX_IDX_W = $clog2(NUM_PIXELS);
@@ -140,9 +138,7 @@ module mlh_regs_check
                                ((i_row_cfg.coinc_min < COINC_MIN_LO) ||
                                 (i_row_cfg.coinc_min > COINC_MIN_HI) ||
                                 (i_row_cfg.coarse_dead_span == '0) ||
-                                (i_row_cfg.fine_dead_span == '0) ||
-                                (i_coinc_hold < COINC_HOLD_W'(COINC_HOLD_MIN)) ||
-                                (i_coinc_hold > COINC_HOLD_W'(COINC_HOLD_MAX)));
+                                (i_row_cfg.fine_dead_span == '0));
   end
 
   always_ff @(posedge i_clk) begin
