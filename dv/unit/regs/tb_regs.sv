@@ -237,7 +237,7 @@ module tb_regs;
   logic [15:0] cm_row;
   int loads;
 
-  // GLB_COINC as written, and the hold of the run as taken at its start
+  // GLB_COINC as held, and the hold of the run as taken at its start
   logic [31:0] hold_model;
   logic [9:0] run_hold_model;
 
@@ -336,8 +336,7 @@ module tb_regs;
     r[B_DEAD] = c.coarse_dead_span > 128;
     r[B_MIN_SIGNAL] = c.min_signal == 0;
     r[B_COINC] = c.coinc_en && (c.coinc_min == 0 || c.coinc_min == 3 ||
-                                c.coarse_dead_span == 0 || c.fine_dead_span == 0 ||
-                                hold_model < HOLD_MIN || hold_model > HOLD_MAX);
+                                c.coarse_dead_span == 0 || c.fine_dead_span == 0);
     return r;
   endfunction
 

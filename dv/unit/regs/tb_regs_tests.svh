@@ -19,6 +19,14 @@ function automatic logic [31:0] merge(input logic [31:0] old_word, input logic [
   return word;
 endfunction
 
+// GLB_COINC takes a write only if the hold it leaves lies from the minimum to
+// the build limit, counting the present value in the bytes not strobed
+function automatic bit hold_accepts(input logic [31:0] value, input logic [3:0] strb);
+  logic [31:0] held;
+  held = merge(glb_model[3], value, strb) & GLB_MASK[3];
+  return held >= HOLD_MIN && held <= HOLD_MAX;
+endfunction
+
 task automatic check_glb_port();
   check(
       glb_cfg.prbs_mode == glb_model[0][0] &&
@@ -261,9 +269,15 @@ task automatic test_apb();
       end
       5: begin
         idx = $urandom_range(0, 3);
+        if (idx == 3 && $urandom_range(0, 1)) value[9:0] = 10'($urandom_range(440, 500));
         apb_xfer(1'b1, GLB_ADDR[idx], value, strb, data, err);
-        glb_model[idx] = merge(glb_model[idx], value, strb) & GLB_MASK[idx];
-        if (idx == 3) hold_model = glb_model[3];
+        if (idx == 3 && !hold_accepts(value, strb)) begin
+          check(err, $sformatf("b2b GLB_COINC write %h strobe %h not refused", value, strb));
+        end else begin
+          check(!err, $sformatf("b2b global write %h refused", GLB_ADDR[idx]));
+          glb_model[idx] = merge(glb_model[idx], value, strb) & GLB_MASK[idx];
+          if (idx == 3) hold_model = glb_model[3];
+        end
       end
       default: begin
         apb_xfer(1'b0, 12'h030 + 12'(4 * $urandom_range(0, 3)), 0, 0, data, err);
@@ -281,6 +295,7 @@ endtask
 typedef enum {
   AC_RO,
   AC_RW,
+  AC_HOLD,
   AC_W1P,
   AC_W1C
 } access_e;
@@ -311,7 +326,7 @@ task automatic test_reset_values();
       '{A_LINK, AC_RW, 32'h00200800, 32'h00FFFF01},
       '{A_ROWS, AC_RW, 32'h0, 32'h0000FFFF},
       '{A_DMA, AC_RW, 32'h0, 32'hFFFFFFF0},
-      '{A_COINC, AC_RW, 32'h1D8, 32'h000003FF}
+      '{A_COINC, AC_HOLD, 32'h1D8, 32'h000003FF}
   };
   for (int i = 0; i < NROW; i++) begin
     table_rows.push_back('{A_ROW + 12'(4 * i), AC_RW, row_reset(i), ROW_MASK[i]});
@@ -333,6 +348,19 @@ task automatic test_reset_values();
         rd_expect(table_rows[i].addr, 32'h0, "read-write zeros");
         wr_ok(table_rows[i].addr, table_rows[i].reset);
         rd_expect(table_rows[i].addr, table_rows[i].reset, "read-write restored");
+      end
+      AC_HOLD: begin
+        wr(table_rows[i].addr, 32'hFFFF_FFFF, 4'hF, err);
+        check(err, "hold of ones not refused");
+        wr(table_rows[i].addr, 32'h0, 4'hF, err);
+        check(err, "hold of zeros not refused");
+        rd_expect(table_rows[i].addr, table_rows[i].reset, "hold after refused writes");
+        wr_ok(table_rows[i].addr, 32'hFFFF_FC00 | 32'(HOLD_MAX));
+        rd_expect(table_rows[i].addr, 32'(HOLD_MAX), "hold limit with the upper bits set");
+        wr_ok(table_rows[i].addr, 32'(HOLD_MIN));
+        rd_expect(table_rows[i].addr, 32'(HOLD_MIN), "hold minimum");
+        wr_ok(table_rows[i].addr, table_rows[i].reset);
+        rd_expect(table_rows[i].addr, table_rows[i].reset, "hold restored");
       end
       AC_W1P: begin
         wr_ok(table_rows[i].addr, 32'h0);
@@ -973,10 +1001,28 @@ always @(negedge clk) begin
   end
 end
 
-task automatic hold_write(input logic [31:0] value);
-  wr_ok(A_COINC, value);
-  glb_model[3] = value & GLB_MASK[3];
-  hold_model   = glb_model[3];
+// A GLB_COINC write, refused or taken as the hold range gives
+task automatic hold_write(input logic [31:0] value, input logic [3:0] strb = 4'hF);
+  bit err;
+  bit accept;
+  accept = hold_accepts(value, strb);
+  wr(A_COINC, value, strb, err);
+  check(err == !accept, $sformatf(
+        "GLB_COINC write %h strobe %h: PSLVERR %0d, expected %0d", value, strb, err, !accept));
+  if (accept) begin
+    glb_model[3] = merge(glb_model[3], value, strb) & GLB_MASK[3];
+    hold_model   = glb_model[3];
+  end
+  rd_expect(A_COINC, glb_model[3], $sformatf("GLB_COINC after writing %h strobe %h", value,
+                                              strb));
+  check_glb_port();
+endtask
+
+// A write whose outcome the case states, checked against the range rule too
+task automatic hold_case(input logic [31:0] value, input logic [3:0] strb, input bit refused);
+  check(hold_accepts(value, strb) == !refused, $sformatf(
+        "GLB_COINC %h strobe %h: range rule disagrees with the case", value, strb));
+  hold_write(value, strb);
 endtask
 
 // A CTRL write, with the hold taken when its start pulse finds the sequencer
@@ -1015,31 +1061,78 @@ endtask
 
 task automatic test_coinc();
   logic [31:0] value;
+  logic [31:0] data;
+  bit err;
   int hold_cases[$];
   bit hold_refused[$];
 
   // register and the hold of the run
   rd_expect(A_COINC, 32'h1D8, "GLB_COINC reset");
   check(glb_cfg.coinc_hold == 10'd472, "hold of the run after reset");
-  hold_write(32'hFFFF_F9D0);
+  hold_case(32'hFFFF_F9D0, 4'hF, 0);
   rd_expect(A_COINC, 32'h1D0, "GLB_COINC written");
-  check_glb_port();
   hold_start(32'h1, 4'hF, 1'b1, "start while busy");
   hold_start(32'h1, 4'hE, 1'b0, "start without the low strobe");
   hold_start(32'h2, 4'hF, 1'b0, "stop");
   hold_start(32'h11, 4'hF, 1'b0, "interleaved start");
-  hold_write(32'd464);
-  check_glb_port();
+  hold_case(32'd464, 4'hF, 0);
   hold_start(32'h1, 4'h1, 1'b0, "start");
-  hold_write(32'd480);
+  hold_case(32'd480, 4'hF, 0);
   hold_start(32'h9, 4'hF, 1'b1, "start with statistics clear while busy");
   hold_start(32'h9, 4'hF, 1'b0, "start with statistics clear");
 
   // the run ends at the completing edge, so the pulse finds the sequencer idle
-  hold_write(32'd470);
+  hold_case(32'd470, 4'hF, 0);
   hold_start_busy(32'h1, 4'hF, 1'b1, 1'b0, "start as the run ends");
-  hold_write(32'd471);
+  hold_case(32'd471, 4'hF, 0);
   hold_start_busy(32'h1, 4'hF, 1'b0, 1'b1, "start as another start begins a run");
+
+  // hold range, whole words
+  hold_cases   = '{0, 100, 463, 464, 465, 472, 479, 480, 481, 511, 1023, 464, 480};
+  hold_refused = '{1, 1, 1, 0, 0, 0, 0, 0, 1, 1, 1, 0, 0};
+  foreach (hold_cases[i]) hold_case(32'(hold_cases[i]), 4'hF, hold_refused[i]);
+  hold_case(32'h0000_05D8, 4'hF, 0);
+  rd_expect(A_COINC, 32'h1D8, "bits above the hold ignored");
+  hold_case(32'hFFFF_FE00, 4'hF, 1);
+  hold_case(32'h0000_0000, 4'h0, 0);
+  hold_case(32'h0000_0000, 4'hC, 0);
+  rd_expect(A_COINC, 32'h1D8, "write without the hold bytes");
+
+  // one byte strobe, merged with the present hold of 0x1D8
+  hold_case(32'h0000_0000, 4'h1, 1);
+  hold_case(32'hFFFF_FFE1, 4'h1, 1);
+  hold_case(32'h0000_02E0, 4'h1, 0);
+  rd_expect(A_COINC, 32'h1E0, "low byte alone");
+  hold_case(32'h0000_0200, 4'h2, 1);
+  hold_case(32'h0000_0000, 4'h2, 1);
+  hold_case(32'h0000_FDD0, 4'h2, 0);
+  rd_expect(A_COINC, 32'h1E0, "high byte alone");
+  hold_case(32'h0000_01D0, 4'h1, 0);
+  rd_expect(A_COINC, 32'h1D0, "low byte to the minimum");
+
+  // a refused write, then an access in the first cycle after it
+  hold_case(32'd472, 4'hF, 0);
+  apb_xfer(1'b1, A_COINC, 32'd463, 4'hF, data, err);
+  check(err, "GLB_COINC write of 463 not refused");
+  apb_xfer(1'b0, A_COINC, '0, '0, data, err);
+  check(!err && data == 32'd472, $sformatf("read after a refused write gave %h", data));
+  apb_xfer(1'b1, A_COINC, 32'h0000_0300, 4'h2, data, err);
+  check(err, "GLB_COINC high byte of 3 not refused");
+  apb_xfer(1'b1, A_COINC, 32'h0000_00E0, 4'h1, data, err);
+  check(!err, "GLB_COINC low byte after a refused write refused");
+  apb_xfer(1'b0, A_COINC, '0, '0, data, err);
+  check(!err && data == 32'd480, $sformatf("low byte after a refused write gave %h", data));
+  apb_xfer(1'b1, A_COINC, 32'd1023, 4'hF, data, err);
+  check(err, "GLB_COINC write of 1023 not refused");
+  apb_xfer(1'b1, A_ROWS, 32'h0000_0123, 4'hF, data, err);
+  check(!err, "GLB_ROWS write after a refused write refused");
+  apb_idle();
+  glb_model[1] = 32'h0000_0123;
+  glb_model[3] = 32'd480;
+  hold_model   = 32'd480;
+  rd_expect(A_ROWS, 32'h0000_0123, "GLB_ROWS after a refused write");
+  rd_expect(A_COINC, 32'd480, "GLB_COINC after the sequence");
+  check_glb_port();
 
   // row fields go to the active set through a commit
   for (int i = 0; i < NROW; i++) base_row[i] = row_reset(i);
@@ -1054,38 +1147,56 @@ task automatic test_coinc();
         row_cfg[(loads - 1) % 2].coinc_min == 2 && row_cfg[(loads - 1) % 2].totals_beat,
         "filter fields in the active set");
 
-  // rule 13 on a filtered row
+  // rule 13 on a filtered row, at both ends of the hold range
   base_row[R_COINC] = 32'h0000_1011;
   sweep("coinc_min", R_COINC, 4, 2, '{0, 1, 2, 3}, '{1, 0, 0, 1}, B_COINC);
   sweep("coarse_dead_span", R_PILEUP, 16, 10, '{0, 1, 128}, '{1, 0, 0}, B_COINC);
   sweep("fine_dead_span", R_PILEUP, 8, 7, '{0, 1, 127}, '{1, 0, 0}, B_COINC);
   sweep("coinc_window", R_COINC, 8, 8, '{0, 255}, '{0, 0}, B_COINC);
-  hold_cases   = '{0, 463, 464, 472, 480, 481, 1023};
-  hold_refused = '{1, 1, 0, 0, 0, 1, 1};
+  hold_cases = '{464, 472, 480};
   foreach (hold_cases[i]) begin
     to_base();
-    hold_write(32'(hold_cases[i]));
-    try_commit($sformatf("hold %0d", hold_cases[i]), hold_refused[i], B_COINC);
+    hold_case(32'(hold_cases[i]), 4'hF, 0);
+    try_commit($sformatf("filtered row, hold %0d", hold_cases[i]), 0, B_COINC);
+    row_field(R_COINC, 4, 2, 3);
+    try_commit($sformatf("minimum 3, hold %0d", hold_cases[i]), 1, B_COINC);
+    rd_expect(A_RULES, 32'(1 << B_COINC), "only rule 13");
   end
 
-  // the commit checks the register, not the hold of the run
-  hold_write(32'd472);
-  hold_start(32'h1, 4'hF, 1'b0, "start with a legal hold");
-  hold_write(32'd100);
+  // an illegal hold written after a filtered commit never reaches a run
   to_base();
-  try_commit("hold register below the minimum during a run", 1, B_COINC);
-  hold_write(32'd472);
+  hold_case(32'd466, 4'hF, 0);
+  commit_request(err);
+  check(!err && cm_ok, "filtered commit refused");
+  hold_case(32'd300, 4'hF, 1);
+  commit_result();
+  hold_case(32'd481, 4'hF, 1);
+  hold_case(32'h0000_0000, 4'h1, 1);
+  hold_case(32'h0000_0300, 4'h2, 1);
+  row_go(loads % 2, 16'(100 + loads));
+  check(row_cfg[(loads - 1) % 2].coinc_en, "filtered row not loaded");
+  hold_case(32'd1023, 4'hF, 1);
+  hold_case(32'd463, 4'hF, 1);
+  hold_start(32'h1, 4'hF, 1'b0, "start after refused holds");
+  check(glb_cfg.coinc_hold == 10'd466, $sformatf("run took hold %0d, 466 expected",
+                                                 glb_cfg.coinc_hold));
+  wr_ok(A_ISTAT, 32'hC);
 
-  // unfiltered rows ignore the filter fields and the hold
+  // a legal write during a run acts at the next run start only
+  hold_case(32'd478, 4'hF, 0);
+  check(glb_cfg.coinc_hold == 10'd466, "hold of the run changed by a write");
+  hold_start(32'h1, 4'hF, 1'b0, "start with a new hold");
+  check(glb_cfg.coinc_hold == 10'd478, "next run did not take the new hold");
+
+  // unfiltered rows ignore the filter fields
   base_row[R_COINC]  = 32'h0001_0030;
   base_row[R_PILEUP] = 32'h0;
   to_base();
-  hold_write(32'd1023);
-  try_commit("unfiltered row, minimum 3, dead spans 0, hold 1023", 0, B_COINC);
+  try_commit("unfiltered row, minimum 3, dead spans 0", 0, B_COINC);
   row_field(R_COINC, 0, 1, 1);
   try_commit("the same row filtered", 1, B_COINC);
   rd_expect(A_RULES, 32'(1 << B_COINC), "only rule 13");
-  hold_write(32'd472);
+  hold_case(32'd472, 4'hF, 0);
 
   // slot 79
   for (int n = 0; n < 4; n++) begin
