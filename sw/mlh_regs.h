@@ -172,6 +172,10 @@
 #define MLH_RST_COINC_WINDOW                 16u
 #define MLH_RST_COINC_HOLD                   472u
 
+/* GLB_COINC hold range of the shipped builds, writes outside it are refused */
+#define MLH_COINC_HOLD_MIN                   464u
+#define MLH_COINC_HOLD_MAX                   480u
+
 /* statistics slots */
 #define MLH_NUM_STATS                        96u
 #define MLH_STAT_PORT_BASE                   0u
