@@ -311,11 +311,10 @@ The weaknesses below were found by tests, probes or reasoning.
   a dead span by the ratio of the arrival span to the range, about 4.5% at
   512 bins of 1 ns and about 15% at 128 bins of 1 ns with the testbench's
   dither and reference delay.
-- Commit rule 13 checks ``GLB_COINC`` when a filtered row is committed, but
-  a run takes the hold at its start without a check, so writing
-  ``GLB_COINC`` after the commit runs the filter with a hold below the
-  minimum (``tc_coinc_hold_edge`` runs with 300, on purpose). The ``W``
-  term of the minimum hold depends on the clock and is left to software.
+- A write of ``GLB_COINC`` is refused only outside 464 to
+  ``COINC_HOLD_MAX``. The ``W`` term of the minimum hold depends on the
+  clock and is not checked, so software must program the hold for the
+  clock in use.
 - The eight coincidence markers of the large build come to about 1.06
   million cells and 145,000 um2 (eight times ``make synth UNIT=mlh_coinc
   COINC_UNIT_DEPTH=240``),
@@ -368,10 +367,12 @@ The weaknesses below were found by tests, probes or reasoning.
   other row parity on that port could be lost to a port overrun. The router
   section states this, and no top-level test reaches it.
 - The hold limit ``COINC_HOLD_MAX`` (480) is a build parameter of the top
-  with its default in the marker package. It must stay from 464 to 511,
-  because the marker counts one cycle's rejects in 8 bits, and the top
-  refuses other values at elaboration. The transaction model and the
-  register unit test take 480 as a constant, so a build with another
+  with its default in the marker package. It must stay from 472 to 511.
+  The register block refuses a limit below the reset hold of 472 at
+  elaboration, because ``GLB_COINC`` would leave reset outside the range
+  that its writes keep, and the top refuses a limit above 511, because the
+  marker counts one cycle's rejects in 8 bits. The transaction model and
+  the register unit test take 480 as a constant, so a build with another
   limit is checked only at the top level.
 - The hazard of a reused tag finding the old shot's copies cannot arise at
   legal settings, because a copy has expired or closed before a tag with a

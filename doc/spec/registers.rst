@@ -193,7 +193,8 @@ unchanged, when the hold it would leave is below 464 or above
 ``COINC_HOLD_MAX``. The hold it would leave is the written value in the
 bytes whose strobe is set and the present value in the others. The register
 therefore always holds a hold in that range, and so does every run, whatever
-the order of writes, commits and run starts.
+the order of writes, commits and run starts. A build whose ``COINC_HOLD_MAX``
+is below the reset hold of 472 is refused at elaboration.
 
 Row set
 -------
