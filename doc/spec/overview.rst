@@ -31,10 +31,11 @@ below.
    Pixels a port       16       16
    ==================  =======  =======
 
-``COINC_HOLD_MAX`` is the largest coincidence hold that a commit accepts, in
-cycles, and sets the depth of each coincidence marker to half of it. It must
-lie from 464 to 511. The lower end is the minimum hold, and the upper end is
-set by the marker's reject count of one cycle, which is 8 bits wide and
+``COINC_HOLD_MAX`` is the largest coincidence hold that ``GLB_COINC``
+accepts, in cycles, and sets the depth of each coincidence marker to half of
+it. It must lie from 472 to 511. The lower end is the reset value of the
+hold, which must lie in the range that the register keeps, and the upper end
+is set by the marker's reject count of one cycle, which is 8 bits wide and
 therefore serves a line of at most 255 copies. A build outside this range is
 refused at elaboration.
 
