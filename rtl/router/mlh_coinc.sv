@@ -21,6 +21,8 @@ module mlh_coinc
     input logic [             1:0]                                i_coinc_en,
     input logic [             1:0][               1:0]            i_coinc_min,
     input logic [             1:0][COINC_WINDOW_W-1:0]            i_coinc_window,
+    input logic [             1:0][ COARSE_BINS_W-1:0]            i_coarse_bins,
+    input logic [             1:0][               1:0]            i_coarse_width,
     input logic [             1:0][  PIX_PER_PORT-1:0][CAL_W-1:0] i_cal,
     input logic [COINC_HOLD_W-1:0]                                i_hold,
 
@@ -100,15 +102,18 @@ module mlh_coinc
   // ---------------------------------------------------------------------------
   // Calibrated time and window bounds
   // ---------------------------------------------------------------------------
-  logic        [LOCAL_W-1:0] entry_local;
-  logic                      entry_parity;
-  logic        [  CAL_W-1:0] entry_cal;
-  logic signed [ CCAL_W-1:0] entry_ct;
-  logic signed [BOUND_W-1:0] entry_window;
-  logic signed [BOUND_W-1:0] entry_low;
-  logic signed [BOUND_W-1:0] entry_high;
-  logic                      entry_has_lower;
-  logic                      entry_has_upper;
+  logic        [      LOCAL_W-1:0] entry_local;
+  logic                            entry_parity;
+  logic        [        CAL_W-1:0] entry_cal;
+  logic signed [       CCAL_W-1:0] entry_ct;
+  logic signed [      BOUND_W-1:0] entry_window;
+  logic signed [      BOUND_W-1:0] entry_low;
+  logic signed [      BOUND_W-1:0] entry_high;
+  logic                            entry_has_lower;
+  logic                            entry_has_upper;
+  logic        [COARSE_BINS_W-1:0] entry_bins;
+  logic        [       CCAL_W-2:0] entry_limit;
+  logic                            entry_outside;
 
   assign entry_local = entry_event_r.pixel[LOCAL_W-1:0];
   assign entry_parity = entry_event_r.ctx.parity;
@@ -123,6 +128,12 @@ module mlh_coinc
   );
   assign entry_low = $signed({entry_ct[CCAL_W-1], entry_ct}) - entry_window;
   assign entry_high = $signed({entry_ct[CCAL_W-1], entry_ct}) + entry_window;
+
+  // coarse range of the row, as bin mapping takes it
+  assign entry_bins = (i_coarse_bins[entry_parity] > COARSE_BINS_W'(COARSE_BINS_MAX)) ?
+      COARSE_BINS_W'(COARSE_BINS_MAX) : i_coarse_bins[entry_parity];
+  assign entry_limit = (CCAL_W - 1)'(entry_bins) << (4 + i_coarse_width[entry_parity]);
+  assign entry_outside = entry_ct[CCAL_W-1] || (entry_ct[CCAL_W-2:0] >= entry_limit);
 
   // row-end pixels have one neighbor
   assign entry_has_lower = !((PORT == 0) && (entry_local == LOCAL_W'(0)));
@@ -145,6 +156,7 @@ module mlh_coinc
   logic                      probe_has_lower_r;
   logic                      probe_has_upper_r;
   logic                      probe_both_r;
+  logic                      probe_outside_r;
   bevent_t                   probe_event_r;
 
   always_ff @(posedge i_clk) begin
@@ -170,6 +182,7 @@ module mlh_coinc
       probe_has_lower_r <= entry_has_lower;
       probe_has_upper_r <= entry_has_upper;
       probe_both_r      <= i_coinc_min[entry_parity][1];
+      probe_outside_r   <= entry_outside;
       probe_event_r     <= entry_event_r;
     end
   end
@@ -195,6 +208,7 @@ module mlh_coinc
   logic      [  DEPTH-1:0] has_lower_r;
   logic      [  DEPTH-1:0] has_upper_r;
   logic      [  DEPTH-1:0] both_r;
+  logic      [  DEPTH-1:0] outside_r;
   // fields of each copy, unpacked so that a simulator indexes them directly
   logic      [  TAG_W-1:0] tag_r        [DEPTH];
   logic      [ CCAL_W-1:0] ct_r         [DEPTH];
@@ -401,40 +415,46 @@ module mlh_coinc
     if (count_r != '0) begin
       mark_lower_nxt = seen_lower | (marked_sel & {DEPTH{probe_mark_lower}});
       mark_upper_nxt = seen_upper | (marked_sel & {DEPTH{probe_mark_upper}});
-      final_now = coincident_line(mark_lower_r, mark_upper_r, has_lower_r, has_upper_r, both_r);
+      final_now = coincident_line(mark_lower_r, mark_upper_r, has_lower_r, has_upper_r, both_r) |
+          outside_r;
       // The marks after the matches of the last compare decide an expiring
       // copy. They leave out the probe's own marks, because a probe was
       // written one cycle ago and is never the head while the hold is 2 or
       // more.
-      final_nxt = coincident_line(seen_lower, seen_upper, has_lower_r, has_upper_r, both_r);
+      final_nxt = coincident_line(seen_lower, seen_upper, has_lower_r, has_upper_r, both_r) |
+          outside_r;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Output stage, oldest final copy first
   // ---------------------------------------------------------------------------
-  // A final copy is taken into a two-entry output stage a cycle before its
-  // push, so that the pick over the whole line ends in a register. The
-  // expiring head also takes the marks of its last compare, so a partner
-  // found in its last held cycle still lets it leave.
-  localparam int STAGE_DEPTH = 2;
+  // A final copy is taken into the output stage a cycle before its push, so
+  // that the pick over the whole line ends in a register. The expiring head
+  // takes the marks of its last compare and may fill the stage, while other
+  // copies are taken only into its lower half. The upper half absorbs the
+  // expiring copies while the push credit drains the stage at the port rate.
+  localparam int STAGE_DEPTH = 4;
+  localparam int STAGE_LOW = 2;
+  localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);
+  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
 
-  logic    [      DEPTH-1:0] old_mask_r;
-  logic    [      DEPTH-1:0] request;
-  logic    [      DEPTH-1:0] request_old;
-  logic    [      DEPTH-1:0] pick_old;
-  logic    [      DEPTH-1:0] pick_all;
-  logic    [      DEPTH-1:0] pick;
-  logic                      rescue;
-  logic                      take;
-  logic    [      DEPTH-1:0] take_sel;
-  bevent_t                   take_event;
+  logic    [        DEPTH-1:0] old_mask_r;
+  logic    [        DEPTH-1:0] request;
+  logic    [        DEPTH-1:0] request_old;
+  logic    [        DEPTH-1:0] pick_old;
+  logic    [        DEPTH-1:0] pick_all;
+  logic    [        DEPTH-1:0] pick;
+  logic                        rescue;
+  logic                        take;
+  logic    [        DEPTH-1:0] take_sel;
+  bevent_t                     take_event;
 
-  bevent_t [STAGE_DEPTH-1:0] stage_r;
-  logic                      stage_rd_r;
-  logic                      stage_wr_r;
-  logic    [            1:0] stage_count_r;
-  logic                      pop;
+  bevent_t [  STAGE_DEPTH-1:0] stage_r;
+  logic    [  STAGE_PTR_W-1:0] stage_rd_r;
+  logic    [  STAGE_PTR_W-1:0] stage_wr_r;
+  logic    [STAGE_COUNT_W-1:0] stage_count_r;
+  logic                        pop;
 
   function automatic logic [DEPTH-1:0] lowest(logic [DEPTH-1:0] bits);
     logic [DEPTH-1:0] below;
@@ -445,8 +465,10 @@ module mlh_coinc
     return bits & ~(below << 1);
   endfunction
 
+  // A copy outside the coarse range is final once written, and is held back
+  // in its first cycle so that it leaves no earlier than a coincident one.
   always_comb begin
-    request     = valid_r & owed_r & final_now;
+    request     = valid_r & owed_r & final_now & ~fresh_r;
     request_old = request & old_mask_r;
     pick_old    = '0;
     pick_all    = '0;
@@ -454,10 +476,11 @@ module mlh_coinc
       pick_old = lowest(request_old);
       pick_all = lowest(request);
     end
-    pick     = (|request_old) ? pick_old : pick_all;
+    pick = (|request_old) ? pick_old : pick_all;
 
-    rescue   = expire && head_owed && |(final_nxt & ~final_now & head_sel);
-    take     = (stage_count_r < 2'(STAGE_DEPTH)) && (rescue || (|request));
+    rescue = expire && head_owed && |(final_nxt & head_sel);
+    take     = rescue ? (stage_count_r != STAGE_COUNT_W'(STAGE_DEPTH)) :
+        ((stage_count_r < STAGE_COUNT_W'(STAGE_LOW)) && (|request));
     take_sel = rescue ? head_sel : pick;
   end
 
@@ -475,21 +498,19 @@ module mlh_coinc
     end
   end
 
-  assign pop = (stage_count_r != '0) && !pass_push && !i_fifo_full;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_rd_r    <= 1'b0;
-      stage_wr_r    <= 1'b0;
+      stage_rd_r    <= '0;
+      stage_wr_r    <= '0;
       stage_count_r <= '0;
     end else begin
       if (take) begin
-        stage_wr_r <= !stage_wr_r;
+        stage_wr_r <= stage_wr_r + 1'b1;
       end
       if (pop) begin
-        stage_rd_r <= !stage_rd_r;
+        stage_rd_r <= stage_rd_r + 1'b1;
       end
-      stage_count_r <= stage_count_r + 2'(take) - 2'(pop);
+      stage_count_r <= stage_count_r + STAGE_COUNT_W'(take) - STAGE_COUNT_W'(pop);
     end
   end
 
@@ -500,8 +521,31 @@ module mlh_coinc
   end
 
   // ---------------------------------------------------------------------------
+  // Push credit of the filtered pushes
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] CREDIT_MAX = 2'd2;
+
+  logic       pace_r;
+  logic [1:0] credit_r;
+  logic [1:0] credit_left;
+
+  assign credit_left = credit_r - 2'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pace_r   <= 1'b0;
+      credit_r <= CREDIT_MAX;
+    end else begin
+      pace_r   <= !pace_r;
+      credit_r <= (pace_r && (credit_left != CREDIT_MAX)) ? credit_left + 1'b1 : credit_left;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Push, unfiltered event first
   // ---------------------------------------------------------------------------
+  assign pop = (stage_count_r != '0) && (credit_r != '0) && !pass_push && !i_fifo_full;
+
   assign o_push = (pass_push && !i_fifo_full) || pop;
 
   always_comb begin
@@ -522,8 +566,7 @@ module mlh_coinc
   logic expire_lost;
 
   assign expire_reject = expire && head_owed && !(|(final_nxt & head_sel));
-  assign expire_lost = expire && head_owed && (|(final_nxt & head_sel))
-                       && !(take && (|(take_sel & head_sel)));
+  assign expire_lost   = rescue && !take;
 
   // ---------------------------------------------------------------------------
   // Retire, close the tag and count its unmatched copies
@@ -641,6 +684,7 @@ module mlh_coinc
           has_lower_r[index] <= probe_has_lower_r;
           has_upper_r[index] <= probe_has_upper_r;
           both_r[index]      <= probe_both_r;
+          outside_r[index]   <= probe_outside_r;
           pixel_r[index]     <= probe_event_r.pixel;
           ctime_r[index]     <= probe_event_r.ctime;
           tot_r[index]       <= probe_event_r.tot;
@@ -719,7 +763,7 @@ module mlh_coinc
   assign take_many           = (take_sel & (take_sel - DEPTH'(1))) != '0;
   assign take_owed           = |(take_sel & owed_r & valid_r);
   assign tail_held           = |(valid_r & tail_sel);
-  assign owed_twice          = |(retire_reject & take_sel & {DEPTH{take}});
+  assign owed_twice          = |(retire_reject & take_sel &{DEPTH{take}});
 
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> !i_fifo_full)
@@ -734,8 +778,15 @@ module mlh_coinc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> take_owed)
   else $error("output stage took a copy that is not owed");
   a_stage_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_count_r <= 2'(STAGE_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_count_r <= STAGE_COUNT_W'(STAGE_DEPTH))
   else $error("output stage over its depth");
+  a_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_MAX)
+  else $error("push credit above its limit");
+  a_pop_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (credit_r != '0))
+  else $error("filtered push without credit");
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
   else $error("line count above its depth");
@@ -768,6 +819,112 @@ module mlh_coinc
   a_entry_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enter |=> !enter)
   else $error("two line entries in consecutive cycles");
+
+  // Filtered push rate, counted apart from the credit. The level is the
+  // largest 2P - n over the windows that end in the cycle, P filtered pushes
+  // in n cycles, and 2P - n <= 4 in every window is the same as
+  // P <= floor(n / 2) + 2.
+  logic [2:0] pace_level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pace_level_r <= '0;
+    end else if (pop) begin
+      pace_level_r <= (pace_level_r == 3'd7) ? pace_level_r : pace_level_r + 1'b1;
+    end else if (pace_level_r != '0) begin
+      pace_level_r <= pace_level_r - 1'b1;
+    end
+  end
+
+  a_pace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pace_level_r <= 3'd4)
+  else $error("more than floor(n / 2) + 2 filtered pushes in n cycles");
+
+  // ---------------------------------------------------------------------------
+  // Accounting of owed events
+  // ---------------------------------------------------------------------------
+  // Every owed event gets a serial number at entry that travels with it
+  // through the line and the output stage. It leaves the set of open serials
+  // exactly once, by a push, a reject or a loss, and the set always holds as
+  // many serials as the marker holds owed events.
+  int unsigned serial_next;
+  int unsigned entry_serial_r;
+  int unsigned probe_serial_r;
+  int unsigned slot_serial_r  [      DEPTH];
+  int unsigned stage_serial_r [STAGE_DEPTH];
+  bit          serial_open    [int unsigned];
+  int          held_owed;
+  logic        account_ok_r;
+
+  assign held_owed = int'(entry_valid_r && entry_owed_r) + int'(probe_valid_r && probe_owed_r)
+                     + owed_count + int'(stage_count_r);
+
+  function automatic void serial_enter(int unsigned serial);
+    serial_open[serial] = 1'b1;
+  endfunction
+
+  function automatic bit serial_leave(int unsigned serial);
+    if ((serial == 0) || !serial_open.exists(serial)) begin
+      return 1'b0;
+    end
+    serial_open.delete(serial);
+    return 1'b1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      serial_open.delete();
+      serial_next <= 1;
+      entry_serial_r <= 0;
+      probe_serial_r <= 0;
+      account_ok_r <= 1'b1;
+    end else begin
+      logic ok;
+      ok = serial_open.num() == held_owed;
+
+      // leaving events
+      if (pop) begin
+        ok = serial_leave(stage_serial_r[stage_rd_r]) && ok;
+      end
+      if (expire_reject || expire_lost) begin
+        ok = serial_leave(slot_serial_r[head_r]) && ok;
+      end
+      if (retire_reject != '0) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (retire_reject[index]) begin
+            ok = serial_leave(slot_serial_r[index]) && ok;
+          end
+        end
+      end
+
+      // events moving on
+      if (take) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (take_sel[index]) begin
+            stage_serial_r[stage_wr_r] <= slot_serial_r[index];
+          end
+        end
+      end
+      if (probe_valid_r) begin
+        slot_serial_r[tail_r] <= probe_owed_r ? probe_serial_r : 0;
+      end
+      if (entry_valid_r) begin
+        probe_serial_r <= entry_serial_r;
+      end
+      if (enter) begin
+        entry_serial_r <= i_deliver ? serial_next : 0;
+        if (i_deliver) begin
+          serial_enter(serial_next);
+          serial_next <= serial_next + 1;
+        end
+      end
+      account_ok_r <= ok;
+    end
+  end
+
+  a_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) account_ok_r)
+  else $error("owed event left twice, left without being owed, or was dropped");
 `endif
 
 `ifndef SYNTHESIS
@@ -832,9 +989,10 @@ module mlh_coinc
   // age order mask against the head
   assign inv_mask = old_mask_r == ~((DEPTH'(1) << head_r) - DEPTH'(1));
 
-  // output stage pointers against its count
-  assign inv_stage = (stage_count_r <= 2'(STAGE_DEPTH))
-                     && ((stage_count_r == 2'd1) == (stage_wr_r != stage_rd_r));
+  // output stage pointers against its count, and the push credit
+  assign inv_stage = (stage_count_r <= STAGE_COUNT_W'(STAGE_DEPTH))
+                     && (stage_wr_r - stage_rd_r == STAGE_PTR_W'(stage_count_r))
+                     && (credit_r <= CREDIT_MAX);
 
   // An owed event is in flight, and the active set of its parity changes only
   // at the row start that follows the end of every pass of that parity, so
@@ -854,11 +1012,11 @@ module mlh_coinc
         end
       end
     end
-    if ((stage_count_r != '0) && !i_coinc_en[stage_r[stage_rd_r].ctx.parity]) begin
-      inv_owed = 1'b0;
-    end
-    if ((stage_count_r == 2'd2) && !i_coinc_en[stage_r[!stage_rd_r].ctx.parity]) begin
-      inv_owed = 1'b0;
+    for (int entry = 0; entry < STAGE_DEPTH; entry++) begin
+      if ((entry < int'(stage_count_r))
+          && !i_coinc_en[stage_r[STAGE_PTR_W'(int'(stage_rd_r) + entry)].ctx.parity]) begin
+        inv_owed = 1'b0;
+      end
     end
     if (overrun_r && !i_coinc_en[overrun_event_r.ctx.parity]) begin
       inv_owed = 1'b0;

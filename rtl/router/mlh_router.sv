@@ -101,6 +101,8 @@ module mlh_router
   logic [1:0]                     coinc_en;
   logic [1:0][               1:0] coinc_min;
   logic [1:0][COINC_WINDOW_W-1:0] coinc_window;
+  logic [1:0][ COARSE_BINS_W-1:0] coarse_bins;
+  logic [1:0][               1:0] coarse_width;
   logic [1:0]                     half_filtered_r;
 
   always_comb begin
@@ -108,6 +110,8 @@ module mlh_router
       coinc_en[parity]     = i_row_cfg[parity].coinc_en;
       coinc_min[parity]    = i_row_cfg[parity].coinc_min;
       coinc_window[parity] = i_row_cfg[parity].coinc_window;
+      coarse_bins[parity]  = i_row_cfg[parity].coarse_bins;
+      coarse_width[parity] = i_row_cfg[parity].coarse_width;
     end
   end
 
@@ -253,6 +257,8 @@ module mlh_router
         .i_coinc_en     (coinc_en),
         .i_coinc_min    (coinc_min),
         .i_coinc_window (coinc_window),
+        .i_coarse_bins  (coarse_bins),
+        .i_coarse_width (coarse_width),
         .i_cal          (cal),
         .i_hold         (i_coinc_hold),
         .i_valid        (i_valid[port]),
