@@ -13,7 +13,9 @@ package mlh_coinc_ref_pkg;
   // Cycles after c0, the cycle an event is presented to admission
   // ---------------------------------------------------------------------------
   localparam int TAKE_AFTER_FINAL = 4;  // a final event enters the output stage
-  localparam int STAGE_DEPTH = 2;
+  localparam int STAGE_DEPTH = 4;
+  localparam int STAGE_LOW = 2;  // stage level below which any final event is taken
+  localparam int CREDIT_MAX = 2;
   localparam int LEAVE_AFTER = 2;  // after c0 + H, the copy leaves the line
   localparam int EXPIRE_SEEN = 4;  // after c0 + H, reject decrement seen
   localparam int RETIRE_SEEN = 6;  // after the retire pulse
@@ -38,6 +40,7 @@ package mlh_coinc_ref_pkg;
     bit      lower_hit     = 1'b0;
     bit      upper_hit     = 1'b0;
     bit      coincident    = 1'b0;
+    bit      outside       = 1'b0;  // outside the coarse range, final at entry
     int      final_cycle   = -1;  // c0 of the event that completed the mark
 
     // fate
@@ -71,44 +74,51 @@ package mlh_coinc_ref_pkg;
     int         hold;
 
     // row settings and calibration of each parity
-    bit         enable          [2];
-    int         minimum         [2];
-    int         window          [2];
-    int         cal             [2] [];
+    bit         enable          [ 2];
+    int         minimum         [ 2];
+    int         window          [ 2];
+    int         coarse_bins     [ 2];
+    int         coarse_width    [ 2];
+    int         cal             [ 2] [];
+
+    // push credit of each port, and the cycle whose end released the reset
+    int         credit          [];
+    int         reset_cycle                = 0;
 
     // copies in arrival order, and the open copies by tag and pixel
-    coinc_event order           [$];
-    coinc_event held[int]           [$ ];
+    coinc_event order           [ $];
+    coinc_event held[int]            [$ ];
 
     // admitted filtered events owed to the port FIFO, per port, oldest first,
     // and the events of each port's output stage
-    coinc_event owed            []  [$ ];
-    coinc_event stage           []  [$ ];
+    coinc_event owed            [ ]  [$ ];
+    coinc_event stage           [ ]  [$ ];
 
     // owed events whose marks are final, per port, oldest first
-    coinc_event finals          []  [$ ];
+    coinc_event finals          [ ]  [$ ];
 
-    coinc_event all_events      [$];
+    coinc_event all_events      [ $];
     // rejects and losses not yet seen, by the cycle they are due
-    coinc_due   rejects[int]        [$ ];
-    coinc_due   losses[int]         [$ ];
-    int         rejects_left              = 0;
-    int         losses_left               = 0;
-    int         next_id                   = 0;
-    int         next_group                = 0;
+    coinc_due   rejects[int]         [$ ];
+    coinc_due   losses[int]          [$ ];
+    int         rejects_left               = 0;
+    int         losses_left                = 0;
+    int         next_id                    = 0;
+    int         next_group                 = 0;
 
     // totals as the rule gives them, counted when their decrement is due
-    int         totals          [2] [];
-    longint     stat                      = 0;
+    int         totals          [ 2] [];
+    longint     stat                       = 0;
 
-    longint     n_arrived                 = 0;
-    longint     n_filtered                = 0;
-    longint     n_rejects                 = 0;
-    longint     n_coincident              = 0;
-    longint     n_partner_only            = 0;
-    longint     n_pushed                  = 0;
-    longint     n_lost                    = 0;
-    longint     n_retire_rejects          = 0;
+    longint     n_arrived                  = 0;
+    longint     n_filtered                 = 0;
+    longint     n_rejects                  = 0;
+    longint     n_coincident               = 0;
+    longint     n_partner_only             = 0;
+    longint     n_outside                  = 0;
+    longint     n_pushed                   = 0;
+    longint     n_lost                     = 0;
+    longint     n_retire_rejects           = 0;
 
     function new(int num_pixels, int num_ports);
       this.num_pixels   = num_pixels;
@@ -117,12 +127,16 @@ package mlh_coinc_ref_pkg;
       owed              = new[num_ports];
       stage             = new[num_ports];
       finals            = new[num_ports];
+      credit            = new[num_ports];
+      foreach (credit[port]) credit[port] = CREDIT_MAX;
       for (int parity = 0; parity < 2; parity++) begin
-        cal[parity]     = new[num_pixels];
-        totals[parity]  = new[num_pixels];
-        enable[parity]  = 1'b0;
-        minimum[parity] = 1;
-        window[parity]  = 0;
+        cal[parity]          = new[num_pixels];
+        totals[parity]       = new[num_pixels];
+        enable[parity]       = 1'b0;
+        minimum[parity]      = 1;
+        window[parity]       = 0;
+        coarse_bins[parity]  = COARSE_BINS_MAX;
+        coarse_width[parity] = 3;
         foreach (cal[parity][pixel]) cal[parity][pixel] = 0;
         foreach (totals[parity][pixel]) totals[parity][pixel] = 0;
       end
@@ -137,8 +151,10 @@ package mlh_coinc_ref_pkg;
       return (value < 0) ? -value : value;
     endfunction
 
-    // reset clears copies, marks and totals
-    function void reset();
+    // reset clears copies, marks and totals, and fills the push credit
+    function void reset(int cycle);
+      reset_cycle = cycle;
+      foreach (credit[port]) credit[port] = CREDIT_MAX;
       foreach (order[k]) begin
         if (order[k].owed) order[k].cleared = 1'b1;
         order[k].open = 1'b0;
@@ -184,11 +200,30 @@ package mlh_coinc_ref_pkg;
       if (!entry.coincident && (int'(entry.lower_hit) + int'(entry.upper_hit) >= needed(
               entry
           ))) begin
-        entry.coincident  = 1'b1;
-        entry.final_cycle = cycle;
+        entry.coincident = 1'b1;
         if (entry.admitted) n_coincident++;
-        if (entry.owed) add_final(entry);
+        // an event outside the coarse range was final at entry
+        if (!entry.outside) begin
+          entry.final_cycle = cycle;
+          if (entry.owed) add_final(entry);
+        end
       end
+    endfunction
+
+    // end of the coarse range, L = B << (4 + coarse_width) with B at most 512
+    function int range_end(bit parity);
+      int used_bins;
+      used_bins = (coarse_bins[parity] > COARSE_BINS_MAX) ? COARSE_BINS_MAX : coarse_bins[parity];
+      return used_bins << (4 + coarse_width[parity]);
+    endfunction
+
+    function bit is_final(coinc_event entry);
+      return entry.coincident || entry.outside;
+    endfunction
+
+    // pace bit of a cycle, 0 in the first cycle after reset
+    function bit pace(int cycle);
+      return 1'((cycle - reset_cycle - 1) % 2);
     endfunction
 
     function void add_final(coinc_event entry);
@@ -216,6 +251,7 @@ package mlh_coinc_ref_pkg;
       entry.parity    = event_in.ctx.parity;
       entry.filtered  = enable[event_in.ctx.parity];
       entry.admitted  = usable && deliver;
+      entry.outside   = entry.caltime < 0 || entry.caltime >= range_end(entry.parity);
       entry.cycle     = cycle;
       entry.out.pixel = event_in.pixel;
       entry.out.ctime = event_in.ctime;
@@ -227,6 +263,7 @@ package mlh_coinc_ref_pkg;
 
       n_filtered++;
       if (!entry.admitted) n_partner_only++;
+      if (entry.admitted && entry.outside) n_outside++;
 
       // the later event of a pair tests the earlier one, same cycle included
       for (int side = -1; side <= 1; side += 2) begin
@@ -246,10 +283,11 @@ package mlh_coinc_ref_pkg;
       entry.open = 1'b1;
       order.push_back(entry);
       held[key(entry.tag, entry.pixel)].push_back(entry);
+      if (entry.outside) entry.final_cycle = cycle;
       if (entry.admitted) begin
         entry.owed = 1'b1;
         owed[port].push_back(entry);
-        if (entry.coincident) add_final(entry);
+        if (is_final(entry)) add_final(entry);
       end
       return entry;
     endfunction
@@ -280,7 +318,9 @@ package mlh_coinc_ref_pkg;
         if (!gone.open) continue;
         gone.open = 1'b0;
         void'(held[key(gone.tag, gone.pixel)].pop_front());
-        if (gone.owed && !gone.coincident) count_reject(gone, gone.cycle + hold + EXPIRE_SEEN, -1);
+        if (gone.owed && !is_final(gone)) begin
+          count_reject(gone, gone.cycle + hold + EXPIRE_SEEN, -1);
+        end
       end
     endfunction
 
@@ -301,7 +341,7 @@ package mlh_coinc_ref_pkg;
           coinc_event copy;
           copy      = held[key(tag, pixel)][k];
           copy.open = 1'b0;
-          if (copy.owed && !copy.coincident) begin
+          if (copy.owed && !is_final(copy)) begin
             if (copy.cycle + hold + EXPIRE_SEEN < cycle + RETIRE_SEEN) begin
               count_reject(copy, copy.cycle + hold + EXPIRE_SEEN, -1);
             end else begin
@@ -317,37 +357,54 @@ package mlh_coinc_ref_pkg;
 
     // -------------------------------------------------------------------------
     // Push of one port in one cycle: an unfiltered delivered event of this
-    // cycle, else the head of the output stage if the FIFO has room. A stage
-    // that held fewer than two events at the start of the cycle takes the
-    // oldest owed final event. A copy that leaves the line is final with the
-    // marks of its last compare, so it may be taken before its marks would
-    // otherwise let it, and it is lost if the stage cannot take it.
+    // cycle, else the head of the output stage if the FIFO has room and the
+    // port has push credit. The credit loses one for a filtered push and then
+    // gains one if the pace bit is set, up to two. A final event whose copy
+    // leaves the line in this cycle, with the marks of its last compare, is
+    // taken while the stage held fewer than four at the start of the cycle,
+    // and is lost otherwise. In any other cycle a stage that held fewer than
+    // two takes the oldest owed final event.
     // -------------------------------------------------------------------------
     function coinc_event push(int port, coinc_event unfiltered, bit fifo_full, int cycle);
       coinc_event chosen;
-      coinc_event kept   [$];
+      coinc_event expiring;
+      coinc_event kept          [$];
       int         held;
-      chosen = null;
-      held   = stage[port].size();
+      bit         filtered_push;
+      chosen        = null;
+      expiring      = null;
+      filtered_push = 1'b0;
+      held          = stage[port].size();
       if (unfiltered != null) begin
         chosen = unfiltered;
-      end else if (!fifo_full && stage[port].size() > 0) begin
-        chosen = stage[port].pop_front();
+      end else if (!fifo_full && held > 0 && credit[port] >= 1) begin
+        chosen        = stage[port].pop_front();
+        filtered_push = 1'b1;
       end
       if (chosen != null) begin
         chosen.pushed     = 1'b1;
         chosen.push_cycle = cycle;
         n_pushed++;
       end
+      credit[port] -= int'(filtered_push);
+      if (pace(cycle) && credit[port] < CREDIT_MAX) credit[port]++;
 
-      if (held < STAGE_DEPTH) begin
+      foreach (finals[port][k]) begin
+        if (finals[port][k].owed && finals[port][k].cycle + hold + LEAVE_AFTER == cycle) begin
+          expiring = finals[port][k];
+          break;
+        end
+      end
+      if (expiring != null) begin
+        if (held < STAGE_DEPTH) begin
+          expiring.owed = 1'b0;
+          stage[port].push_back(expiring);
+        end
+      end else if (held < STAGE_LOW) begin
         foreach (finals[port][k]) begin
           coinc_event entry;
           entry = finals[port][k];
-          if (!entry.owed) continue;
-          if (entry.final_cycle + TAKE_AFTER_FINAL > cycle
-              && entry.cycle + hold + LEAVE_AFTER != cycle)
-            continue;
+          if (!entry.owed || entry.final_cycle + TAKE_AFTER_FINAL > cycle) continue;
           entry.owed = 1'b0;
           stage[port].push_back(entry);
           break;
@@ -409,8 +466,8 @@ package mlh_coinc_ref_pkg;
 
     // an admitted event must leave exactly when it is pushed
     function bit must_leave(coinc_event entry);
-      return entry.admitted && (!entry.filtered || entry.coincident) && !entry.lost
-             && !entry.overrun;
+      return entry.admitted && (!entry.filtered || is_final(entry)) && !entry.lost &&
+          !entry.overrun;
     endfunction
   endclass
 

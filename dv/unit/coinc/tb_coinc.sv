@@ -27,6 +27,8 @@ module tb_coinc;
   logic [1:0] coinc_en;
   logic [1:0][1:0] coinc_min;
   logic [1:0][COINC_WINDOW_W-1:0] coinc_window;
+  logic [1:0][COARSE_BINS_W-1:0] coarse_bins;
+  logic [1:0][1:0] coarse_width;
   logic [1:0][NPIX-1:0][CAL_W-1:0] cal;
   logic [COINC_HOLD_W-1:0] hold;
   logic [NP-1:0] ev_valid;
@@ -49,6 +51,7 @@ module tb_coinc;
   logic [NP-1:0][1:0][REJECT_DEC_W-1:0] reject_dec;
   logic [NP-1:0] overrun;
   bevent_t [NP-1:0] overrun_event;
+  int stage_peak[NP] = '{default: 0};
 
   always #1 clk = ~clk;
 
@@ -92,6 +95,8 @@ module tb_coinc;
         .i_coinc_en     (coinc_en),
         .i_coinc_min    (coinc_min),
         .i_coinc_window (coinc_window),
+        .i_coarse_bins  (coarse_bins),
+        .i_coarse_width (coarse_width),
         .i_cal          (port_cal),
         .i_hold         (hold),
         .i_valid        (ev_valid[port]),
@@ -119,6 +124,13 @@ module tb_coinc;
         .o_overrun      (overrun[port]),
         .o_overrun_event(overrun_event[port])
     );
+
+    // largest output stage level, printed at the end
+    always @(posedge clk) begin
+      if (rst_n && int'(u_coinc.stage_count_r) > stage_peak[port]) begin
+        stage_peak[port] <= int'(u_coinc.stage_count_r);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -375,7 +387,7 @@ module tb_coinc;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      model.reset();
+      model.reset(cycle);
       pass_pending = 1'b0;
     end else if (checking) begin
       model_step();
@@ -479,6 +491,13 @@ module tb_coinc;
     model.window[parity]  = window;
   endtask
 
+  task automatic set_coarse(int parity, int bin_count, int width);
+    coarse_bins[parity]        = COARSE_BINS_W'(bin_count);
+    coarse_width[parity]       = 2'(width);
+    model.coarse_bins[parity]  = bin_count;
+    model.coarse_width[parity] = width;
+  endtask
+
   task automatic set_cal(int parity, int pixel, int offset);
     cal[parity][pixel]       = CAL_W'(offset);
     model.cal[parity][pixel] = offset;
@@ -529,8 +548,13 @@ module tb_coinc;
         $error("pixel %0d event of cycle %0d never pushed", entry.pixel, entry.cycle);
         errors++;
       end
-      if (entry.admitted && entry.filtered && !entry.coincident && !entry.rejected) begin
+      if (entry.admitted && entry.filtered && !model.is_final(entry) && !entry.rejected) begin
         $error("pixel %0d event of cycle %0d neither pushed nor rejected", entry.pixel,
+               entry.cycle);
+        errors++;
+      end
+      if (entry.outside && entry.rejected) begin
+        $error("pixel %0d event of cycle %0d outside the coarse range was rejected", entry.pixel,
                entry.cycle);
         errors++;
       end
@@ -565,6 +589,8 @@ module tb_coinc;
     coinc_en     = '0;
     coinc_min    = '{default: 2'd1};
     coinc_window = '0;
+    coarse_bins  = '{default: COARSE_BINS_W'(COARSE_BINS_MAX)};
+    coarse_width = '{default: 2'd3};
     cal          = '0;
     hold         = COINC_HOLD_W'(COINC_HOLD_MIN);
     ev_valid     = '0;
@@ -609,6 +635,9 @@ module tb_coinc;
       "reset":           test_reset();
       "partner_only":    test_partner_only();
       "loss":            test_loss();
+      "late_burst":      test_late_burst();
+      "coarse_range":    test_coarse_range();
+      "paced_mixed":     test_paced_mixed();
       "random":          test_random(1'b0, 1'b0);
       "random_bp":       test_random(1'b1, 1'b0);
       "random_il":       test_random(1'b1, 1'b1);
@@ -618,9 +647,15 @@ module tb_coinc;
     settle();
     closing_checks();
     $display(
-        "%0d events, %0d filtered, %0d partner only, %0d coincident, %0d rejects (%0d at a retire), %0d pushes, %0d lost",
+        "%0d events, %0d filtered, %0d partner only, %0d coincident, %0d outside the range, %0d rejects (%0d at a retire), %0d pushes, %0d lost",
         model.n_arrived, model.n_filtered, model.n_partner_only, model.n_coincident,
-        model.n_rejects, model.n_retire_rejects, model.n_pushed, model.n_lost);
+        model.n_outside, model.n_rejects, model.n_retire_rejects, model.n_pushed, model.n_lost);
+    begin
+      int peak;
+      peak = 0;
+      foreach (stage_peak[port]) peak = (stage_peak[port] > peak) ? stage_peak[port] : peak;
+      $display("largest output stage level %0d", peak);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED, %0d errors", errors);
     $finish;

@@ -521,23 +521,26 @@
     fire_in(1, 1'b0, 1'b1, start);
     start += 10;
 
-    // four final events, of which the output stage holds two
+    // six final events, of which the output stage holds four: two taken
+    // while it is below two, two more as their copies expire
     @(negedge clk);
     fifo_full[0] = 1'b1;
     put(3, 0, 100, start);
     put(4, 0, 100, start + 2);
     put(5, 0, 100, start + 4);
     put(6, 0, 100, start + 6);
-    put(9, 1, 100, start + 8);
-    put(12, 0, 300, start + 10);
+    put(7, 0, 100, start + 8);
+    put(8, 0, 100, start + 10);
+    put(9, 1, 100, start + 12);
+    put(12, 0, 300, start + 14);
     wait_plans();
     idle(int'(hold) + 20);
     @(negedge clk);
     fifo_full[0] = 1'b0;
     settle();
 
-    expect_pushed(0, '{3, 4}, 1);
-    expect_pushed(0, '{5, 6, 9}, 0);
+    expect_pushed(0, '{3, 4, 5, 6}, 1);
+    expect_pushed(0, '{7, 8, 9}, 0);
     expect_eq("rejects of pixel 12", total_of(0, 12), 1);
     expect_eq("losses", losses_seen, 2);
   endtask
@@ -574,15 +577,22 @@
         default: width = $urandom_range(1, 40);
       endcase
       set_row(parity, filters[parity], $urandom_range(1, 2), width);
+      case ($urandom_range(0, 3))
+        0:       set_coarse(parity, 128, 0);
+        1:       set_coarse(parity, 170, 0);
+        2:       set_coarse(parity, 246, 1);
+        default: set_coarse(parity, 700, 0);
+      endcase
       for (int pixel = 0; pixel < NPIX; pixel++) set_cal(parity, pixel, $urandom_range(0, 80) - 40);
     end
     retire_time = $urandom_range(300, 700);
     period      = $urandom_range(retire_time / 7 + 5, retire_time / 7 + 80);
     first_fire  = cycle + 10;
     last_retire = first_fire;
-    $display("random: hold %0d, retire time %0d, period %0d, W %0d and %0d, minimum %0d and %0d",
-             hold, retire_time, period, model.window[0], model.window[1], model.minimum[0],
-             model.minimum[1]);
+    $display(
+        "random: hold %0d, retire time %0d, period %0d, W %0d and %0d, minimum %0d and %0d, L %0d and %0d",
+        hold, retire_time, period, model.window[0], model.window[1], model.minimum[0],
+        model.minimum[1], model.range_end(1'b0), model.range_end(1'b1));
 
     for (int shot = 0; shot < shots; shot++) begin
       int  fire_cycle;
@@ -707,5 +717,141 @@
     settle();
 
     expect_pushed(0, '{3, 4, PPP + 2, PPP + 3, 12, PPP + 12}, 1);
+    expect_eq("losses", losses_seen, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A 64-event burst on a boundary pixel whose partners arrive at the end of
+  // its hold. Partner j matches the burst events k = j mod 8 from k = j on,
+  // and completes event j in its last compare, so eight copies leave the
+  // line final while the rest wait in it, drained at the paced rate.
+  // ---------------------------------------------------------------------------
+  task automatic late_burst(int tag, int start, int burst_pixel, int partner_pixel);
+    int h;
+    h = int'(hold);
+    fire_in(tag, 1'b0, 1'b0, start - 10);
+    for (int k = 0; k < 64; k++) put(burst_pixel, tag, 1000 + 10 * (k % 8), start + 2 * k);
+    for (int j = 0; j < 8; j++) put(partner_pixel, tag, 1000 + 10 * j, start + h - 1 + 2 * j);
+  endtask
+
+  task automatic test_late_burst();
+    set_row(0, 1'b1, 1, 2);
+    // both phases of the pace bit, from below and from above the boundary
+    for (int round = 0; round < 4; round++) begin
+      int start;
+      int low;
+      int high;
+      low   = (round < 2) ? PPP - 1 : PPP;
+      high  = (round < 2) ? PPP : PPP - 1;
+      start = ((cycle + 20) & ~1) + (round % 2);
+      late_burst(round, start, low, high);
+      settle();
+    end
+    expect_pushed(0, '{PPP - 1, PPP}, 2 * 64 + 2 * 8);
+    expect_rejected(0, '{PPP - 1, PPP}, 0);
+    expect_eq("losses", losses_seen, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Times below 0 and at or past the end of the coarse range
+  // ---------------------------------------------------------------------------
+  task automatic test_coarse_range();
+    int start;
+    int retire_cycle;
+    set_row(0, 1'b1, 1, 4);
+    set_row(1, 1'b1, 2, 4);
+    set_coarse(0, 128, 0);
+    set_coarse(1, 1000, 3);
+    set_cal(0, 28, 60);
+    set_cal(0, 30, 20);
+    set_cal(1, 5, -1);
+    set_cal(1, 11, 2047);
+    start = cycle + 4;
+    fire_in(0, 1'b0, 1'b0, start);
+    fire_in(1, 1'b1, 1'b1, start);
+    fire_in(2, 1'b0, 1'b0, start);
+    start += 10;
+
+    // alone: outside pushed, inside at the edges rejected
+    put(3, 0, -1, start);
+    put(6, 0, 2048, start + 2);
+    put(9, 0, 2047, start + 4);
+    put(12, 0, 0, start + 6);
+    put(28, 0, 2100, start);
+    put(30, 0, 10, start + 2);
+
+    // an outside event that is not admitted is still a partner
+    put(20, 0, 2050, start + 4, 1'b0);
+    put(21, 0, 2046, start + 6);
+    put(24, 0, -2, start + 8);
+    put(25, 0, 1, start + 10);
+    put(PPP - 1, 0, 2045, start + 20);
+    put(PPP, 0, 2049, start + 20, 1'b0);
+
+    // above 512 bins and at the ends of the corrected time
+    put(5, 1, 65535, start + 30);
+    put(8, 1, 65535, start + 32);
+    put(11, 1, -65536, start + 34);
+    put(PPP + 8, 1, 200, start + 30);
+    put(PPP + 9, 1, 203, start + 32);
+    put(PPP + 10, 1, 203, start + 34);
+    settle();
+
+    expect_pushed(0, '{3, 6, 30, 21, 24, 25, PPP - 1}, 1);
+    expect_pushed(0, '{9, 12, 28, 20, PPP}, 0);
+    expect_rejected(0, '{3, 6, 30, 20, 21, 24, 25, PPP - 1, PPP}, 0);
+    expect_rejected(0, '{9, 12, 28}, 1);
+    expect_pushed(1, '{5, 11, PPP + 9}, 1);
+    expect_rejected(1, '{5, 11, PPP + 9}, 0);
+    expect_rejected(1, '{8, PPP + 8, PPP + 10}, 1);
+
+    // outside copies of a retiring tag held back by a full port FIFO are not
+    // counted at the retire and leave once the FIFO drains
+    @(negedge clk);
+    fifo_full[1] = 1'b1;
+    start = cycle + 10;
+    for (int k = 0; k < 4; k++) put(PPP + 2 * k, 2, -5 - k, start + 2 * k);
+    put(PPP + 13, 2, 100, start + 8);
+    retire_cycle = start + 30;
+    retire_in(2, retire_cycle);
+    wait (cycle == retire_cycle + 40);
+    @(negedge clk);
+    fifo_full[1] = 1'b0;
+    settle();
+    expect_pushed(0, '{PPP + 2, PPP + 6}, 1);
+    expect_eq("pushes of pixel 16 after the retire", pushes_of(0, PPP), 1);
+    expect_eq("pushes of pixel 20 after the retire", pushes_of(0, PPP + 4), 1);
+    expect_rejected(0, '{PPP, PPP + 2, PPP + 4, PPP + 6}, 0);
+    expect_rejected(0, '{PPP + 13}, 1);
+    expect_eq("losses", losses_seen, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Unfiltered events of the other row parity on the burst's port while its
+  // final events drain, every second and every third cycle
+  // ---------------------------------------------------------------------------
+  task automatic test_paced_mixed();
+    set_row(0, 1'b1, 1, 2);
+    set_row(1, 1'b0, 1, 2);
+    for (int round = 0; round < 4; round++) begin
+      int start;
+      int h;
+      int tag;
+      int gap;
+      int count;
+      h     = int'(hold);
+      tag   = 2 * round;
+      gap   = (round < 2) ? 2 : 3;
+      count = (round < 2) ? 120 : 80;
+      start = ((cycle + 20) & ~1) + (round % 2);
+      late_burst(tag, start, PPP - 1, PPP);
+      fire_in(tag + 1, 1'b0, 1'b1, start - 10);
+      for (int k = 0; k < count; k++) put(2 + (k % 4), tag + 1, 500 + k, start + h - 2 + gap * k);
+      settle();
+    end
+    expect_eq("pushes of the burst pixel", pushes_of(0, PPP - 1), 4 * 64);
+    expect_eq("pushes of the partner pixel", pushes_of(0, PPP), 4 * 8);
+    expect_eq("unfiltered pushes", pushes_of(0, 2) + pushes_of(0, 3) + pushes_of(0, 4)
+              + pushes_of(0, 5), 2 * 120 + 2 * 80);
     expect_eq("losses", losses_seen, 0);
   endtask
