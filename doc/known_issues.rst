@@ -304,13 +304,6 @@ The weaknesses below were found by tests, probes or reasoning.
   RTL did not change moved by up to 4.3% in cells, and the large build's
   estimate went from +285 ps to +225 ps on a path from an event receiver
   into the formatter's error queues, which the split did not touch.
-- The coincidence reject total of a pixel counts its non-coincident
-  admitted events at any corrected time, and the pile-up lane spreads it
-  over the coarse range only. Rejects that arrived outside the range are
-  therefore counted in the dead spans too, which overstates the rejects of
-  a dead span by the ratio of the arrival span to the range, about 4.5% at
-  512 bins of 1 ns and about 15% at 128 bins of 1 ns with the testbench's
-  dither and reference delay.
 - Commit rule 13 checks ``GLB_COINC`` when a filtered row is committed, but
   a run takes the hold at its start without a check, so writing
   ``GLB_COINC`` after the commit runs the filter with a hold below the
@@ -362,11 +355,10 @@ The weaknesses below were found by tests, probes or reasoning.
 - A filtered event reaches its bank queue seven cycles after it reached the
   router, against two for an unfiltered one, and the rejects of a retire
   reach the in-flight count seven cycles after the retire pulse.
-- A marker can release up to one event a cycle, twice the port rate, so at
-  the largest queue threshold (63) a 64-event burst can fill a bank queue.
-  Filtered events then wait in the marker, but an unfiltered event of the
-  other row parity on that port could be lost to a port overrun. The router
-  section states this, and no top-level test reaches it.
+- The filtered-row checker of the router (``cm_fv_sim``, marked known)
+  builds its row sets with ``coarse_bins`` of 0, so the coarse range is
+  empty, every filtered event is final at entry and the run sees no reject,
+  below the 100 that the test needs. Its accounting checks still hold.
 - The hold limit ``COINC_HOLD_MAX`` (480) is a build parameter of the top
   with its default in the marker package. It must stay from 464 to 511,
   because the marker counts one cycle's rejects in 8 bits, and the top

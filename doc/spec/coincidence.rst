@@ -126,11 +126,13 @@ yet final, and filtered events of a port do not keep their arrival order.
 An admitted event whose mark is not final when its copy expires never
 enters the port FIFO. It is a coincidence reject and is counted once in its
 pixel's reject total of its half. Because an event outside the coarse range
-is final at entry, every reject lies inside the coarse range. At a retire, every copy of the retiring tag is
-closed to new matches, so a tag reused by the next shot never finds the old
-shot's events, and every admitted copy of that tag that is not coincident is
-counted as a reject at once. Discarded and orphaned events only serve as
-partners. Their copies expire or close without any count.
+is final at entry, every reject lies inside the coarse range. At a retire,
+every copy of the retiring tag is closed to new matches, so a tag reused by
+the next shot never finds the old shot's events, and every admitted copy of
+that tag whose mark is not final is counted as a reject at once. An admitted
+copy of that tag whose mark is final stays owed and leaves through the
+output stage. Discarded and orphaned events only serve as partners. Their
+copies expire or close without any count.
 
 A copy expires exactly ``H`` cycles after its event entered. A copy held
 across the retire of its tag is closed in the cycle after the retire pulse,
@@ -323,26 +325,30 @@ taken if the stage held fewer than four at the start of the cycle. Otherwise
 the stage takes the oldest admitted copy whose mark is final (the one nearest
 the head of the line) if it held fewer than two at the start of the cycle.
 The two entries kept free of ordinary takes absorb the expiring copies while
-the credit drains the stage at the port rate. An event in the output stage is
-never lost. The copy stays in the line as a partner until it expires.
+the credit drains the stage at the port rate. While the port FIFO has room,
+copies expire at most once every two cycles and unfiltered events arrive at
+most once every two cycles, so the stage holds at most three events and no
+final event is lost at expiry. An event in the output stage is never lost.
+The copy stays in the line as a partner until it expires.
 
 A retire pulse in cycle ``r`` is taken as follows. Copies of the retiring tag
 are compared for the last time in ``r + 1``, which is the compare of the
 tag's last usable event, and are closed at the edge that ends ``r + 1``,
 also the copy of that last event, which enters the line at the same edge. The
 marks they hold at the edge that ends ``r + 2`` are final. In ``r + 3``
-every admitted copy of the tag that is still owed and not coincident becomes
-a reject. The reject totals change at the edge that ends ``r + 5``, and
+every admitted copy of the tag that is still owed and whose mark is not final
+becomes a reject. The reject totals change at the edge that ends ``r + 5``, and
 ``o_reject_dec`` carries the count in ``r + 6``.
 
 A copy that leaves the line in cycle ``c0 + H + 2`` is taken as follows, with
-the marks of its last compare included. If it is admitted, still owed and not
-coincident, it is a reject, its total changes at the edge that ends
+the marks of its last compare included. If it is admitted, still owed and its
+mark is not final, it is a reject, its total changes at the edge that ends
 ``c0 + H + 3`` and ``o_reject_dec`` carries it in ``c0 + H + 4``. If it is
 admitted, still owed and final, it is taken into the output stage in that
-cycle unless the stage holds four events. Otherwise it is lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission counts it as a
-port overrun. A copy counted at a retire is not counted again when it
-leaves.
+cycle unless the stage holds four events at the start of the cycle.
+Otherwise it is lost, ``o_overrun`` is high in ``c0 + H + 3`` and admission
+counts it as a port overrun. A copy counted at a retire is not counted again
+when it leaves.
 
 The totals of a half are cleared by ``i_pass_start``. A reject that lands in
 the cycle of the clear of its half is counted after the clear. Totals and
