@@ -1014,7 +1014,7 @@ module mlh_coinc
     end
     for (int entry = 0; entry < STAGE_DEPTH; entry++) begin
       if ((entry < int'(stage_count_r))
-          && !i_coinc_en[stage_r[STAGE_PTR_W'(int'(stage_rd_r) + entry)].ctx.parity]) begin
+          && !i_coinc_en[stage_r[stage_rd_r+STAGE_PTR_W'(entry)].ctx.parity]) begin
         inv_owed = 1'b0;
       end
     end
