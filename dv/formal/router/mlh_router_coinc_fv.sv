@@ -30,6 +30,8 @@ module mlh_router_coinc_fv
     input logic [             1:0]                                i_coinc_en,
     input logic [             1:0][               1:0]            i_coinc_min,
     input logic [             1:0][COINC_WINDOW_W-1:0]            i_coinc_window,
+    input logic [             1:0][ COARSE_BINS_W-1:0]            i_coarse_bins,
+    input logic [             1:0][               1:0]            i_coarse_width,
     input logic [             1:0][    NUM_PIXELS-1:0][CAL_W-1:0] i_cal,
     input logic [COINC_HOLD_W-1:0]                                i_hold,
 
@@ -102,6 +104,8 @@ module mlh_router_coinc_fv
       row_cfg[parity].coinc_en        = i_coinc_en[parity];
       row_cfg[parity].coinc_min       = i_coinc_min[parity];
       row_cfg[parity].coinc_window    = i_coinc_window[parity];
+      row_cfg[parity].coarse_bins     = i_coarse_bins[parity];
+      row_cfg[parity].coarse_width    = i_coarse_width[parity];
     end
   end
 
@@ -444,6 +448,8 @@ module mlh_router_coinc_fv
   // one pair inside each port are reached.
   logic [             1:0][               1:0]            min_r;
   logic [             1:0][COINC_WINDOW_W-1:0]            window_r;
+  logic [             1:0][ COARSE_BINS_W-1:0]            bins_r;
+  logic [             1:0][               1:0]            width_r;
   logic [COINC_HOLD_W-1:0]                                hold_r;
   logic [             1:0][    NUM_PIXELS-1:0][CAL_W-1:0] cal_r;
   logic [   NUM_PORTS-1:0]                                valid_r;
@@ -454,6 +460,8 @@ module mlh_router_coinc_fv
     cal_r    <= i_cal;
     min_r    <= i_coinc_min;
     window_r <= i_coinc_window;
+    bins_r   <= i_coarse_bins;
+    width_r  <= i_coarse_width;
     hold_r   <= i_hold;
     valid_r  <= i_rst_n ? i_valid : '0;
   end
@@ -465,6 +473,8 @@ module mlh_router_coinc_fv
       assume (i_rst_n);
       assume (i_coinc_min == min_r);
       assume (i_coinc_window == window_r);
+      assume (i_coarse_bins == bins_r);
+      assume (i_coarse_width == width_r);
       assume (i_hold == hold_r);
       assume (i_cal == cal_r);
       assume (i_coinc_en == 2'b11);
@@ -485,7 +495,7 @@ module mlh_router_coinc_fv
       assume (32'(i_pixel[port] >> LOCAL_W) == port);
       assume ((32'(i_pixel[port]) >= FIRST_PIXEL) && (32'(i_pixel[port]) <= LAST_PIXEL));
       assume (32'(i_tag[port]) < 2);
-      assume ((i_ctime[port] >= CTIME_W'(0)) && (i_ctime[port] < CTIME_W'(8)));
+      assume (($signed(i_ctime[port]) >= -2) && ($signed(i_ctime[port]) < 8));
     end
   end
 

@@ -19,8 +19,10 @@ module mlh_router_fv
     input logic i_clk,
     input logic i_rst_n,
 
-    // queue thresholds of both row parities
-    input logic [1:0][5:0] i_threshold,
+    // queue thresholds and coarse range of both row parities
+    input logic [1:0][              5:0] i_threshold,
+    input logic [1:0][COARSE_BINS_W-1:0] i_coarse_bins,
+    input logic [1:0][              1:0] i_coarse_width,
 
     // shots, fired and retired by tag
     input logic             i_fire,
@@ -113,8 +115,11 @@ module mlh_router_fv
     pass_start_info            = '0;
     pass_start_info.ctx.half   = i_pass_half;
     row_cfg                    = '0;
-    row_cfg[0].queue_threshold = i_threshold[0];
-    row_cfg[1].queue_threshold = i_threshold[1];
+    for (int parity = 0; parity < 2; parity++) begin
+      row_cfg[parity].queue_threshold = i_threshold[parity];
+      row_cfg[parity].coarse_bins     = i_coarse_bins[parity];
+      row_cfg[parity].coarse_width    = i_coarse_width[parity];
+    end
   end
 
   // ===========================================================================

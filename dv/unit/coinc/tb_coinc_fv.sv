@@ -21,6 +21,8 @@ module tb_coinc_fv;
   logic [             1:0]                                coinc_en;
   logic [             1:0][               1:0]            coinc_min;
   logic [             1:0][COINC_WINDOW_W-1:0]            coinc_window;
+  logic [             1:0][ COARSE_BINS_W-1:0]            coarse_bins;
+  logic [             1:0][               1:0]            coarse_width;
   logic [             1:0][          NPIX-1:0][CAL_W-1:0] cal;
   logic [COINC_HOLD_W-1:0]                                hold;
   logic                                                   fire;
@@ -58,6 +60,8 @@ module tb_coinc_fv;
       .i_coinc_en         (coinc_en),
       .i_coinc_min        (coinc_min),
       .i_coinc_window     (coinc_window),
+      .i_coarse_bins      (coarse_bins),
+      .i_coarse_width     (coarse_width),
       .i_cal              (cal),
       .i_hold             (hold),
       .i_fire             (fire),
@@ -108,6 +112,8 @@ module tb_coinc_fv;
     coinc_en     = 2'b11;
     coinc_min    = '{2'd1, 2'd2};
     coinc_window = '{8'd3, 8'd1};
+    coarse_bins  = '{10'd1, 10'd1};
+    coarse_width = '{2'd0, 2'd0};
     hold         = COINC_HOLD_W'(2 * LINE_DEPTH);
     cal          = '0;
     fire         = 1'b0;

@@ -17,6 +17,8 @@ module tb_router_fv;
   logic                                    clk = 1'b0;
   logic                                    rst_n;
   logic      [           1:0][        5:0] threshold;
+  logic      [           1:0][        9:0] coarse_bins;
+  logic      [           1:0][        1:0] coarse_width;
   logic                                    fire;
   logic      [     TAG_W-1:0]              fire_tag;
   logic                                    fire_half;
@@ -55,6 +57,8 @@ module tb_router_fv;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_threshold        (threshold),
+      .i_coarse_bins      (coarse_bins),
+      .i_coarse_width     (coarse_width),
       .i_fire             (fire),
       .i_fire_tag         (fire_tag),
       .i_fire_half        (fire_half),
@@ -108,6 +112,8 @@ module tb_router_fv;
   initial begin
     rst_n        = 1'b0;
     threshold    = '{default: 6'd4};
+    coarse_bins  = '{default: 10'd128};
+    coarse_width = '{default: 2'd0};
     fire         = 1'b0;
     fire_tag     = '0;
     fire_half    = 1'b0;
