@@ -67,6 +67,8 @@ module mlh_coinc_fv
   localparam int STAGE_DEPTH = 2;
   localparam int AHEAD_W = 2;
   localparam int SUM_W = $clog2(DEPTH + 1);
+  localparam int AGE_W = COINC_HOLD_W + 1;
+  localparam int SINCE_W = COINC_HOLD_W + 2;
 
   mlh_coinc #(
       .PORT        (PORT),
@@ -195,6 +197,7 @@ module mlh_coinc_fv
   logic                   track_held_r;
   logic   [AHEAD_W-1:0]   track_ahead_r;
   logic   [        2:0]   track_first_d_r;
+  logic   [ SINCE_W-1:0]   track_since_r;
   logic   [LOCAL_W-1:0]   track_local;
   logic                   track_arm;
   logic                   track_retire;
@@ -242,7 +245,11 @@ module mlh_coinc_fv
       track_held_r   <= 1'b0;
       track_ahead_r  <= '0;
       track_first_d_r <= '0;
+      track_since_r  <= '0;
     end else begin
+      if (track_since_r != '1) begin
+        track_since_r <= track_since_r + 1'b1;
+      end
       if (track_retire) begin
         track_closed_r <= 1'b1;
       end
@@ -285,6 +292,7 @@ module mlh_coinc_fv
         track_owed_r        <= i_deliver;
         track_closed_r      <= 1'b0;
         track_first_d_r     <= '0;
+        track_since_r       <= SINCE_W'(1);
         track_tag_r         <= i_event.tag;
         track_event_r       <= '0;
         track_event_r.pixel <= i_event.pixel;
@@ -367,6 +375,58 @@ module mlh_coinc_fv
   end
 
   // ===========================================================================
+  // Hold of every copy while the hold input stays as it was at reset
+  // ===========================================================================
+  logic                    hold_fixed_r;
+  logic [COINC_HOLD_W-1:0] hold_last_r;
+  logic                    hold_on;
+
+  always_ff @(posedge i_clk) begin
+    hold_last_r <= i_hold;
+    if (!i_rst_n) begin
+      hold_fixed_r <= 1'b1;
+    end else if (i_hold != hold_last_r) begin
+      hold_fixed_r <= 1'b0;
+    end
+  end
+
+  assign hold_on = hold_fixed_r && (i_hold == hold_last_r) && (i_hold >= COINC_HOLD_W'(2));
+
+  // Ages fall from the head to the tail and none passes the hold, and the
+  // tracked copy's age counts from its entry.
+  function automatic logic [AGE_W-1:0] age_of(int index);
+    return AGE_W'(u_coinc.now_r - u_coinc.stamp_r[index]);
+  endfunction
+
+  logic inv_age;
+
+  always_comb begin
+    inv_age = 1'b1;
+    if (hold_on) begin
+      for (int offset = 0; offset < DEPTH; offset++) begin
+        int index;
+        int next;
+        index = (int'(head) + offset) % DEPTH;
+        next  = (index + 1) % DEPTH;
+        if (offset < int'(u_coinc.count_r)) begin
+          if ((age_of(index) == '0) || (age_of(index) > AGE_W'(i_hold))) inv_age = 1'b0;
+          if ((offset + 1 < int'(u_coinc.count_r)) && (age_of(next) >= age_of(index))) begin
+            inv_age = 1'b0;
+          end
+        end
+      end
+      if (track_held_r
+          && (SINCE_W'(age_of(int'(track_slot_r))) != track_since_r - SINCE_W'(2))) begin
+        inv_age = 1'b0;
+      end
+      if (((track_r == T_ENTRY) && (track_since_r != SINCE_W'(1)))
+          || ((track_r == T_PROBE) && (track_since_r != SINCE_W'(2)))) begin
+        inv_age = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
   // way_ok   : an owed tracked copy leaves the line by one way at a time, and
@@ -377,12 +437,17 @@ module mlh_coinc_fv
   // lost_ok  : a loss of the tracked event is reported the next cycle with
   //            its fields, and only behind a full output stage
   // where_ok : the tracked reject is decided in its own half and pixel
+  // hold_ok  : under a fixed hold H the tracked copy leaves the line by the
+  //            end of cycle c0 + H + 2
   logic way_ok;
   logic once_ok;
   logic push_ok;
   logic lost_ok;
   logic where_ok;
+  logic hold_ok;
 
+  assign hold_ok = !(hold_on && track_held_r
+                     && (track_since_r > SINCE_W'(i_hold) + SINCE_W'(2)));
   assign way_ok = !(in_line && track_owed_r)
                   || (($countones({slot_take, slot_retire, slot_expire && expire_reject,
                                    slot_lost}) <= 1)
@@ -570,6 +635,8 @@ module mlh_coinc_fv
       f_inv_track : assert (inv_track);
       f_inv_halves : assert (inv_halves);
       f_inv_first : assert (inv_first);
+      f_inv_age : assert (inv_age);
+      p_track_hold : assert (hold_ok);
       p_track_way : assert (way_ok);
       p_track_once : assert (once_ok);
       p_track_push : assert (push_ok);
@@ -592,6 +659,12 @@ module mlh_coinc_fv
   a_inv_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_first)
   else $error("first retire of the tracked tag lost from the pipeline");
+  a_inv_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_age)
+  else $error("copy ages out of order or past the hold");
+  a_track_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_ok)
+  else $error("tracked copy held past its hold");
   a_track_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) way_ok)
   else $error("tracked copy left by two ways or vanished at expiry");
