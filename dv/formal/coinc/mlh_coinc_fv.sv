@@ -64,8 +64,10 @@ module mlh_coinc_fv
     output logic [15:0] o_track_partner
 );
 
-  localparam int STAGE_DEPTH = 2;
-  localparam int AHEAD_W = 2;
+  localparam int STAGE_DEPTH = 4;
+  localparam int AHEAD_W = $clog2(STAGE_DEPTH);
+  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam logic [1:0] CREDIT_MAX = 2'd2;
   localparam int SUM_W = $clog2(DEPTH + 1);
   localparam int AGE_W = COINC_HOLD_W + 1;
   localparam int SINCE_W = COINC_HOLD_W + 2;
@@ -81,6 +83,8 @@ module mlh_coinc_fv
       .i_coinc_en     (i_coinc_en),
       .i_coinc_min    (i_coinc_min),
       .i_coinc_window (i_coinc_window),
+      .i_coarse_bins  (i_coarse_bins),
+      .i_coarse_width (i_coarse_width),
       .i_cal          (i_cal),
       .i_hold         (i_hold),
       .i_valid        (i_valid),
@@ -132,7 +136,7 @@ module mlh_coinc_fv
   logic    [     DEPTH-1:0]   retire_reject;
   logic                       take;
   logic    [     DEPTH-1:0]   take_sel;
-  logic    [   AHEAD_W-1:0]   stage_count;
+  logic    [STAGE_COUNT_W-1:0] stage_count;
   logic    [   AHEAD_W-1:0]   stage_rd;
   bevent_t [STAGE_DEPTH-1:0]  stage;
   logic                       overrun_held;
@@ -160,7 +164,7 @@ module mlh_coinc_fv
   assign retire_reject = u_coinc.retire_reject;
   assign take          = u_coinc.take;
   assign take_sel      = u_coinc.take_sel;
-  assign stage_count   = AHEAD_W'(u_coinc.stage_count_r);
+  assign stage_count   = u_coinc.stage_count_r;
   assign stage_rd      = AHEAD_W'(u_coinc.stage_rd_r);
   assign stage         = u_coinc.stage_r;
   assign overrun_held  = u_coinc.overrun_r;
@@ -198,6 +202,7 @@ module mlh_coinc_fv
   logic   [AHEAD_W-1:0]   track_ahead_r;
   logic   [        2:0]   track_first_d_r;
   logic   [ SINCE_W-1:0]   track_since_r;
+  logic                   track_outside_r;
   logic   [LOCAL_W-1:0]   track_local;
   logic                   track_arm;
   logic                   track_retire;
@@ -207,6 +212,22 @@ module mlh_coinc_fv
                                                                      && !track_held_r));
   assign track_retire = i_retire && (i_retire_tag == track_tag_r)
                         && ((track_r == T_ENTRY) || (track_r == T_PROBE) || (track_r == T_LINE));
+
+  // Coarse range of the tracked event, from the settings of its parity in
+  // its cycle c1, with more than 512 bins taken as 512
+  logic        track_outside;
+  int          track_time;
+  int          track_limit;
+
+  always_comb begin
+    logic [COARSE_BINS_W-1:0] range_bins;
+    range_bins = i_coarse_bins[track_event_r.ctx.parity];
+    if (range_bins > COARSE_BINS_W'(COARSE_BINS_MAX)) range_bins = COARSE_BINS_W'(COARSE_BINS_MAX);
+    track_time = int'($signed(track_event_r.ctime))
+                 - int'($signed(i_cal[track_event_r.ctx.parity][track_local]));
+    track_limit = int'(range_bins) << (4 + int'(i_coarse_width[track_event_r.ctx.parity]));
+    track_outside = (track_time < 0) || (track_time >= track_limit);
+  end
 
   // actions of the marker on the tracked copy's slot
   logic [DEPTH-1:0] slot_sel;
@@ -246,6 +267,7 @@ module mlh_coinc_fv
       track_ahead_r  <= '0;
       track_first_d_r <= '0;
       track_since_r  <= '0;
+      track_outside_r <= 1'b0;
     end else begin
       if (track_since_r != '1) begin
         track_since_r <= track_since_r + 1'b1;
@@ -259,7 +281,10 @@ module mlh_coinc_fv
       end
 
       case (track_r)
-        T_ENTRY: track_r <= T_PROBE;
+        T_ENTRY: begin
+          track_r         <= T_PROBE;
+          track_outside_r <= track_outside;
+        end
         T_PROBE: begin
           track_r      <= T_LINE;
           track_slot_r <= tail;
@@ -270,7 +295,7 @@ module mlh_coinc_fv
             if (slot_expire) track_r <= T_DONE;
           end else if (slot_take) begin
             track_r       <= T_STAGE;
-            track_ahead_r <= stage_count - AHEAD_W'(stage_push);
+            track_ahead_r <= AHEAD_W'(stage_count - STAGE_COUNT_W'(stage_push));
           end else if (slot_reject) begin
             track_r <= T_DONE;
           end else if (slot_lost) begin
@@ -375,6 +400,37 @@ module mlh_coinc_fv
   end
 
   // ===========================================================================
+  // Push credit as specified, 2 after reset, one back every second cycle
+  // ===========================================================================
+  logic       pace_model_r;
+  logic [1:0] credit_model_r;
+  logic [1:0] credit_spent;
+
+  assign credit_spent = credit_model_r - 2'(stage_push);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pace_model_r   <= 1'b0;
+      credit_model_r <= CREDIT_MAX;
+    end else begin
+      pace_model_r   <= !pace_model_r;
+      credit_model_r <= (pace_model_r && (credit_spent < CREDIT_MAX)) ? credit_spent + 1'b1 :
+          credit_spent;
+    end
+  end
+
+  logic pace_ok;
+
+  assign pace_ok = (!stage_push || (credit_model_r != '0))
+                   && (!((stage_count != '0) && (credit_model_r != '0) && !pass_push
+                         && !i_fifo_full) || stage_push);
+
+  logic inv_credit;
+
+  assign inv_credit = (credit_model_r <= CREDIT_MAX) && (credit_model_r == u_coinc.credit_r)
+                      && (pace_model_r == u_coinc.pace_r);
+
+  // ===========================================================================
   // Hold of every copy while the hold input stays as it was at reset
   // ===========================================================================
   logic                    hold_fixed_r;
@@ -439,13 +495,19 @@ module mlh_coinc_fv
   // where_ok : the tracked reject is decided in its own half and pixel
   // hold_ok  : under a fixed hold H the tracked copy leaves the line by the
   //            end of cycle c0 + H + 2
+  // range_ok : a tracked event outside the coarse range is never a reject
+  // pace_ok  : a filtered push spends a credit of the specified model, and
+  //            the stage pushes whenever the model, the FIFO and an
+  //            unfiltered event let it
   logic way_ok;
   logic once_ok;
   logic push_ok;
   logic lost_ok;
   logic where_ok;
   logic hold_ok;
+  logic range_ok;
 
+  assign range_ok = !(way_reject && track_outside_r);
   assign hold_ok = !(hold_on && track_held_r
                      && (track_since_r > SINCE_W'(i_hold) + SINCE_W'(2)));
   assign way_ok = !(in_line && track_owed_r)
@@ -457,7 +519,7 @@ module mlh_coinc_fv
                          || (slot_expire && (expire_reject || expire_lost))));
   assign push_ok = !way_push || (o_push_event == track_event_r);
   assign lost_ok = ((track_r != T_LOST) || (o_overrun && (o_overrun_event == track_event_r)))
-                   && (!way_lost || (stage_count == AHEAD_W'(STAGE_DEPTH)));
+                   && (!way_lost || (stage_count == STAGE_COUNT_W'(STAGE_DEPTH)));
   assign where_ok = !way_reject
                     || ((!slot_retire || (retire_half_d_r[2] == track_event_r.ctx.half))
                         && (!(slot_expire && expire_reject)
@@ -478,7 +540,8 @@ module mlh_coinc_fv
       T_PROBE:
       inv_track = !track_held_r && probe_valid && (probe_owed == track_owed_r)
                   && (probe_tag == track_tag_r) && (probe_event == track_event_r)
-                  && (probe_local == track_local);
+                  && (probe_local == track_local)
+                  && (u_coinc.probe_outside_r == track_outside_r);
       T_LINE:
       inv_track = track_held_r && line_valid[track_slot_r]
                   && (line_owed[track_slot_r] == track_owed_r)
@@ -487,10 +550,11 @@ module mlh_coinc_fv
                   && (u_coinc.pixel_r[track_slot_r] == track_event_r.pixel)
                   && (u_coinc.ctime_r[track_slot_r] == track_event_r.ctime)
                   && (u_coinc.tot_r[track_slot_r] == track_event_r.tot)
-                  && (u_coinc.ctx_r[track_slot_r] == track_event_r.ctx);
+                  && (u_coinc.ctx_r[track_slot_r] == track_event_r.ctx)
+                  && (u_coinc.outside_r[track_slot_r] == track_outside_r);
       T_STAGE:
-      inv_track = track_owed_r && (track_ahead_r < stage_count)
-                  && (stage[AHEAD_W'(stage_rd + track_ahead_r) % STAGE_DEPTH] == track_event_r);
+      inv_track = track_owed_r && (STAGE_COUNT_W'(track_ahead_r) < stage_count)
+                  && (stage[AHEAD_W'(stage_rd + track_ahead_r)] == track_event_r);
       T_LOST:
       inv_track = track_owed_r && !track_held_r && overrun_held
                   && (overrun_event == track_event_r);
@@ -636,7 +700,10 @@ module mlh_coinc_fv
       f_inv_halves : assert (inv_halves);
       f_inv_first : assert (inv_first);
       f_inv_age : assert (inv_age);
+      f_inv_credit : assert (inv_credit);
       p_track_hold : assert (hold_ok);
+      p_track_range : assert (range_ok);
+      p_pace : assert (pace_ok);
       p_track_way : assert (way_ok);
       p_track_once : assert (once_ok);
       p_track_push : assert (push_ok);
@@ -647,6 +714,8 @@ module mlh_coinc_fv
       c_track_reject : cover (way_reject && slot_retire);
       c_track_expire : cover (way_reject && slot_expire);
       c_track_lost : cover (track_r == T_LOST);
+      c_track_outside : cover (way_push && track_outside_r);
+      c_stage_full : cover (stage_count == STAGE_COUNT_W'(STAGE_DEPTH));
     end
   end
 `else
@@ -665,6 +734,15 @@ module mlh_coinc_fv
   a_track_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_ok)
   else $error("tracked copy held past its hold");
+  a_inv_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_credit)
+  else $error("push credit differs from its model");
+  a_track_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_ok)
+  else $error("tracked event outside the coarse range rejected");
+  a_pace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pace_ok)
+  else $error("filtered push without credit, or none with credit and room");
   a_track_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) way_ok)
   else $error("tracked copy left by two ways or vanished at expiry");

@@ -187,7 +187,7 @@ module tb_coinc_track_fv;
       if ((i % SEGMENT) == SEGMENT - 1) begin
         hold         = COINC_HOLD_W'($urandom_range(2, 2 * LINE_DEPTH + 6));
         busy_pct     = $urandom_range(20, 100);
-        full_pct     = $urandom_range(0, 30);
+        full_pct     = $urandom_range(0, 40);
         coinc_min    = '{2'($urandom_range(1, 2)), 2'($urandom_range(1, 2))};
         coinc_window = '{8'($urandom_range(0, 3)), 8'($urandom_range(0, 3))};
       end
@@ -232,7 +232,7 @@ module tb_coinc_track_fv;
       if (full_left > 0) begin
         full_left = full_left - 1;
       end else if ($urandom_range(1, 100) <= full_pct) begin
-        full_left = $urandom_range(1, 3 * LINE_DEPTH);
+        full_left = $urandom_range(1, 5 * LINE_DEPTH);
       end
       fifo_full = !quiet && (full_left > 0);
 
@@ -254,7 +254,7 @@ module tb_coinc_track_fv;
 
     $display("tracked events pushed %0d, rejected %0d, lost %0d, partners only %0d", pushed,
              rejected, lost, partner);
-    if (pushed > 100 && rejected > 100 && lost > 0 && partner > 10) $display("TEST PASSED");
+    if (pushed > 100 && rejected > 100 && partner > 10 && lost > 0) $display("TEST PASSED");
     else $error("TEST FAILED, too few checks completed");
     $finish;
   end
