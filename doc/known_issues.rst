@@ -348,12 +348,27 @@ The weaknesses below were found by tests, probes or reasoning.
 - The router proof covers filtered rows only by a bounded check of depth
   17 (task ``coinc`` of ``dv/formal/router``), with events in the first
   seven cycles on four pixels and two tags, calibration 0, windows of 0 to
-  3 steps, a hold of 4 and every bank ready. The tasks ``deliver`` and
-  ``whole`` prove unfiltered rows by induction, with invariants of the
-  marker and admission that show the markers owe nothing there. The
-  marker's own invariants are proved by induction for any traffic
-  (``dv/formal/coinc``). Marks, matches and reject totals have no
-  unbounded proof.
+  3 steps, corrected times of -2 to 7, a hold of 4 and every bank ready.
+  The tasks ``deliver`` and ``whole`` prove unfiltered rows by induction,
+  with invariants of the marker and admission that show the markers owe
+  nothing there. The marker alone (``dv/formal/coinc``) is proved by
+  induction at depth 4 with lines of 4 and 8 copies and 4 pixels a port:
+  an owed event leaves exactly once, as a push of its own fields, a reject
+  counted in its pixel's total of its half or a reported loss behind a full
+  output stage, never as a reject when it lies outside the coarse range,
+  and within its hold when the hold is kept from reset, and the totals and
+  the push credit follow the specification. Marks and matches have no
+  unbounded proof, so which way an event leaves is checked only by the
+  bounded task and the simulation tests, and neither the oldest-first
+  order of filtered pushes nor the latency of a filtered event is proved.
+- Tasks ``line`` and ``deep`` of ``dv/formal/coinc`` fail on the marker RTL
+  on ``f_inv_owed``, from reset at step 8, with no fault of the design
+  behind it: Yosys's SystemVerilog reader takes the index
+  ``stage_r[STAGE_PTR_W'(int'(stage_rd_r) + entry)]`` of that invariant as
+  another entry, which a two-line module with ``bits[W'(int'(x) + k)]``
+  shows too. With the index written as ``stage_rd_r + STAGE_PTR_W'(entry)``
+  in a copy of the marker, both tasks prove every property and invariant.
+  ``make formal`` fails until the marker's line is rewritten.
 - Three of those invariants (``inv_owed``, ``inv_rejects``, ``inv_held``)
   hold only while a parity's filter enable never falls under an owed
   marker event, which the active-set and pass-end rules give at the top

@@ -453,6 +453,9 @@ and every event lost at the end of its hold. Its tests (``cm_`` in
    ``cm_random_bp``        the same with the port FIFO full in stretches
    ``cm_random_il``        mixed parities with the port FIFO full in stretches
    ``cm_fv_sim``           the router with the filtered-row checker of the formal job
+   ``cm_track_fv``         the marker with the tracked event checker of its formal job,
+                           random traffic with the port FIFO full in stretches, both
+                           parities filtered, and ``_mixed`` with one
    ======================  ==============================================================
 
 Directed rows
@@ -1127,8 +1130,9 @@ restrictions. The jobs are listed below.
    ``router/router.sby``       whole router, 2 ports, 16 pixels,      k-induction, depth 2;       ``rt_fv_sim``,
                                2-entry port FIFOs, 4-entry bank       filtered rows bounded to    ``cm_fv_sim``
                                queues, 2-copy marker lines            17
-   ``coinc/coinc.sby``         one coincidence marker, 4-copy line,   k-induction, depth 2        every ``cm_`` and ``rt_``
-                               4 pixels a port, marker invariants                                 test
+   ``coinc/coinc.sby``         one coincidence marker, 4 pixels a     k-induction, depth 4, at    ``cm_track_fv``, and
+                               port, tracked event and marker         4 and 8 copies; reach       every ``cm_`` and
+                               invariants                             covered to 16               ``rt_`` test
    ``framing/framing.sby``     formatter at 2 and 4 pixels, framing   k-induction, depth 2        ``fr_two``, ``fr_four``
                                of two- and three-beat records and
                                error records
@@ -1146,10 +1150,22 @@ pixel-shot it shows that the pixel's discard count rises at the retire exactly
 when one of its events was dropped or its port went down, and that a
 pixel-shot counted as discarded delivered nothing unless its port went down.
 
-The marker job proves the marker's own invariants (line, age order mask,
-output stage and in-flight events) for any traffic, with the filter enables
-held from reset and every other input free. It covers no marks, matches or
-totals.
+The marker job proves, for any traffic with the filter enables held from
+reset, that a tracked event, any one that enters the line, leaves the marker
+exactly once if it is owed: pushed with its own fields, rejected once and
+counted in its pixel's total of its half, or lost behind a full output stage
+and reported by ``o_overrun`` with its fields. A copy that is not owed never
+leaves, an event outside the coarse range is never a reject, and under a
+hold ``H`` kept from reset the copy leaves the line by cycle ``c0 + H + 2``.
+It also proves that the reject totals and decrement follow the rejects
+decided, and that filtered pushes keep to the specified push credit and
+happen whenever credit and port FIFO allow. It proves these with lines of 4
+and of 8 copies, together with the marker's own invariants. It does not
+check marks or matches, so which of the three ways an event takes is not
+proved. On the present marker RTL both induction tasks fail on
+``f_inv_owed``, because the formal reader misreads one index of that
+invariant, and they pass with that index rewritten in a copy (see the known
+issues).
 
 The router statements above are proved with unfiltered rows. With the
 coincidence marker in the router, their induction closes on invariants that
@@ -1163,8 +1179,10 @@ for 17 cycles, that an admitted event leaves once, is counted in one reject
 total or is lost when its copy leaves the line, never two of these, that
 nothing leaves or is counted that was not admitted, that the reject
 decrement follows the totals, and that every presented event is settled in
-its half once the router has drained. It is a bounded check with events in
-the first 7 cycles only, and its restrictions are listed in the job's README.
+its half once the router has drained. The coarse bins and width of each
+parity are free and corrected times run from -2, so events outside the
+coarse range are reached. It is a bounded check with events in the first 7
+cycles only, and its restrictions are listed in the job's README.
 
 The framing proof shows, for any number of rows and any backpressure, the
 header, the pixel records in order, exactly the error records that the queue

@@ -402,8 +402,8 @@ root) checks the whole ``mlh_router`` (admission, port FIFOs, crossbar and
 bank queues) with 2 ports, 16 pixels, 2-entry port FIFOs and 4-entry bank
 queues. Shots are fired and retired by tag in the harness, and thresholds,
 the first flag, port down, the valid-shot bit of each retire and every bank
-ready are free inputs. A watched event and a tracked pixel-shot are picked by
-free inputs. The properties below are proved by k-induction with a depth of
+ready are free inputs, and so are the coarse bins and width of each parity.
+A watched event and a tracked pixel-shot are picked by free inputs. The properties below are proved by k-induction with a depth of
 2, so they hold after any number of cycles.
 
 .. table:: Formal properties
@@ -435,5 +435,9 @@ assertion sections: the marker's line and output stage agree with their
 pointers and counts, and every event that the marker owes to the port FIFO,
 every reject on its way to the decrement and every marker loss held by
 admission belongs to a parity whose filter is on (section Coincidence
-Filter, Marker interface). Filtered rows are checked only by a bounded task
-of depth 17, which the test plan describes.
+Filter, Marker interface). Filtered rows through the router are checked only
+by a bounded task of depth 17, which the test plan describes. The marker
+alone has a job of its own (``dv/formal/coinc/coinc.sby``), which proves by
+k-induction at depth 4, with lines of 4 and 8 copies, that every owed event
+leaves exactly once as a push, a counted reject or a reported loss, as the
+test plan describes.
