@@ -347,12 +347,25 @@ The weaknesses below were found by tests, probes or reasoning.
 - The router proof covers filtered rows only by a bounded check of depth
   17 (task ``coinc`` of ``dv/formal/router``), with events in the first
   seven cycles on four pixels and two tags, calibration 0, windows of 0 to
-  3 steps, a hold of 4 and every bank ready. The tasks ``deliver`` and
-  ``whole`` prove unfiltered rows by induction, with invariants of the
-  marker and admission that show the markers owe nothing there. The
-  marker's own invariants are proved by induction for any traffic
-  (``dv/formal/coinc``). Marks, matches and reject totals have no
-  unbounded proof.
+  3 steps, corrected times of -2 to 7, a hold of 4 and every bank ready.
+  The tasks ``deliver`` and ``whole`` prove unfiltered rows by induction,
+  with invariants of the marker and admission that show the markers owe
+  nothing there. The marker alone (``dv/formal/coinc``) is proved by
+  induction at depth 4 with lines of 4 and 8 copies and 4 pixels a port:
+  an owed event leaves exactly once, as a push of its own fields, a reject
+  counted in its pixel's total of its half or a reported loss behind a full
+  output stage, never as a reject when it lies outside the coarse range,
+  and within its hold when the hold is kept from reset, and the totals and
+  the push credit follow the specification. Marks and matches have no
+  unbounded proof, so which way an event leaves is checked only by the
+  bounded task and the simulation tests, and neither the oldest-first
+  order of filtered pushes nor the latency of a filtered event is proved.
+- Yosys's SystemVerilog reader takes an index of the form
+  ``bits[W'(int'(x) + k)]`` as another entry than the simulator does (a
+  two-line module shows it), which made the marker's owed invariant fail in
+  the proof with no fault of the design behind it. The invariant indexes
+  the output stage as ``stage_rd_r + STAGE_PTR_W'(entry)`` instead. Other
+  proof code of that form would meet the same misread.
 - Three of those invariants (``inv_owed``, ``inv_rejects``, ``inv_held``)
   hold only while a parity's filter enable never falls under an owed
   marker event, which the active-set and pass-end rules give at the top
@@ -361,10 +374,6 @@ The weaknesses below were found by tests, probes or reasoning.
 - A filtered event reaches its bank queue seven cycles after it reached the
   router, against two for an unfiltered one, and the rejects of a retire
   reach the in-flight count seven cycles after the retire pulse.
-- The filtered-row checker of the router (``cm_fv_sim``, marked known)
-  builds its row sets with ``coarse_bins`` of 0, so the coarse range is
-  empty, every filtered event is final at entry and the run sees no reject,
-  below the 100 that the test needs. Its accounting checks still hold.
 - The hold limit ``COINC_HOLD_MAX`` (480) is a build parameter of the top
   with its default in the marker package. It must stay from 472 to 511.
   The register block refuses a limit below the reset hold of 472 at
