@@ -181,8 +181,8 @@ def partners(scene, shot, pixel, corrected):
 
 
 def simulate(scene, shots, seed, chunk_shots=256, filtered=True):
-    """Tally of the row over shots, drawn in chunks. Without the filter every
-    detection is binned or out of the window."""
+    """Tally of the row over shots, drawn in chunks. Every detection is
+    binned, rejected inside the range or out of the window."""
     rng = np.random.default_rng(seed)
     chunks = max(1, shots // chunk_shots)
     tally = Tally(scene, chunks, chunk_shots)
@@ -193,11 +193,13 @@ def simulate(scene, shots, seed, chunk_shots=256, filtered=True):
         seen &= (times >= 0.0) & (times < scene.gate_steps)
         shot, pixel, kinds = shot[seen], pixel[seen], kinds[seen]
         corrected = np.floor(times[seen]).astype(np.int64) - emission[shot]
+        inside = (corrected >= 0) & (corrected < scene.range_steps)
+        # a detection outside the coarse range is never filtered, but it is
+        # still a partner of the others
         if filtered:
-            kept = partners(scene, shot, pixel, corrected) >= need[pixel]
+            kept = (partners(scene, shot, pixel, corrected) >= need[pixel]) | ~inside
         else:
             kept = np.ones(shot.size, dtype=bool)
-        inside = (corrected >= 0) & (corrected < scene.range_steps)
         where = pixel * scene.coarse_bins + np.where(inside, corrected, 0) // scene.bin_steps
         size = scene.pixels * scene.coarse_bins
         shape = (scene.pixels, scene.coarse_bins)

@@ -2171,7 +2171,8 @@ package mlh_model_pkg;
         endcase
         admit_outcome(seen, 1'b0);
 
-        // coincidence marker, admitted events without a partner go to the reject total
+        // coincidence marker, admitted events inside the coarse range without a
+        // partner go to the reject total, the others on to bin mapping
         if (coinc_entered.exists(i) && !coinc_final.exists(i)) begin
           row.add_reject(s.pass, pixel);
           stats[STAT_COINC_REJECTS]++;
@@ -2257,11 +2258,13 @@ package mlh_model_pkg;
     endfunction
 
     // events that entered a compare line, and those whose mark became final,
-    // by their index in the event list of route()
+    // by their index in the event list of route(); coinc_events counts the
+    // coincident ones and coinc_outside those final at entry
     bit     coinc_entered[int];
     bit     coinc_final  [int];
     int     coinc_pairs;
     int     coinc_events;
+    int     coinc_outside;
 
     typedef struct {
       int     index;
@@ -2279,9 +2282,10 @@ package mlh_model_pkg;
       int           hold;
       coinc_entered.delete();
       coinc_final.delete();
-      coinc_pairs  = 0;
-      coinc_events = 0;
-      hold         = regs.coinc_hold_run;
+      coinc_pairs   = 0;
+      coinc_events  = 0;
+      coinc_outside = 0;
+      hold          = regs.coinc_hold_run;
 
       foreach (ev[i]) begin
         longint       look;
@@ -2309,6 +2313,12 @@ package mlh_model_pkg;
         e.pixel = pixel;
         e.ctime = int'(ev[i].word[24:10]) - s.dither - s.ref_time - row.cfg.cal[pixel];
         e.cycle = ev[i].cycle;
+
+        // outside the coarse range the mark is final at entry, never a reject
+        if (e.ctime < 0 || e.ctime >= row.cfg.coarse_range()) begin
+          coinc_final[i] = 1'b1;
+          coinc_outside++;
+        end
         by_pixel[k*128+pixel].push_back(entries.size());
         entries.push_back(e);
         coinc_entered[i] = 1'b1;

@@ -173,13 +173,18 @@ module tb_env_model;
     send(0, 120, event_word(3, 300, 20, 0, 1'b1));
     send(0, 122, event_word(4, 310, 20, 0, 1'b1));
     send(0, 124, event_word(5, 400, 20, 0, 1'b1));
-    send(0, 126, event_word(3, 45, 20, 0, 1'b0));
+    send(0, 126, event_word(3, 1500, 20, 0, 1'b0));
     send(0, 150, event_word(8, 500, 20, 0, 1'b0));
     send(0, 152, event_word(9, 505, 20, 0, 1'b1));
     send(0, 160, event_word(0, 600, 20, 0, 1'b1));
     send(0, 162, event_word(1, 700, 20, 0, 1'b1));
     send(0, 170, event_word(10, 45, 20, 0, 1'b1));
     send(0, 172, event_word(11, 47, 20, 0, 1'b1));
+    // outside the coarse range (8,192 steps) and alone: pixel 6 before it,
+    // pixel 12 past its end, where it is still the only partner of pixel 13
+    send(0, 174, event_word(6, 30, 20, 0, 1'b1));
+    send(0, 176, event_word(12, 8250, 20, 0, 1'b1));
+    send(0, 178, event_word(13, 8235, 20, 0, 1'b1));
     // pixels 14 and 15 late on port 0, exactly the hold after pixel 16 on port 1
     send(0, 600, event_word(15, 1000, 20, 0, 1'b1));
     send(0, 602, event_word(14, 1003, 20, 0, 1'b1));
@@ -211,13 +216,18 @@ module tb_env_model;
     end
     check(model.stats[STAT_COINC_REJECTS] == 5, $sformatf(
           "COINC_REJECTS %0d, 5 expected", model.stats[STAT_COINC_REJECTS]));
-    check(model.coinc_events == 13 && model.coinc_pairs == 7, $sformatf(
-          "%0d coincident events in %0d pairs, 13 in 7 expected", model.coinc_events,
+    check(model.coinc_events == 15 && model.coinc_pairs == 8, $sformatf(
+          "%0d coincident events in %0d pairs, 15 in 8 expected", model.coinc_events,
           model.coinc_pairs));
+    check(model.coinc_outside == 4, $sformatf("%0d events outside the coarse range, 4 expected",
+                                              model.coinc_outside));
     check(model.rows[0].oow[0][10] == 1 && model.rows[0].oow[0][11] == 1
-          && model.rows[0].oow[0][3] == 0, "out-of-window totals");
+          && model.rows[0].oow[0][6] == 1 && model.rows[0].oow[0][12] == 1
+          && model.rows[0].oow[0][3] == 0 && model.rows[0].oow[0][13] == 0,
+          "out-of-window totals");
     check(model.rows[0].hist[3][7] == 1 && model.rows[0].hist[15][29] == 1
-          && model.rows[0].hist[21][61] == 1, "coincident events not binned");
+          && model.rows[0].hist[21][61] == 1 && model.rows[0].hist[13][255] == 1,
+          "coincident events not binned");
     check(model.stats[STAT_ORPHANS] == 1 && model.rows[0].discards[0][8] == 1,
           "orphan partner not counted as an orphan");
     check(model.rows[0].link_err[0][17] && model.rows[0].link_err[0][18]

@@ -23,6 +23,8 @@ task automatic coinc_physics_test();
   int    range;
   int    coinc_min;
   int    photons_centi;
+  int    bin_count;
+  int    shots;
   int    first_pixel;
   int    last_pixel;
   real   rate;
@@ -30,11 +32,13 @@ task automatic coinc_physics_test();
   int    sent_ambient [];
   int    sent_signal  [];
 
-  // one filtered row of 512 coarse bins of 1 ns with a coarse dump
+  // one filtered row of 1 ns coarse bins with a coarse dump
   test_name = "top_coinc_physics";
   coinc_min = meas_setting("phys_coinc_min", 1);
   photons_centi = meas_setting("phys_photons", 100);
-  quick_cfg(512, 0, 256);
+  bin_count = meas_setting("phys_bins", 512);
+  shots = meas_setting("phys_shots", 256);
+  quick_cfg(bin_count, 0, shots);
   cfg.fine_shots        = 16;
   cfg.coinc_en          = 1'b1;
   cfg.coinc_min         = coinc_min;
@@ -49,11 +53,11 @@ task automatic coinc_physics_test();
   cfg.shot_period       = 1125;
   if (cfg.retire_time > 8 * cfg.shot_period) cfg.shot_period = cfg.retire_time / 8 + 1;
 
-  // ambient in photons a SPAD over the coarse range, a wall over the middle pixels
+  // ambient in photons a SPAD per 512 ns (8,192 steps), a wall over the middle pixels
   default_scene(0.0, 0.0);
   u_sensor.scene.clear_targets();
   range = cfg.coarse_range();
-  rate  = real'(photons_centi) / 100.0 * real'(u_sensor.scene.spads) / real'(range);
+  rate  = real'(photons_centi) / 100.0 * real'(u_sensor.scene.spads) / 8192.0;
   for (int p = 0; p < NUM_PIXELS; p++) u_sensor.scene.ambient[p] = rate;
   first_pixel = NUM_PIXELS / 4;
   last_pixel  = NUM_PIXELS - NUM_PIXELS / 4 - 1;
@@ -77,7 +81,8 @@ task automatic coinc_physics_test();
   end
 
   void'($system("mkdir -p build/dv_dumps"));
-  name = $sformatf("build/dv_dumps/%s_%0d_%0d.txt", test_name, coinc_min, photons_centi);
+  name = $sformatf("build/dv_dumps/%s_%0d_%0d_%0d.txt", test_name, coinc_min, photons_centi,
+                   bin_count);
   fd   = $fopen(name, "w");
   $fdisplay(fd, "scene %0d %0d %0d %f %0d %0d %0d %0d %f %0d %0d %0d", NUM_PIXELS,
             u_sensor.scene.spads, u_sensor.scene.dead_steps, u_sensor.scene.pulse_sigma,

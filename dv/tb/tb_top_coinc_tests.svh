@@ -487,6 +487,138 @@ task automatic coinc_pairs();
   coinc_check_framing();
 endtask
 
+// events of one pixel, row and pass that the sensor delivered intact, with
+// calibrated times outside the coarse range and within it, from the
+// sensor's and laser's records
+function automatic void coinc_range_sent(int row, int pass, int pixel, output int outside,
+                                         output int in_range);
+  int range;
+  outside  = 0;
+  in_range = 0;
+  range    = model.rows[row].cfg.coarse_range();
+  foreach (u_sensor.sent[i]) begin
+    event_t e;
+    int     t;
+    e = u_sensor.sent[i];
+    if (e.lost || e.pixel != pixel || e.shot >= model.shots.size()) continue;
+    if (model.shots[e.shot].row != row || model.shots[e.shot].pass != pass) continue;
+    t = e.stamp - u_laser.shots[e.shot].dither - u_laser.shots[e.shot].ref_delay
+        - model.rows[row].cfg.cal[pixel];
+    if (t < 0 || t >= range) outside++;
+    else in_range++;
+  end
+endfunction
+
+task automatic coinc_outside();
+  // Two filtered rows of 128 coarse bins of 1 ns under strong ambient light
+  // over the whole arrival span, so that dither and reference delay put many
+  // events before 0 and past the range. Walls sit across the range start on
+  // the lower half of the row and across its end on every pixel, so events
+  // outside the range pair with events inside it. The second row takes
+  // opposite calibration offsets, two neighbors and a wider window.
+  mlh_row_cfg  second;
+  mlh_tb_scene first_scene;
+  mlh_tb_scene second_scene;
+  int          range;
+  longint      early_events;
+  longint      late_events;
+  test_name = "tc_coinc_outside";
+  quick_cfg(128, 0, 16);
+  coinc_set(cfg, 1'b1, 1, 16, 1'b1);
+  cfg.coarse_dead_span = 4;
+  cfg.dump_coarse      = !interleave_mode;
+  foreach (cfg.cal[p]) cfg.cal[p] = ((p % 2) ? 40 : -40) + p % 5;
+  second = cfg.copy();
+  coinc_set(second, 1'b1, 2, 24, 1'b1);
+  foreach (second.cal[p]) second.cal[p] = -cfg.cal[p];
+  cfg.retire_time = cfg.retire_minimum(LINK_LATENCY);
+  if (second.retire_minimum(LINK_LATENCY) > cfg.retire_time)
+    cfg.retire_time = second.retire_minimum(LINK_LATENCY);
+  second.retire_time = cfg.retire_time;
+  cfg.shot_period    = (cfg.retire_time / 2 > 450) ? cfg.retire_time / 2 : 450;
+  second.shot_period = cfg.shot_period;
+
+  range = cfg.coarse_range();
+  default_scene(0.004, 0.0);
+  u_sensor.scene.clear_targets();
+  u_sensor.scene.add_span(0, NUM_PIXELS / 2 - 1, 3.0, 0.0, 2.0);
+  u_sensor.scene.add_span(0, NUM_PIXELS - 1, real'(range - 3), 0.0, 2.0);
+  first_scene  = u_sensor.scene.copy();
+  second_scene = u_sensor.scene.copy();
+  foreach (second.cal[p]) second_scene.cal[p] = second.cal[p];
+  u_sensor.row_scene[0] = first_scene;
+  u_sensor.row_scene[1] = second_scene;
+
+  apply_reset(8);
+  coinc_admissions();
+  u_watchdog.limit = u_watchdog.cycle + 400_000;
+  coinc_hold(COINC_HOLD_MAX);
+  num_rows = 2;
+  start_run(2);
+  // the first set is taken at the first row start, before the first fire
+  while (u_laser.shots.size() < 1) @(posedge clk);
+  program_set(second);
+  commit();
+  wait_packets(2);
+  u_sensor.row_scene.delete();
+  check_rows();
+  coinc_check_framing();
+  check(model.rows.size() == 2 && model.rows[1].cfg.cal[0] == -cfg.cal[0]
+        && model.rows[1].cfg.coinc_min == 2, "the second row did not take its own set");
+  if (u_sink.packets < 2 || model.rows.size() < 2) return;
+
+  // Outside the range an event is counted out of window, never rejected.
+  // Fine windows lie within the range, so the fine totals only bound it.
+  early_events = 0;
+  late_events  = 0;
+  foreach (u_sensor.sent[i]) begin
+    event_t e;
+    int     t;
+    e = u_sensor.sent[i];
+    if (e.lost || e.shot >= model.shots.size() || model.shots[e.shot].row > 1) continue;
+    t = e.stamp - u_laser.shots[e.shot].dither - u_laser.shots[e.shot].ref_delay
+        - model.rows[model.shots[e.shot].row].cfg.cal[e.pixel];
+    early_events += t < 0;
+    late_events += t >= range;
+  end
+  $display("%s: %0d events before the range, %0d past it, %0d final at entry in the model",
+           test_name, early_events, late_events, model.coinc_outside);
+  check(early_events > 0 && late_events > 0, "no event fell before or past the coarse range");
+  check(model.coinc_outside > 0, "the model found no event outside the coarse range");
+
+  for (int r = 0; r < 2; r++) begin
+    for (int p = 0; p < NUM_PIXELS; p++) begin
+      logic [127:0] totals;
+      int           outside  [2];
+      int           in_range [2];
+      bit           clean    [2];
+      totals = coinc_beat(r, p, 2);
+      for (int pass = 0; pass < 2; pass++) begin
+        coinc_range_sent(r, pass, p, outside[pass], in_range[pass]);
+        clean[pass] = model.rows[r].discards[pass][p] == 0 && !model.rows[r].overrun[pass][p];
+      end
+      if (clean[0])
+        check(totals[31:16] == 16'(outside[0]) && totals[63:48] <= in_range[0], $sformatf(
+              "row %0d pixel %0d coarse: %0d out of window and %0d rejects, %0d events outside the range and %0d within",
+              r, p, totals[31:16], totals[63:48], outside[0], in_range[0]));
+      if (clean[1])
+        check(totals[15:0] >= outside[1] && totals[47:32] <= in_range[1], $sformatf(
+              "row %0d pixel %0d fine: %0d out of window and %0d rejects, %0d events outside the range and %0d within",
+              r, p, totals[15:0], totals[47:32], outside[1], in_range[1]));
+
+      // every coarse event within the range is binned or rejected
+      if (r == 0 && cfg.dump_coarse && clean[0]) begin
+        int binned;
+        binned = 0;
+        for (int b = 0; b < cfg.coarse_bins; b++) binned += coinc_dump_bin(p, b);
+        check(binned + totals[63:48] == in_range[0], $sformatf(
+              "row 0 pixel %0d: %0d binned and %0d rejected, %0d events within the range", p,
+              binned, totals[63:48], in_range[0]));
+      end
+    end
+  end
+endtask
+
 // ===========================================================================
 // Test by name
 // ===========================================================================
@@ -503,6 +635,7 @@ task automatic coinc_test();
     "stop":       coinc_stop();
     "reset":      coinc_reset();
     "pairs":      coinc_pairs();
+    "outside":    coinc_outside();
     default:      $fatal(1, "unknown coincidence test '%s'", name);
   endcase
 endtask
