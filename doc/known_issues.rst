@@ -304,13 +304,6 @@ The weaknesses below were found by tests, probes or reasoning.
   RTL did not change moved by up to 4.3% in cells, and the large build's
   estimate went from +285 ps to +225 ps on a path from an event receiver
   into the formatter's error queues, which the split did not touch.
-- The coincidence reject total of a pixel counts its non-coincident
-  admitted events at any corrected time, and the pile-up lane spreads it
-  over the coarse range only. Rejects that arrived outside the range are
-  therefore counted in the dead spans too, which overstates the rejects of
-  a dead span by the ratio of the arrival span to the range, about 4.5% at
-  512 bins of 1 ns and about 15% at 128 bins of 1 ns with the testbench's
-  dither and reference delay.
 - Commit rule 13 checks ``GLB_COINC`` when a filtered row is committed, but
   a run takes the hold at its start without a check, so writing
   ``GLB_COINC`` after the commit runs the filter with a hold below the
@@ -386,9 +379,11 @@ The weaknesses below were found by tests, probes or reasoning.
   transaction model only. The physics model uses the testbench's sensor
   physics (no afterpulsing or crosstalk) and assumes every partner pair
   lies within the hold. The top-level check runs at 1 photon a SPAD per
-  512 ns, because the port backlog of the sensor contract allows about 1.3
-  at 1 ns bins, so the 4-photon edge of the flat range is checked in the
-  standalone model only.
+  512 ns with 512 coarse bins, because the port backlog of the sensor
+  contract allows about 1.3 there, and at 2 photons with 128 bins of 1 ns
+  (``top_coinc_physics_b128``), where the shorter arrival span allows about
+  3.5. The 4-photon edge of the flat range and dead times above 4 ns are
+  checked in the standalone model only.
 - In a fine pass the lane takes the rejects from the coarse reject density
   scaled to the fine denominator, not from the fine pass's own reject
   total. The reject term is rounded to whole coarse counts before the

@@ -343,7 +343,7 @@ rule against the photon physics, not against the rule. It draws Poisson
 photons on every SPAD of every pixel of a row (ambient light uniform over the
 TDC gate, the Gaussian pulse of an extended target over adjacent pixels),
 applies a non-paralyzable dead time per SPAD and the partner test of the
-filter, and tallies binned counts, reject and out-of-window totals and the
+filter to the detections inside the coarse range, and tallies binned counts, reject and out-of-window totals and the
 kept shares of ambient and echo detections. The flat ambient that an ideal
 correction returns is the pixel's ambient photons a bin, as if no SPAD were
 dead, times the chance of an ambient partner in the neighbors. The model
@@ -579,6 +579,10 @@ review row they cover.
                                  shot, coarse dump and totals beat, checked by the photon
                                  physics model
    ``top_coinc_physics_min2``    the same with ``coinc_min`` 2                                    CF-5
+   ``top_coinc_physics_b128``    the same row at 128 coarse bins of 1 ns, 1,024 coarse shots and  CF-5, range
+                                 2 ambient photons a SPAD per 512 ns, so that about 15% of the    of the reject
+                                 detections fall outside the range                                density
+   ``top_coinc_physics_b128m2``  the same with ``coinc_min`` 2                                    CF-5
    ============================  ===============================================================  ================
 
 Interleaved rows
@@ -632,10 +636,13 @@ calibrated times differ by at most ``coinc_window`` and their lower halves
 were on the pins less than the hold apart. The hold is the ``GLB_COINC``
 value at the run start. The same latency from the pins to the router on
 every port makes the pin cycles exact, so only a usable tag within four
-cycles of its retire gives a note. An admitted event that is not coincident
-is added to the reject total of its pixel and pass and to ``COINC_REJECTS``
-and never reaches bin mapping. The header of an unfiltered row shows the
-filter fields as zero (open question 6).
+cycles of its retire gives a note. An admitted event whose calibrated time
+lies outside the coarse range of its row is final at entry and goes on to bin
+mapping, which counts it out of window, and its copy is still a partner. An
+admitted event inside the range that is not coincident is added to the reject
+total of its pixel and pass and to ``COINC_REJECTS`` and never reaches bin
+mapping. The header of an unfiltered row shows the filter fields as zero
+(open question 6).
 
 The tests of the filter run in both builds, as ``tc_coinc_<name>_large`` and
 ``tc_coinc_<name>_small``, with short passes of 16 shots, a coarse dead span
@@ -760,6 +767,17 @@ are listed below.
                     row-end pixels with their one neighbor, 9 between 8 and 10,      both ways, port
                     and 12 alone; row 0 needs one neighbor and row 1 two, and        down in a
                     port 1 goes down for 150 cycles in row 1                         filtered row
+   ``outside``      two rows under ambient light of about 0.06 photons a pixel a     events outside
+                    coarse bin over the whole arrival span, walls 3 steps after the  the coarse
+                    range start on the lower half of the row and 3 steps before its  range, in
+                    end on every pixel, calibration offsets of about 40 steps,       release and
+                    opposite in row 1, which also needs two neighbors with ``W``     interleaved
+                    24, and a coarse dead span of 4 bins; ``outside_il`` runs the    runs
+                    rows interleaved. From the sensor's and laser's records, every
+                    coarse out-of-window total must equal the events outside the
+                    range, the fine one be at least that, the reject totals at most
+                    the events inside it, and in the coarse dump of row 0 binned
+                    and rejected events must add up to the events inside it
    ===============  ===============================================================  ================
 
 The ``tag_reuse`` case needs a retire time below the sequencer minimum, which
