@@ -312,9 +312,13 @@ The weaknesses below were found by tests, probes or reasoning.
   estimate went from +285 ps to +225 ps on a path from an event receiver
   into the formatter's error queues, which the split did not touch.
 - A write of ``GLB_COINC`` is refused only outside 464 to
-  ``COINC_HOLD_MAX``. The ``W`` term of the minimum hold depends on the
-  clock and is not checked, so software must program the hold for the
-  clock in use.
+  ``COINC_HOLD_MAX``. The ``W`` term and the calibration term of the
+  minimum hold depend on the clock and on the calibration table and are not
+  checked, so software must program the hold for both (section Coincidence
+  Filter, Minimum hold). With calibration offsets of adjacent pixels far
+  apart the minimum exceeds ``COINC_HOLD_MAX``: offsets 2,047 steps apart
+  with ``W`` of 255 need about 530 cycles at 450 MHz, and such a row loses
+  partners that a port backlog puts more than 480 cycles apart.
 - The eight coincidence markers of the large build come to about 1.06
   million cells and 145,000 um2 (eight times ``make synth UNIT=mlh_coinc
   COINC_UNIT_DEPTH=240``),
@@ -395,9 +399,11 @@ The weaknesses below were found by tests, probes or reasoning.
   transaction model only. The physics model uses the testbench's sensor
   physics (no afterpulsing or crosstalk) and assumes every partner pair
   lies within the hold. The top-level check runs at 1 photon a SPAD per
-  512 ns, because the port backlog of the sensor contract allows about 1.3
-  at 1 ns bins, so the 4-photon edge of the flat range is checked in the
-  standalone model only.
+  512 ns with 512 coarse bins, because the port backlog of the sensor
+  contract allows about 1.3 there, and at 2 photons with 128 bins of 1 ns
+  (``top_coinc_physics_b128``), where the shorter arrival span allows about
+  3.5. The 4-photon edge of the flat range and dead times above 4 ns are
+  checked in the standalone model only.
 - In a fine pass the lane takes the rejects from the coarse reject density
   scaled to the fine denominator, not from the fine pass's own reject
   total. The reject term is rounded to whole coarse counts before the
