@@ -755,6 +755,11 @@ package mlh_model_pkg;
       return w;
     endfunction
 
+    // hold field of a GLB_COINC value that a write may leave
+    function bit hold_legal(logic [31:0] value);
+      return int'(value[9:0]) >= COINC_HOLD_MIN && int'(value[9:0]) <= COINC_HOLD_MAX;
+    endfunction
+
     // one transfer, completed in cycle t.cycle
     function void transfer(pin_apb_t t);
       bit          refuse;
@@ -766,6 +771,8 @@ package mlh_model_pkg;
         if (read_only(a)) refuse = 1'b1;
         if ((checking || pending) && shadow_reg(a)) refuse = 1'b1;
         if ((checking || pending) && a == REG_CTRL && t.strb[0] && t.wdata[CTRL_COMMIT])
+          refuse = 1'b1;
+        if (a == REG_GLB_COINC && !hold_legal(merge(32'(coinc_hold), t.wdata, t.strb)))
           refuse = 1'b1;
       end
       if (refuse != t.slverr) begin

@@ -40,6 +40,14 @@ module mlh_tb_apb_master
   int                         phase = 0;
   int                         waited = 0;
 
+  // second transfer of a back-to-back pair, set up in the cycle after the
+  // first completes
+  bit                         follow = 1'b0;
+  bit                         follow_write;
+  logic [  TB_APB_ADDR_W-1:0] follow_addr;
+  logic [  TB_APB_DATA_W-1:0] follow_wdata;
+  logic [TB_APB_DATA_W/8-1:0] follow_strb;
+
   initial begin
     o_psel    = 1'b0;
     o_penable = 1'b0;
@@ -55,7 +63,8 @@ module mlh_tb_apb_master
   // ---------------------------------------------------------------------------
   // The request is sampled at the falling edge so that a task called after a
   // rising edge starts its setup phase at the next rising edge in every
-  // simulator. One idle cycle separates two transfers.
+  // simulator. One idle cycle separates two transfers, except the two of a
+  // back-to-back pair.
   always @(negedge i_clk) request_seen = request && !done;
 
   always @(posedge i_clk) begin
@@ -88,10 +97,21 @@ module mlh_tb_apb_master
           done_rdata = i_prdata;
           done_error = i_pslverr;
           done       = 1'b1;
-          o_psel    <= 1'b0;
-          o_penable <= 1'b0;
-          o_pwrite  <= 1'b0;
-          phase = 0;
+          if (follow) begin
+            o_psel    <= 1'b1;
+            o_penable <= 1'b0;
+            o_pwrite  <= follow_write;
+            o_paddr   <= follow_addr;
+            o_pwdata  <= follow_write ? follow_wdata : '0;
+            o_pstrb   <= follow_write ? follow_strb : '0;
+            follow = 1'b0;
+            phase  = 1;
+          end else begin
+            o_psel    <= 1'b0;
+            o_penable <= 1'b0;
+            o_pwrite  <= 1'b0;
+            phase = 0;
+          end
         end else begin
           waited++;
         end
@@ -119,6 +139,36 @@ module mlh_tb_apb_master
     request = 1'b0;
     done    = 1'b0;
     accesses++;
+    busy = 1'b0;
+  endtask
+
+  // two transfers with the setup phase of the second in the cycle after the
+  // first completes
+  task automatic transfer_pair(input bit write[2], input logic [TB_APB_ADDR_W-1:0] addr[2],
+                               input logic [TB_APB_DATA_W-1:0] wdata[2],
+                               input logic [TB_APB_DATA_W/8-1:0] strb[2],
+                               output logic [TB_APB_DATA_W-1:0] rdata[2], output bit error[2]);
+    while (busy) @(posedge i_clk);
+    busy          = 1'b1;
+    follow_write  = write[1];
+    follow_addr   = addr[1];
+    follow_wdata  = wdata[1];
+    follow_strb   = strb[1];
+    follow        = 1'b1;
+    request_write = write[0];
+    request_addr  = addr[0];
+    request_wdata = wdata[0];
+    request_strb  = strb[0];
+    request       = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      wait (done);
+      rdata[i] = done_rdata;
+      error[i] = done_error;
+      done     = 1'b0;
+    end
+    request = 1'b0;
+    follow  = 1'b0;
+    accesses += 2;
     busy = 1'b0;
   endtask
 

@@ -84,6 +84,17 @@ module tb_env_apb;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Setup phases in the cycle after a completing cycle
+  // ---------------------------------------------------------------------------
+  int next_setups = 0;
+  bit completed_r = 1'b0;
+
+  always @(posedge clk) begin
+    if (completed_r && psel && !penable) next_setups++;
+    completed_r <= psel && penable && pready;
+  end
+
   initial begin
     logic [31:0] model [256];
     logic [31:0] data;
@@ -113,6 +124,43 @@ module tb_env_apb;
               "read of word %0d: 0x%08h, model 0x%08h", index, data, model[index]));
       end
     end
+
+    // back-to-back pairs, a write and its read back among them
+    repeat (100) begin
+      bit                  write [2];
+      logic [TB_APB_ADDR_W-1:0] addr  [2];
+      logic [        31:0] value [2];
+      logic [         3:0] strb  [2];
+      logic [        31:0] rdata [2];
+      bit                  slverr[2];
+      int                  index [2];
+      for (int i = 0; i < 2; i++) begin
+        index[i] = $urandom_range(0, 255);
+        write[i] = $urandom_range(0, 1);
+        value[i] = $urandom;
+        strb[i]  = 4'($urandom_range(1, 15));
+      end
+      if ($urandom_range(0, 1)) begin
+        write[0] = 1'b1;
+        write[1] = 1'b0;
+        index[1] = index[0];
+      end
+      foreach (addr[i]) addr[i] = 12'(4 * index[i]);
+      u_apb.transfer_pair(write, addr, value, strb, rdata, slverr);
+      for (int i = 0; i < 2; i++) begin
+        check(!slverr[i], $sformatf("PSLVERR on transfer %0d of a pair", i));
+        if (write[i]) begin
+          for (int b = 0; b < 4; b++)
+          if (strb[i][b]) model[index[i]][8*b+:8] = value[i][8*b+:8];
+        end else begin
+          check(rdata[i] == model[index[i]], $sformatf(
+                "paired read of word %0d: 0x%08h, model 0x%08h", index[i], rdata[i],
+                model[index[i]]));
+        end
+      end
+    end
+    check(next_setups == 100, $sformatf("%0d of 100 pairs set up in the cycle after completion",
+                                        next_setups));
 
     u_apb.transfer(1'b1, 12'h800, 32'h1, 4'hf, data, error);
     check(error, "PSLVERR not returned to the caller");
