@@ -1450,6 +1450,7 @@ module tb_top;
   `include "dv/tb/tb_top_admit_tests.svh"
   `include "dv/tb/tb_top_interleave_tests.svh"
   `include "dv/tb/tb_top_coinc_cf_tests.svh"
+  `include "dv/tb/tb_top_coinc_pace_tests.svh"
   `include "dv/tb/tb_top_coinc_physics.svh"
   `include "dv/tb/tb_top_coinc_tests.svh"
 

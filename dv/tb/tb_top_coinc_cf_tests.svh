@@ -255,41 +255,6 @@ task automatic tc_coinc_cf1_limit();
                                          cf_rejects(0, p)));
 endtask
 
-// The same scene with a hold of 300 written after the commit, which the run
-// takes unchecked, so partners of pixels 15 and 16 fall on both sides of it
-task automatic tc_coinc_hold_edge();
-  longint gap;
-  test_name = "tc_coinc_hold_edge";
-  // two partners needed, so pixels 15 and 16 need each other
-  cf_cfg(2, 16);
-  cfg.shot_period = 1125;
-  cf_scene(0.0);
-  u_sensor.scene.add_span(0, 2 * TB_PIX_PER_PORT - 1, real'(cfg.coarse_range() / 2), 0.0, 30.0);
-  u_sensor.send_last(0, 15);
-  u_sensor.send_first(1, 16);
-  apply_reset(8);
-  cf_admissions();
-  num_rows = 1;
-  u_apb.write(REG_GLB_DMA_BASE, DMA_BASE);
-  u_apb.write(REG_GLB_ROWS, 32'd1);
-  program_set(cfg);
-  commit();
-  u_apb.write(REG_GLB_COINC, 32'd300);
-  u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
-  wait_packets(1);
-  check_rows();
-  u_sensor.clear_order();
-
-  gap = cf_largest_gap(15, 16);
-  $display("%s: pixels 15 and 16 up to %0d cycles apart, hold %0d", test_name, gap,
-           model.regs.coinc_hold_run);
-  check(model.regs.coinc_hold_run == 300, "the model did not take the hold of the run start");
-  check(gap >= 380, $sformatf("pixels 15 and 16 at most %0d cycles apart", gap));
-  check(cf_rejects(0, 15) > 0 && cf_rejects(0, 16) > 0, $sformatf(
-        "pixels 15 and 16 with %0d and %0d rejects, partners beyond the hold expected",
-        cf_rejects(0, 15), cf_rejects(0, 16)));
-endtask
-
 // Sharp returns whose times step by the window and by one step more from
 // pixel to pixel, two partners needed, so only the row-end pixels keep
 // their events
@@ -311,8 +276,65 @@ task automatic tc_coinc_window_edge();
         "pixel %0d kept events with a neighbor one step beyond the window", p));
 endtask
 
+// ===========================================================================
+// Hold
+// ===========================================================================
+// The CF-1 scene at the sensor contract's backlog: ports 0 and 1 carry about
+// 216 events a shot, port 0 sends pixel 15 last and port 1 pixel 16 first,
+// and two partners are needed, so pixels 15 and 16 need each other. A
+// negative calibration offset on pixel 16 brings its events earlier on the
+// pins by about a cycle for every 36 steps of shift.
+function automatic void cf_backlog_scene(int shift);
+  cf_cfg(2, 16);
+  cfg.shot_period = 1125;
+  cfg.cal[16]     = -shift;
+  cf_scene(0.0);
+  u_sensor.scene.add_span(0, 2 * TB_PIX_PER_PORT - 1, real'(cfg.coarse_range() / 2), 0.0, 30.0);
+  u_sensor.send_last(0, 15);
+  u_sensor.send_first(1, 16);
+endfunction
+
+// GLB_COINC write with the register read back in the first cycle after it
+// completes, against the refusal expected and the hold that must remain
+task automatic cf_hold_write(logic [31:0] value, logic [3:0] strobe, bit refused, int expected);
+  bit          write  [2] = '{1'b1, 1'b0};
+  logic [11:0] addr   [2] = '{REG_GLB_COINC, REG_GLB_COINC};
+  logic [31:0] wdata  [2] = '{value, 32'd0};
+  logic [ 3:0] strobes[2] = '{strobe, 4'h0};
+  logic [31:0] rdata  [2];
+  bit          error  [2];
+  u_apb.transfer_pair(write, addr, wdata, strobes, rdata, error);
+  check(error[0] == refused, $sformatf("GLB_COINC write of 0x%08h, strobes %04b: PSLVERR %0d",
+                                       value, strobe, error[0]));
+  check(!error[1] && rdata[1] == 32'(expected), $sformatf(
+        "GLB_COINC read after the write of 0x%08h: 0x%08h, %0d expected", value, rdata[1],
+        expected));
+endtask
+
+// One filtered row after a reset, with the sensor and laser drawing the same
+// photons and references in every call, and the hold written after the commit
+task automatic cf_run_hold(int hold);
+  apply_reset(8);
+  u_watchdog.limit = u_watchdog.cycle + 400_000;
+  il_clear_stream();
+  cf_admissions();
+  u_sensor.reseed(64'h5eed_c01c_0000_0015);
+  u_laser.force_ref = 48;
+  num_rows          = 1;
+  u_apb.write(REG_GLB_DMA_BASE, DMA_BASE);
+  u_apb.write(REG_GLB_ROWS, 32'd1);
+  program_set(cfg);
+  commit();
+  cf_hold_write(32'(hold), 4'hf, 1'b0, hold);
+  u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
+  wait_packets(1);
+  check_rows();
+  check(model.regs.coinc_hold_run == hold, $sformatf("the model ran a hold of %0d, not %0d",
+                                                     model.regs.coinc_hold_run, hold));
+endtask
+
 // Of the events of pixel 15 that have a partner in pixel 16, the largest
-// distance in cycles to its nearest one, in the shots sent so far
+// distance in cycles to its nearest one, with times taken net of calibration
 function automatic longint cf_nearest_partner_limit(int window);
   longint limit;
   limit = 0;
@@ -326,7 +348,7 @@ function automatic longint cf_nearest_partner_limit(int window);
       if (u_sensor.sent[j].pixel != 16 || u_sensor.sent[j].shot != u_sensor.sent[i].shot
           || u_sensor.sent[j].lost)
         continue;
-      steps = u_sensor.sent[j].stamp - u_sensor.sent[i].stamp;
+      steps = (u_sensor.sent[j].stamp - cfg.cal[16]) - (u_sensor.sent[i].stamp - cfg.cal[15]);
       if (steps < -window || steps > window) continue;
       d = u_sensor.sent[j].sent_cycle - u_sensor.sent[i].sent_cycle;
       if (d < 0) d = -d;
@@ -337,45 +359,146 @@ function automatic longint cf_nearest_partner_limit(int window);
   return limit;
 endfunction
 
-// The hold_edge scene run twice with the same photons: the first run finds
-// an event of pixel 15 whose nearest partner in pixel 16 lies farthest away,
-// and the second runs with exactly that distance as the hold, so that event
-// loses its partner
-task automatic tc_coinc_hold_exact();
-  longint limit;
-  test_name = "tc_coinc_hold_exact";
-  cf_cfg(2, 16);
-  cfg.shot_period = 1125;
-  cf_scene(0.0);
-  u_sensor.scene.add_span(0, 2 * TB_PIX_PER_PORT - 1, real'(cfg.coarse_range() / 2), 0.0, 30.0);
-  u_sensor.send_last(0, 15);
-  u_sensor.send_first(1, 16);
-  num_rows = 1;
+// Holds outside 464 to COINC_HOLD_MAX are refused, also where only the
+// strobed bytes leave them outside, and the run takes the hold that remains.
+// A hold of 300 would cost pixels 15 and 16 the partners of the backlog.
+task automatic tc_coinc_hold_edge();
+  longint gap;
+  test_name = "tc_coinc_hold_edge";
+  cf_backlog_scene(0);
+  apply_reset(8);
+  cf_admissions();
 
-  for (int run = 0; run < 2; run++) begin
-    apply_reset(8);
-    u_watchdog.limit = u_watchdog.cycle + 400_000;
-    il_clear_stream();
-    cf_admissions();
-    u_sensor.reseed(64'h5eed_c01c_0000_0015);
-    u_apb.write(REG_GLB_DMA_BASE, DMA_BASE);
-    u_apb.write(REG_GLB_ROWS, 32'd1);
-    program_set(cfg);
-    commit();
-    u_apb.write(REG_GLB_COINC, (run == 0) ? 32'(COINC_HOLD_MAX) : 32'(limit));
-    u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
-    wait_packets(1);
-    check_rows();
-    if (run == 0) begin
-      limit = cf_nearest_partner_limit(cfg.coinc_window);
-      $display("%s: nearest partner of pixel 15 up to %0d cycles away", test_name, limit);
-      check(limit > 0 && cf_rejects(0, 15) == 0, $sformatf(
-            "first run: limit %0d, %0d rejects on pixel 15", limit, cf_rejects(0, 15)));
-    end
+  // whole words
+  cf_hold_write(32'd300, 4'hf, 1'b1, COINC_HOLD_RESET);
+  cf_hold_write(32'd463, 4'hf, 1'b1, COINC_HOLD_RESET);
+  cf_hold_write(32'd481, 4'hf, 1'b1, COINC_HOLD_RESET);
+  cf_hold_write(32'd0, 4'hf, 1'b1, COINC_HOLD_RESET);
+  cf_hold_write(32'd1023, 4'hf, 1'b1, COINC_HOLD_RESET);
+  cf_hold_write(32'hffff_fc00, 4'hf, 1'b1, COINC_HOLD_RESET);
+  cf_hold_write(32'hffff_fdd0, 4'hf, 1'b0, 464);
+
+  // strobed bytes merged with the present 464 (0x1D0)
+  cf_hold_write(32'h0000_0000, 4'h1, 1'b1, 464);
+  cf_hold_write(32'h0000_0000, 4'h2, 1'b1, 464);
+  cf_hold_write(32'h0000_00e1, 4'h1, 1'b1, 464);
+  cf_hold_write(32'h0000_03d0, 4'h2, 1'b1, 464);
+  cf_hold_write(32'hffff_0000, 4'hc, 1'b0, 464);
+  cf_hold_write(32'h0000_0000, 4'h0, 1'b0, 464);
+  cf_hold_write(32'h0000_00e0, 4'h1, 1'b0, 480);
+  cf_hold_write(32'h0000_012c, 4'h3, 1'b1, 480);
+  cf_hold_write(32'h0000_00d0, 4'h1, 1'b0, 464);
+  cf_hold_write(32'h0000_002c, 4'h1, 1'b1, 464);
+
+  run_rows(1);
+  u_sensor.clear_order();
+
+  gap = cf_largest_gap(15, 16);
+  $display("%s: pixels 15 and 16 up to %0d cycles apart, hold %0d", test_name, gap,
+           model.regs.coinc_hold_run);
+  check(model.regs.coinc_hold_run == COINC_HOLD_MIN, $sformatf(
+        "the model ran a hold of %0d, 464 expected", model.regs.coinc_hold_run));
+  check(gap >= 380 && gap < COINC_HOLD_MIN, $sformatf(
+        "pixels 15 and 16 at most %0d cycles apart, the case needs 380 to %0d", gap,
+        COINC_HOLD_MIN - 1));
+  for (int p = 15; p <= 16; p++)
+  check(cf_rejects(0, p) == 0, $sformatf("pixel %0d: %0d rejects, a refused hold was taken", p,
+                                         cf_rejects(0, p)));
+endtask
+
+// A filtered row committed at the smallest hold, then holds below and above
+// the range written between the commit and the run start, each refused and
+// read back in the first cycle after it; the run must keep 464
+task automatic tc_coinc_hold_refused();
+  longint gap;
+  test_name = "tc_coinc_hold_refused";
+  cf_backlog_scene(0);
+  apply_reset(8);
+  cf_admissions();
+  num_rows = 1;
+  u_apb.write(REG_GLB_DMA_BASE, DMA_BASE);
+  u_apb.write(REG_GLB_ROWS, 32'd1);
+  cf_hold_write(32'(COINC_HOLD_MIN), 4'hf, 1'b0, COINC_HOLD_MIN);
+  program_set(cfg);
+  commit();
+  cf_hold_write(32'd481, 4'hf, 1'b1, COINC_HOLD_MIN);
+  cf_hold_write(32'd300, 4'hf, 1'b1, COINC_HOLD_MIN);
+  u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START) | 32'(interleave_mode << CTRL_INTERLEAVE));
+  wait_packets(1);
+  check_rows();
+  u_sensor.clear_order();
+
+  gap = cf_largest_gap(15, 16);
+  $display("%s: pixels 15 and 16 up to %0d cycles apart, hold %0d", test_name, gap,
+           model.regs.coinc_hold_run);
+  check(model.regs.coinc_hold_run == COINC_HOLD_MIN, $sformatf(
+        "the model ran a hold of %0d, 464 expected", model.regs.coinc_hold_run));
+  check(gap >= 380 && gap < COINC_HOLD_MIN, $sformatf(
+        "pixels 15 and 16 at most %0d cycles apart, the case needs 380 to %0d", gap,
+        COINC_HOLD_MIN - 1));
+  for (int p = 15; p <= 16; p++)
+  check(cf_rejects(0, p) == 0, $sformatf("pixel %0d: %0d rejects, the refused hold was taken", p,
+                                         cf_rejects(0, p)));
+endtask
+
+// Runs at both ends of the hold range, 464 and 480, with partners of pixels
+// 15 and 16 found between the two
+localparam int CF_HOLD_SHIFT = 1000;
+
+task automatic tc_coinc_hold_ends();
+  int     holds  [2] = '{COINC_HOLD_MIN, COINC_HOLD_MAX};
+  longint limit  [2];
+  int     rejects[2];
+  test_name = "tc_coinc_hold_ends";
+  cf_backlog_scene(CF_HOLD_SHIFT);
+  foreach (holds[k]) begin
+    cf_run_hold(holds[k]);
+    limit[k]   = cf_nearest_partner_limit(cfg.coinc_window);
+    rejects[k] = cf_rejects(0, 15);
+    $display("%s: hold %0d, nearest partner of pixel 15 up to %0d cycles away, %0d rejects",
+             test_name, holds[k], limit[k], rejects[k]);
   end
   u_sensor.clear_order();
-  check(model.regs.coinc_hold_run == limit, "the second run did not take the found hold");
-  check(cf_rejects(0, 15) > 0, "no event of pixel 15 lost its partner at the hold");
+  u_laser.force_ref = -1;
+  check(limit[0] == limit[1] && limit[0] >= COINC_HOLD_MIN && limit[0] < COINC_HOLD_MAX,
+        $sformatf("nearest partners up to %0d and %0d cycles away, the case needs 464 to 479",
+                  limit[0], limit[1]));
+  check(rejects[0] > 0, "no event of pixel 15 lost its partner at a hold of 464");
+  check(rejects[1] == 0, $sformatf("%0d events of pixel 15 rejected at a hold of 480",
+                                   rejects[1]));
+endtask
+
+// The hold_ends scene run at 480, where pixel 15 keeps every event and its
+// nearest partners lie at most D cycles away, then at D, where the event of
+// that distance loses its partner, and at D + 1, where it keeps it again.
+// Partners are found when their pin cycles differ by less than the hold.
+task automatic tc_coinc_hold_exact();
+  longint limit;
+  longint again;
+  test_name = "tc_coinc_hold_exact";
+  cf_backlog_scene(CF_HOLD_SHIFT);
+
+  cf_run_hold(COINC_HOLD_MAX);
+  limit = cf_nearest_partner_limit(cfg.coinc_window);
+  $display("%s: nearest partner of pixel 15 up to %0d cycles away", test_name, limit);
+  check(limit >= COINC_HOLD_MIN && limit < COINC_HOLD_MAX && cf_rejects(0, 15) == 0, $sformatf(
+        "run at 480: nearest partners up to %0d cycles away, %0d rejects on pixel 15, the case needs 464 to 479 and none",
+        limit, cf_rejects(0, 15)));
+  if (limit < COINC_HOLD_MIN || limit >= COINC_HOLD_MAX) limit = COINC_HOLD_MAX - 1;
+
+  cf_run_hold(int'(limit));
+  again = cf_nearest_partner_limit(cfg.coinc_window);
+  check(again == limit, $sformatf("the second run drew partners up to %0d cycles away, not %0d",
+                                  again, limit));
+  check(cf_rejects(0, 15) > 0, $sformatf(
+        "no event of pixel 15 lost its partner %0d cycles away at a hold of %0d", limit, limit));
+
+  cf_run_hold(int'(limit) + 1);
+  check(cf_rejects(0, 15) == 0, $sformatf(
+        "%0d events of pixel 15 rejected at a hold of %0d, one above its farthest nearest partner",
+        cf_rejects(0, 15), limit + 1));
+  u_sensor.clear_order();
+  u_laser.force_ref = -1;
 endtask
 
 // Design review CF-3: partners entering adjacent ports in the same cycle and
@@ -540,7 +663,8 @@ task automatic tc_coinc_down_il();
   end
 endtask
 
-// Commit rule 13, the settings' reset values and the hold taken at run start
+// Commit rule 13 without a hold part, the settings' reset values and the hold
+// taken at run start
 task automatic tc_coinc_rule13();
   logic [31:0] data;
   mlh_row_cfg  good;
@@ -583,26 +707,31 @@ task automatic tc_coinc_rule13();
     if (k >= 4) clear_pending();
   end
 
-  // the hold limits
+  // A hold outside the range is refused at the write, so every commit of a
+  // good set after it is taken, whatever was written.
   program_set(good);
   foreach (holds[i]) begin
     logic [31:0] rules;
     bit          refuse;
-    u_apb.write(REG_GLB_COINC, 32'(holds[i]));
+    int          kept;
+    u_apb.read(REG_GLB_COINC, data);
     refuse = holds[i] < COINC_HOLD_MIN || holds[i] > COINC_HOLD_MAX;
-    commit(refuse);
+    kept   = refuse ? int'(data) : holds[i];
+    cf_hold_write(32'(holds[i]), 4'hf, refuse, kept);
+    commit();
     u_apb.read(REG_COMMIT_RULES, rules);
-    check(rules == (refuse ? 32'(1 << 13) : 32'd0), $sformatf(
-          "GLB_COINC %0d: COMMIT_RULES 0x%08h", holds[i], rules));
-    if (!refuse) clear_pending();
+    check(rules == 32'd0, $sformatf("GLB_COINC write of %0d: COMMIT_RULES 0x%08h", holds[i],
+                                    rules));
+    clear_pending();
   end
 
-  // a run at the smallest hold, with the register changed once it runs
-  u_apb.write(REG_GLB_COINC, 32'(COINC_HOLD_MIN));
+  // a run at the smallest hold, with the register written once it runs
+  cf_hold_write(32'(COINC_HOLD_MIN), 4'hf, 1'b0, COINC_HOLD_MIN);
   num_rows = 1;
   start_run(1);
   repeat (50) @(posedge clk);
-  u_apb.write(REG_GLB_COINC, 32'd4);
+  cf_hold_write(32'd4, 4'hf, 1'b1, COINC_HOLD_MIN);
+  cf_hold_write(32'd470, 4'hf, 1'b0, 470);
   wait_packets(1);
   check_rows();
   check(model.regs.coinc_hold_run == COINC_HOLD_MIN, $sformatf(
@@ -623,22 +752,25 @@ task automatic coinc_cf_test();
   string name;
   if (!$value$plusargs("coinc=%s", name)) $fatal(1, "test coinc_cf needs +coinc=NAME");
   case (name)
-    "smoke":       tc_coinc_smoke();
-    "mixed":       tc_coinc_mixed();
-    "cal":         tc_coinc_cal();
-    "cf1":         tc_coinc_cf1();
-    "cf1_limit":   tc_coinc_cf1_limit();
-    "hold_edge":   tc_coinc_hold_edge();
-    "hold_exact":  tc_coinc_hold_exact();
-    "cf3":         tc_coinc_cf3();
-    "window_edge": tc_coinc_window_edge();
-    "cf4_part":    tc_coinc_cf4_down(1'b0);
-    "cf4_whole":   tc_coinc_cf4_down(1'b1);
-    "cf4_parity":  tc_coinc_cf4_parity();
-    "link_il":     tc_coinc_link_il();
-    "down_il":     tc_coinc_down_il();
-    "rule13":      tc_coinc_rule13();
-    default:       $fatal(1, "unknown coincidence case '%s'", name);
+    "smoke":        tc_coinc_smoke();
+    "mixed":        tc_coinc_mixed();
+    "cal":          tc_coinc_cal();
+    "cf1":          tc_coinc_cf1();
+    "cf1_limit":    tc_coinc_cf1_limit();
+    "hold_edge":    tc_coinc_hold_edge();
+    "hold_exact":   tc_coinc_hold_exact();
+    "hold_ends":    tc_coinc_hold_ends();
+    "hold_refused": tc_coinc_hold_refused();
+    "cf3":          tc_coinc_cf3();
+    "window_edge":  tc_coinc_window_edge();
+    "cf4_part":     tc_coinc_cf4_down(1'b0);
+    "cf4_whole":    tc_coinc_cf4_down(1'b1);
+    "cf4_parity":   tc_coinc_cf4_parity();
+    "link_il":      tc_coinc_link_il();
+    "down_il":      tc_coinc_down_il();
+    "rule13":       tc_coinc_rule13();
+    "pace":         tc_coinc_pace();
+    default:        $fatal(1, "unknown coincidence case '%s'", name);
   endcase
   coinc_check_admissions();
 endtask
