@@ -134,8 +134,10 @@ are listed below in the order in which they run.
    ======================  ==================================================================
    Layer                   Content
    ======================  ==================================================================
-   Register block          shadow set with byte strobes, PSLVERR of every transfer, commit
-                           check, pending commit taken at a row start, the two active sets,
+   Register block          shadow set with byte strobes, PSLVERR of every transfer (also a
+                           ``GLB_COINC`` write that would leave the hold outside 464 to
+                           ``COINC_HOLD_MAX``), commit check, pending commit taken at a row
+                           start, the two active sets,
                            ``COMMIT_ROW``, ``COMMIT_RULES``, global settings by cycle
    Rows and shots          rows from the fires and the active set of each row, tags, retire
                            and timeout cycles, the LFSR dither of every fire
@@ -381,7 +383,9 @@ run without the block.
                      stalls, no protocol error on a legal source
    ``env_axi``       40 bursts with 8 outstanding, memory image, SLVERR and DECERR
                      on chosen bursts leave memory unwritten
-   ``env_apb``       300 random accesses with byte strobes and wait states, PSLVERR
+   ``env_apb``       300 random accesses with byte strobes and wait states, 100
+                     back-to-back pairs with the second setup phase in the cycle
+                     after the first completes, PSLVERR
    ``env_model``     register words against the reset values, commit rules, dither
                      LFSR, the event path from hand-made pin records (binning, out of
                      window, parity and slip counts, link flag, orphan and its
@@ -647,60 +651,84 @@ listed below.
 
 .. table:: Coincidence filter top-level tests
 
-   ================  ====================================================================  ==============
-   Name              Stimulus                                                              Covers
-   ================  ====================================================================  ==============
-   ``smoke``         a wall over the row at half the range and ambient light, one          filter, totals
-                     partner needed; ``smoke_il`` runs two interleaved rows                beat, both
-                                                                                           modes
-   ``cf1``           400 kHz, a wall of about 8 detections a pixel-shot over the row,      CF-1
-                     port 0 sending pixel 15 last and port 1 sending pixel 16 first,
-                     two partners needed; their events must lie 200 cycles or more
-                     apart, within the hold
-   ``stall``         the ``smoke`` scene over two rows, the stream stalled on 25% of       backpressure
-                     cycles and the dump's address and data ready on 70%
-   ``cal``           two rows with calibration offsets of about +150 and -150 steps        calibration
-                     on alternate pixels and of opposite sign in the second row, a         of each row
-                     wall and ambient light; ``cal_il`` runs them interleaved              parity
-   ``mixed_il``      two interleaved rows, the first filtered and the second not           both modes,
-                     (taken by a commit after the first fire)                              mixed rows
-   ``cf1_limit``     400 kHz, no ambient light, about 13.5 detections a pixel-shot on      CF-1 at the
-                     pixels 0 to 31 (216 events a shot on ports 0 and 1), the same         contract
-                     port orders, two partners needed, hold 464; the events of pixels      backlog
-                     15 and 16 must lie 380 to 463 cycles apart, and neither may have
-                     a reject
-   ``hold_edge``     the ``cf1_limit`` scene with ``GLB_COINC`` written to 300 after       hold at run
-                     the commit and before the run start, which the run takes              start, the
-                     unchecked; pixels 15 and 16 must lose partners beyond the hold        hold bound
-   ``hold_exact``    the ``hold_edge`` scene run twice with the same photons; the          hold bound
-                     second run takes as its hold the largest distance from an event
-                     of pixel 15 to its nearest partner in pixel 16 in the first run,
-                     and pixel 15 must then have a reject
-   ``window_edge``   sharp returns of about 8 detections a pixel-shot, pixel ``p``         window bound
-                     at ``200 + 8p + p/2`` steps, window 8, two partners needed; only
-                     the two row-end pixels may keep events
-   ``cf3``           no ambient light, a wall over pixels 12 to 19 and two pixels at       CF-3, row ends
-                     each row end, two partners needed; pixels 15 and 16 must enter
-                     their ports in one cycle and port 0 must send partners back to
-                     back
-   ``cf4_part``      port 1 down for 300 cycles from the fifth shot, two partners          CF-4
-                     needed
-   ``cf4_whole``     port 1 down from before the first shot to the end of the row          CF-4
-   ``cf4_parity``    a lower-half parity error on pixel 16, the only pixel of port 1       CF-4
-                     with events
-   ``link_il``       two interleaved rows, the first filtered and the second not,          CF-4, IR-2
-                     port 1 sending only pixel 16, a lower-half parity error on it
-                     while the tags of both coarse passes are live; pixel 16 must be
-                     flagged in both rows and its neighbors in the first only
-   ``down_il``       the rows of ``link_il`` with a wall and ambient light on every        CF-4, IR-2
-                     pixel, two partners needed, port 1 down for 60 cycles while the
-                     tags of both coarse passes are live; pixel 15 must lose
-                     pixel-shots and take the link flag in the first row only
-   ``rule13``        reset values of ``GLB_COINC`` and ``ROW_COINC``, commits with         rule 13, hold
-                     ``coinc_min`` 0 and 3 and each dead span 0, holds 463, 464,           at run start
-                     480, 481, 0 and 1,023, then a run at a hold of 464 with
-                     ``GLB_COINC`` written to 4 once it runs
-   ================  ====================================================================  ==============
+   ==================  ====================================================================  ==============
+   Name                Stimulus                                                              Covers
+   ==================  ====================================================================  ==============
+   ``smoke``           a wall over the row at half the range and ambient light, one          filter, totals
+                       partner needed; ``smoke_il`` runs two interleaved rows                beat, both
+                                                                                             modes
+   ``cf1``             400 kHz, a wall of about 8 detections a pixel-shot over the row,      CF-1
+                       port 0 sending pixel 15 last and port 1 sending pixel 16 first,
+                       two partners needed; their events must lie 200 cycles or more
+                       apart, within the hold
+   ``stall``           the ``smoke`` scene over two rows, the stream stalled on 25% of       backpressure
+                       cycles and the dump's address and data ready on 70%
+   ``cal``             two rows with calibration offsets of about +150 and -150 steps        calibration
+                       on alternate pixels and of opposite sign in the second row, a         of each row
+                       wall and ambient light; ``cal_il`` runs them interleaved              parity
+   ``mixed_il``        two interleaved rows, the first filtered and the second not           both modes,
+                       (taken by a commit after the first fire)                              mixed rows
+   ``cf1_limit``       400 kHz, no ambient light, about 13.5 detections a pixel-shot on      CF-1 at the
+                       pixels 0 to 31 (216 events a shot on ports 0 and 1), the same         contract
+                       port orders, two partners needed, hold 464; the events of pixels      backlog
+                       15 and 16 must lie 380 to 463 cycles apart, and neither may have
+                       a reject
+   ``hold_edge``       the ``cf1_limit`` scene; ``GLB_COINC`` writes of 300, 463, 481,       hold range,
+                       0, 1,023 and 0xFFFFFC00, and byte-strobed writes that leave 256,      byte strobes
+                       208, 481, 976 or 300, must be refused and read back unchanged in
+                       the first cycle after; 0xFFFFFDD0, strobes on the upper bytes
+                       only, no strobe, 480 and 464 by byte 0 are taken; the run at the
+                       kept 464 must have no reject on pixels 15 and 16
+   ``hold_refused``    the ``cf1_limit`` scene committed with a hold of 464, then 481 and    refusal after
+                       300 written, each refused with a read of 464 in the first cycle       a commit
+                       after it, and the run started; the run must keep 464 and pixels
+                       15 and 16 no reject
+   ``hold_ends``       the ``cf1_limit`` scene with pixel 16 calibrated 1,000 steps early,   both ends of
+                       so nearest partners of pixel 15 lie up to 470 cycles away, run at     the hold range
+                       464 and at 480 with the same photons; pixel 15 must have rejects
+                       at 464 and none at 480
+   ``hold_exact``      the ``hold_ends`` scene run at 480, which finds the largest           hold bound
+                       distance D from an event of pixel 15 to its nearest partner in
+                       pixel 16 (464 to 479), then at D, where pixel 15 must have a
+                       reject, and at D + 1, where it must have none
+   ``window_edge``     sharp returns of about 8 detections a pixel-shot, pixel ``p``         window bound
+                       at ``200 + 8p + p/2`` steps, window 8, two partners needed; only
+                       the two row-end pixels may keep events
+   ``cf3``             no ambient light, a wall over pixels 12 to 19 and two pixels at       CF-3, row ends
+                       each row end, two partners needed; pixels 15 and 16 must enter
+                       their ports in one cycle and port 0 must send partners back to
+                       back
+   ``cf4_part``        port 1 down for 300 cycles from the fifth shot, two partners          CF-4
+                       needed
+   ``cf4_whole``       port 1 down from before the first shot to the end of the row          CF-4
+   ``cf4_parity``      a lower-half parity error on pixel 16, the only pixel of port 1       CF-4
+                       with events
+   ``link_il``         two interleaved rows, the first filtered and the second not,          CF-4, IR-2
+                       port 1 sending only pixel 16, a lower-half parity error on it
+                       while the tags of both coarse passes are live; pixel 16 must be
+                       flagged in both rows and its neighbors in the first only
+   ``down_il``         the rows of ``link_il`` with a wall and ambient light on every        CF-4, IR-2
+                       pixel, two partners needed, port 1 down for 60 cycles while the
+                       tags of both coarse passes are live; pixel 15 must lose
+                       pixel-shots and take the link flag in the first row only
+   ``rule13``          reset values of ``GLB_COINC`` and ``ROW_COINC``, commits with         rule 13, hold
+                       ``coinc_min`` 0 and 3 and each dead span 0, writes of 463, 464,       at run start
+                       480, 481, 0 and 1,023 each followed by a commit that must be
+                       taken, then a run at a hold of 464 with ``GLB_COINC`` written to
+                       4 (refused) and 470 once it runs
+   ``pace_il``         two interleaved rows at the queue threshold of 63, the first          paced release,
+                       filtered with a 64-event burst within 4 ns on pixel 15 every shot,    threshold 63
+                       whose only partner, pixel 16, port 1 sends after some 200 events,
+                       the second unfiltered with a flat return of about 8 detections a
+                       pixel-shot on every pixel; at both pass boundaries into the
+                       unfiltered row, events of its first shot must reach port 0 within
+                       128 cycles of the release, and no event may be lost to an overrun
+                       (statistic, flag, error record or interrupt)
+   ``pace_burst_il``   the same with a 64-event burst on pixel 7 (bank 7 and port 0, as      filtered and
+                       pixel 15) in the unfiltered row instead, 16 or more of whose events   unfiltered
+                       must arrive within 128 cycles of each release                         bursts, one
+                                                                                             bank
+   ==================  ====================================================================  ==============
 
 The tests of framing, tag reuse, bursts, saturation, commits, interleaving,
 stops and resets are named in the same way and run with 128 coarse bins of
@@ -1220,7 +1248,4 @@ reading given in the last column.
         unfiltered row?                                                 release 1.1
    7    Does the admission stage of the neighbor port see a port go     the same cycle
         down in the same cycle as the port's own stage?
-   8    A commit checks the hold in ``GLB_COINC``, but a run takes      the run's hold is the value at its
-        the value at its start. A hold written between an accepted      start, checked or not
-        commit and the run start is never checked.
    ===  ==============================================================  ======================================
