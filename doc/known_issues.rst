@@ -361,11 +361,14 @@ The weaknesses below were found by tests, probes or reasoning.
 - A filtered event reaches its bank queue seven cycles after it reached the
   router, against two for an unfiltered one, and the rejects of a retire
   reach the in-flight count seven cycles after the retire pulse.
-- A marker can release up to one event a cycle, twice the port rate, so at
-  the largest queue threshold (63) a 64-event burst can fill a bank queue.
-  Filtered events then wait in the marker, but an unfiltered event of the
-  other row parity on that port could be lost to a port overrun. The router
-  section states this, and no top-level test reaches it.
+- The margin of a bank queue at the largest queue threshold (63), while a
+  marker releases a filtered burst beside an unfiltered row, rests on
+  ``tc_coinc_pace_il`` and ``tc_coinc_pace_burst_il``, as the router section
+  says. Both lose no event, but their bank queues peaked at 49 entries
+  (large build, flat return of the unfiltered row) and at 3 (unfiltered
+  burst on the same bank), so no test brings a bank queue near 96 during a
+  release. Both also passed on the marker before its push credit, so they
+  do not show the credit itself.
 - The hold limit ``COINC_HOLD_MAX`` (480) is a build parameter of the top
   with its default in the marker package. It must stay from 472 to 511.
   The register block refuses a limit below the reset hold of 472 at
