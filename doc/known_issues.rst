@@ -378,6 +378,16 @@ The weaknesses below were found by tests, probes or reasoning.
 - A filtered event reaches its bank queue seven cycles after it reached the
   router, against two for an unfiltered one, and the rejects of a retire
   reach the in-flight count seven cycles after the retire pulse.
+- The margin of a bank queue at the largest queue threshold (63), while a
+  marker releases a filtered burst beside an unfiltered row, rests on
+  ``tc_coinc_pace_il`` and ``tc_coinc_pace_burst_il``, as the router section
+  says. Both lose no event, but their bank queues peaked at 49 entries
+  (large build, flat return of the unfiltered row) and at 3 (unfiltered
+  burst on the same bank), so no test brings a bank queue near 96 during a
+  release. Both also passed on the marker before its push credit, so they
+  do not show the credit itself. The marker's unit tests
+  (``cm_late_burst``, ``cm_paced_mixed``) show the paced rate and the
+  four-entry stage, and fail with the two-entry stage.
 - The hold limit ``COINC_HOLD_MAX`` (480) is a build parameter of the top
   with its default in the marker package. It must stay from 472 to 511.
   The register block refuses a limit below the reset hold of 472 at
