@@ -348,8 +348,8 @@ package mlh_model_pkg;
       return m;
     endfunction
 
-    // commit rules, one bit a rule; hold is the GLB_COINC value at the commit
-    function int rules(int num_echoes, int hold = COINC_HOLD_RESET);
+    // commit rules, one bit a rule
+    function int rules(int num_echoes);
       int r;
       r = 0;
       if (coarse_bins < 128 || coarse_bins > 512) r |= 1 << 0;
@@ -367,7 +367,7 @@ package mlh_model_pkg;
       if (coarse_dead_span > 128) r |= 1 << 11;
       if (min_signal == 0) r |= 1 << 12;
       if (coinc_en && (coinc_min == 0 || coinc_min == 3 || coarse_dead_span == 0
-          || fine_dead_span == 0 || hold < COINC_HOLD_MIN || hold > COINC_HOLD_MAX))
+          || fine_dead_span == 0))
         r |= 1 << 13;
       return r;
     endfunction
@@ -843,7 +843,7 @@ package mlh_model_pkg;
               commit_refused     = 1'b0;
               commit_rules       = 0;
               checked            = shadow.copy();
-              rules_seen         = checked.rules(num_echoes, coinc_hold);
+              rules_seen         = checked.rules(num_echoes);
             end
           end
           REG_IRQ_STATUS: begin

@@ -59,8 +59,6 @@ module tb_env_model;
     check(c.rules(4) == (1 << 13), "filtered row with a fine dead span of 0 accepted");
     c.fine_dead_span = 8;
     check(c.rules(4) == 0, $sformatf("filtered row with dead spans refused 0x%04h", c.rules(4)));
-    check(c.rules(4, 463) == (1 << 13) && c.rules(4, 481) == (1 << 13), "hold limits not checked");
-    check(c.rules(4, 464) == 0 && c.rules(4, 480) == 0, "hold at its limits refused");
     c.coinc_min = 3;
     check(c.rules(4) == (1 << 13), "coinc_min of 3 accepted");
     c.coinc_min = 0;

@@ -98,11 +98,27 @@ module mlh_coinc_reject
     end
   end
 
+  // The halves and the pixel load only with a count behind them and are
+  // reset, because the retire inputs stay unknown until the first retire
+  // and an unknown half would reach the totals through the adders.
   always_ff @(posedge i_clk) begin
-    retire_reject_half_r <= i_retire_half;
-    retire_count_half_r  <= retire_reject_half_r;
-    expire_half_r        <= i_expire_half;
-    expire_local_r       <= i_expire_local;
+    if (!i_rst_n) begin
+      retire_reject_half_r <= 1'b0;
+      retire_count_half_r  <= 1'b0;
+      expire_half_r        <= 1'b0;
+      expire_local_r       <= '0;
+    end else begin
+      if (|i_retire_reject) begin
+        retire_reject_half_r <= i_retire_half;
+      end
+      if (|retire_reject_r) begin
+        retire_count_half_r <= retire_reject_half_r;
+      end
+      if (i_expire_reject) begin
+        expire_half_r  <= i_expire_half;
+        expire_local_r <= i_expire_local;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
