@@ -126,6 +126,17 @@ task automatic tc_coinc_smoke();
   run_rows(rows);
   check(model.coinc_events > 0, "no event of the filtered rows was coincident");
   check(model.stats[STAT_COINC_REJECTS] > 0, "no event of the filtered rows was rejected");
+
+  // port-edge pixels and one inner pixel of each port both push and reject
+  for (int p = 0; p < NUM_PIXELS; p++) begin
+    int pushed;
+    if (p % 16 != 0 && p % 16 != 8 && p % 16 != 15) continue;
+    pushed = model.rows[0].oow[0][p];
+    foreach (model.rows[0].hist[p][b]) pushed += model.rows[0].hist[p][b];
+    check(pushed > 0 && model.rows[0].reject[0][p] > 0, $sformatf(
+          "pixel %0d: %0d events pushed and %0d rejected in the first coarse pass", p, pushed,
+          model.rows[0].reject[0][p]));
+  end
 endtask
 
 // two interleaved rows, the first filtered and the second not, so that the
