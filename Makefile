@@ -218,22 +218,27 @@ equiv-run-%: | $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the small build's synthesized netlist: a reset check
-# of every control output from unknown state, and one top-level test
+# of every control output from unknown state, and two top-level tests
 # -----------------------------------------------------------------------------
-# The row test runs from a random register start, as the RTL tests do, and
-# from unknown state. It prints its progress every 10,000 cycles and stops at
-# the first unknown control output. A run past GLS_WALL_S seconds fails.
+# The row tests run from unknown state and from a random register start, as
+# the RTL tests do. Each takes the plusargs of its line in the top-level list,
+# prints its progress every 10,000 cycles and stops at the first unknown
+# control output. A run past GLS_WALL_S seconds fails.
 GLS_DIR     := $(BUILD)/gls
 GLS_NETLIST ?= $(SYNTH_DIR)/mlh_top_small.v
-GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2
-GLS_TEST    := +define+MLH_SMALL +test=row
+GLS_BUILD   := +define+MLH_GLS +define+MLH_GLS_PIXELS=32 +define+MLH_GLS_PORTS=2 +define+MLH_GLS_ECHOES=2 +define+MLH_SMALL
+GLS_LIST    := dv/tests/top.list
 GLS_WALL_S  ?= 2400
 
-# $(1) run name, $(2) start options
-gls_row = timeout $(GLS_WALL_S) $(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv dv/gls/mlh_gls_watch.sv,tb_top mlh_gls_watch,$(GLS_BUILD) $(GLS_TEST) $(2),$(GLS_DIR)/$(1).log); \
-          status=$$?; tail -3 $(GLS_DIR)/$(1).log; \
-          if [ $$status = 124 ]; then echo "$(1): no end within $(GLS_WALL_S) s"; fi; \
-          test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/$(1).log
+# plusargs of a test in the top-level list, empty when it is not listed
+gls_plusargs = $(shell awk '$$1 == "$(1)" { for (i = 6; i <= NF; i++) if ($$i ~ /^\+/ && $$i !~ /^\+define\+/) printf "%s ", $$i }' $(GLS_LIST))
+
+# $(1) test, $(2) run name, $(3) start options
+gls_test = test -n "$(call gls_plusargs,$(1))" || { echo "$(2): no test $(1) in $(GLS_LIST)"; exit 1; }; \
+           timeout $(GLS_WALL_S) $(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/tb/tb_top.sv dv/gls/mlh_gls_watch.sv,tb_top mlh_gls_watch,$(GLS_BUILD) $(call gls_plusargs,$(1)) $(3),$(GLS_DIR)/$(2).log); \
+           status=$$?; tail -3 $(GLS_DIR)/$(2).log; \
+           if [ $$status = 124 ]; then echo "$(2): no end within $(GLS_WALL_S) s"; fi; \
+           test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/$(2).log
 
 gls: | $(BUILD)
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
@@ -242,8 +247,10 @@ gls: | $(BUILD)
 	@grep -q '^module mlh_top_gates' $(GLS_DIR)/mlh_top_gates.v || { echo "no module mlh_top in $(GLS_NETLIST)"; exit 1; }
 	$(call gls_run,$(GLS_DIR)/mlh_top_gates.v,dv/gls/tb_reset_x.sv,tb_reset_x,$(GLS_BUILD),$(GLS_DIR)/reset_x.log); \
 	  status=$$?; tail -3 $(GLS_DIR)/reset_x.log; test $$status = 0 && grep -q 'TEST PASSED' $(GLS_DIR)/reset_x.log
-	$(call gls_row,top_row_small_random,$(GLS_RANDOM_START))
-	$(call gls_row,top_row_small,)
+	$(call gls_test,top_row_small,top_row_small_random,$(GLS_RANDOM_START))
+	$(call gls_test,top_row_small,top_row_small,)
+	$(call gls_test,tc_coinc_smoke_small,tc_coinc_smoke_small_random,$(GLS_RANDOM_START))
+	$(call gls_test,tc_coinc_smoke_small,tc_coinc_smoke_small,)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
