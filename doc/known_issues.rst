@@ -19,6 +19,24 @@ Failing tests
 No test fails in ``make test``, ``make coverage`` or ``make measure``, and
 no test of those lists is marked ``known``.
 
+``make gls`` fails in its last run. On the small build's netlist of the RTL
+of commit 83694b5, ``reset_x``, ``top_row_small`` from both starts and
+``tc_coinc_smoke_small`` from a random register start pass, and
+``tc_coinc_smoke_small`` from unknown state stops at cycle 15,501 with
+``o_tvalid`` unknown. In ``mlh_coinc_reject`` the half of the retire count
+(``retire_count_half_r``) and the half and pixel of the expiring copy
+(``expire_half_r``, ``expire_local_r``) have no reset and follow inputs that
+stay unknown until the first retire. The reject totals add them with a zero
+count, which the cell models turn into an unknown total at the first
+expiry reject (cycle 757). The unknown reaches the reject decrement, the
+in-flight count of the half, the pass end and the stream. A probe on a copy
+that resets these registers and loads them only with a nonzero count or an
+expiry reject, which leaves every output unchanged, passed the run from
+unknown state. The RTL is not changed here. The filtered row of both runs
+has one partner needed, a window of 16 steps, the reset hold of 472 cycles
+and a wall with ambient light on all 32 pixels (section Gate-level runs of
+the verification plan).
+
 Missed targets
 ==============
 
@@ -416,8 +434,6 @@ The weaknesses below were found by tests, probes or reasoning.
 - The router's unit testbench leaves the filter inputs ``i_cal`` and
   ``i_coinc_hold`` unconnected and does not check the reject outputs. The
   marker's unit tests and the top-level tests do.
-- The gate-level row test of ``make gls`` runs an unfiltered row, so no
-  gate-level run passes through the coincidence markers.
 - The readout sequencer doubled in placed cells (9,818 to 20,828, with
   5,449 hold buffers), because it selects the reject and out-of-window
   totals of every pixel at readout. The bin mapping's hold slack at the

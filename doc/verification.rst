@@ -651,8 +651,9 @@ listed below.
    Name              Stimulus                                                              Covers
    ================  ====================================================================  ==============
    ``smoke``         a wall over the row at half the range and ambient light, one          filter, totals
-                     partner needed; ``smoke_il`` runs two interleaved rows                beat, both
-                                                                                           modes
+                     partner needed; ``smoke_il`` runs two interleaved rows; the edge      beat, both
+                     pixels and pixel 8 of every port must push and reject                 modes
+                     events in the first coarse pass
    ``cf1``           400 kHz, a wall of about 8 detections a pixel-shot over the row,      CF-1
                      port 0 sending pixel 15 last and port 1 sending pixel 16 first,
                      two partners needed; their events must lie 200 cycles or more
@@ -1086,6 +1087,45 @@ echoes find their partners. The late points (``top_meas_cf_*_late``, with
 coarse bins of 1 and 2 ns, 16 and 1,024 shots, with the 64-event burst at
 the end of the window in every shot, so that the last shot's events reach
 the ports at the end of the retire time.
+
+Gate-level runs
+---------------
+
+``make gls`` runs the small build's netlist from ``make synth`` with the
+cell models of the library and no timing, in place of ``mlh_top``. The
+testbench is compiled with ``MLH_GLS``, which leaves out everything that
+reads block internals: the cover module, the lane probes, the zoom-done and
+pass start taps, and the admission and overrun monitors. The model then takes
+each pass start as the cycle before its first fire, admits every
+pixel-shot at a queue threshold other than 0 and compares the overrun
+fields with zero. Every field of every record, the dumps, the statistics
+and the registers are compared as in the RTL run. A run stops at the first
+unknown control output after reset, and a run that does not end within
+``GLS_WALL_S`` seconds (2,400 by default) fails. The runs are listed below
+in their order. Each top-level test takes the plusargs of its line in
+``dv/tests/top.list``.
+
+.. table:: Gate-level runs
+
+   ================================  ===========================  ==============================================
+   Run                               Start                        Checks
+   ================================  ===========================  ==============================================
+   ``reset_x``                       unknown state                every control output known and every handshake
+                                                                  output low in reset, and known over 256 idle
+                                                                  cycles after it
+   ``top_row_small_random``          random register values       one unfiltered row
+   ``top_row_small``                 unknown state                one unfiltered row
+   ``tc_coinc_smoke_small_random``   random register values       one filtered row through both markers
+   ``tc_coinc_smoke_small``          unknown state                one filtered row through both markers
+   ================================  ===========================  ==============================================
+
+The filtered row of ``tc_coinc_smoke_small`` has ``coinc_en`` set, one
+partner needed, a window of 16 steps, the totals beat on and the reset hold
+of ``GLB_COINC`` (472 cycles). Its scene is a wall over all 32 pixels with
+ambient light, so every pixel has partners and non-partners. The test
+requires, from the model, that pixels 0, 8, 15, 16, 24 and 31 each push and
+reject events in the coarse pass, and that the filtered row as a whole has
+coincident events and rejects.
 
 Not predicted
 -------------
