@@ -19,24 +19,6 @@ Failing tests
 No test fails in ``make test``, ``make coverage`` or ``make measure``, and
 no test of those lists is marked ``known``.
 
-``make gls`` fails in its last run. On the small build's netlist of the RTL
-of commit 83694b5, ``reset_x``, ``top_row_small`` from both starts and
-``tc_coinc_smoke_small`` from a random register start pass, and
-``tc_coinc_smoke_small`` from unknown state stops at cycle 15,501 with
-``o_tvalid`` unknown. In ``mlh_coinc_reject`` the half of the retire count
-(``retire_count_half_r``) and the half and pixel of the expiring copy
-(``expire_half_r``, ``expire_local_r``) have no reset and follow inputs that
-stay unknown until the first retire. The reject totals add them with a zero
-count, which the cell models turn into an unknown total at the first
-expiry reject (cycle 757). The unknown reaches the reject decrement, the
-in-flight count of the half, the pass end and the stream. A probe on a copy
-that resets these registers and loads them only with a nonzero count or an
-expiry reject, which leaves every output unchanged, passed the run from
-unknown state. The RTL is not changed here. The filtered row of both runs
-has one partner needed, a window of 16 steps, the reset hold of 472 cycles
-and a wall with ambient light on all 32 pixels (section Gate-level runs of
-the verification plan).
-
 Missed targets
 ==============
 

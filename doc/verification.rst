@@ -661,13 +661,13 @@ listed below.
 
 .. table:: Coincidence filter top-level tests
 
-<<<<<<< HEAD
    ==================  ====================================================================  ==============
    Name                Stimulus                                                              Covers
    ==================  ====================================================================  ==============
    ``smoke``           a wall over the row at half the range and ambient light, one          filter, totals
-                       partner needed; ``smoke_il`` runs two interleaved rows                beat, both
-                                                                                             modes
+                       partner needed; ``smoke_il`` runs two interleaved rows; the edge      beat, both
+                       pixels and pixel 8 of every port must push and reject events in       modes
+                       the first coarse pass
    ``cf1``             400 kHz, a wall of about 8 detections a pixel-shot over the row,      CF-1
                        port 0 sending pixel 15 last and port 1 sending pixel 16 first,
                        two partners needed; their events must lie 200 cycles or more
@@ -740,63 +740,6 @@ listed below.
                        must arrive within 128 cycles of each release                         bursts, one
                                                                                              bank
    ==================  ====================================================================  ==============
-=======
-   ================  ====================================================================  ==============
-   Name              Stimulus                                                              Covers
-   ================  ====================================================================  ==============
-   ``smoke``         a wall over the row at half the range and ambient light, one          filter, totals
-                     partner needed; ``smoke_il`` runs two interleaved rows; the edge      beat, both
-                     pixels and pixel 8 of every port must push and reject                 modes
-                     events in the first coarse pass
-   ``cf1``           400 kHz, a wall of about 8 detections a pixel-shot over the row,      CF-1
-                     port 0 sending pixel 15 last and port 1 sending pixel 16 first,
-                     two partners needed; their events must lie 200 cycles or more
-                     apart, within the hold
-   ``stall``         the ``smoke`` scene over two rows, the stream stalled on 25% of       backpressure
-                     cycles and the dump's address and data ready on 70%
-   ``cal``           two rows with calibration offsets of about +150 and -150 steps        calibration
-                     on alternate pixels and of opposite sign in the second row, a         of each row
-                     wall and ambient light; ``cal_il`` runs them interleaved              parity
-   ``mixed_il``      two interleaved rows, the first filtered and the second not           both modes,
-                     (taken by a commit after the first fire)                              mixed rows
-   ``cf1_limit``     400 kHz, no ambient light, about 13.5 detections a pixel-shot on      CF-1 at the
-                     pixels 0 to 31 (216 events a shot on ports 0 and 1), the same         contract
-                     port orders, two partners needed, hold 464; the events of pixels      backlog
-                     15 and 16 must lie 380 to 463 cycles apart, and neither may have
-                     a reject
-   ``hold_edge``     the ``cf1_limit`` scene with ``GLB_COINC`` written to 300 after       hold at run
-                     the commit and before the run start, which the run takes              start, the
-                     unchecked; pixels 15 and 16 must lose partners beyond the hold        hold bound
-   ``hold_exact``    the ``hold_edge`` scene run twice with the same photons; the          hold bound
-                     second run takes as its hold the largest distance from an event
-                     of pixel 15 to its nearest partner in pixel 16 in the first run,
-                     and pixel 15 must then have a reject
-   ``window_edge``   sharp returns of about 8 detections a pixel-shot, pixel ``p``         window bound
-                     at ``200 + 8p + p/2`` steps, window 8, two partners needed; only
-                     the two row-end pixels may keep events
-   ``cf3``           no ambient light, a wall over pixels 12 to 19 and two pixels at       CF-3, row ends
-                     each row end, two partners needed; pixels 15 and 16 must enter
-                     their ports in one cycle and port 0 must send partners back to
-                     back
-   ``cf4_part``      port 1 down for 300 cycles from the fifth shot, two partners          CF-4
-                     needed
-   ``cf4_whole``     port 1 down from before the first shot to the end of the row          CF-4
-   ``cf4_parity``    a lower-half parity error on pixel 16, the only pixel of port 1       CF-4
-                     with events
-   ``link_il``       two interleaved rows, the first filtered and the second not,          CF-4, IR-2
-                     port 1 sending only pixel 16, a lower-half parity error on it
-                     while the tags of both coarse passes are live; pixel 16 must be
-                     flagged in both rows and its neighbors in the first only
-   ``down_il``       the rows of ``link_il`` with a wall and ambient light on every        CF-4, IR-2
-                     pixel, two partners needed, port 1 down for 60 cycles while the
-                     tags of both coarse passes are live; pixel 15 must lose
-                     pixel-shots and take the link flag in the first row only
-   ``rule13``        reset values of ``GLB_COINC`` and ``ROW_COINC``, commits with         rule 13, hold
-                     ``coinc_min`` 0 and 3 and each dead span 0, holds 463, 464,           at run start
-                     480, 481, 0 and 1,023, then a run at a hold of 464 with
-                     ``GLB_COINC`` written to 4 once it runs
-   ================  ====================================================================  ==============
->>>>>>> h-gls
 
 The tests of framing, tag reuse, bursts, saturation, commits, interleaving,
 stops and resets are named in the same way and run with 128 coarse bins of
