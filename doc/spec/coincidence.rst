@@ -73,16 +73,21 @@ can be a whole port backlog apart: port 0 may send pixel 15 after all its
 other events of the shot while port 1 sends pixel 16 first. The backlog of one
 port and shot is the backlog term of the retire time, 2 x (184 + 48) = 464
 cycles (section Shot Sequencer). Partners may also differ by up to ``W`` steps
-in time. The hold must therefore be at least::
+in calibrated time, and so by up to ``W + D`` steps in raw time, where ``D``
+is the largest difference of the calibration offsets of two adjacent pixels
+of the row. The hold must therefore be at least::
 
-   H_min = 464 + ceil(f_clk x 62.5 ps x W)
+   H_min = 464 + ceil(f_clk x 62.5 ps x (W + D))
 
-which is 472 cycles at 450 MHz and ``W`` = 255. A write of ``GLB_COINC``
-that would leave the hold below the clock-independent part, 464, or above
-the build parameter ``COINC_HOLD_MAX`` (480 in both shipped builds, section
-Overview) is refused (section Registers), so every run takes a hold in that
-range. The ``W`` term depends on the clock and is not checked, so software
-must program the hold to ``H_min`` or more for the clock in use.
+which is 472 cycles at 450 MHz with ``W`` = 255 and equal offsets. A write
+of ``GLB_COINC`` that would leave the hold below the fixed part, 464, or
+above the build parameter ``COINC_HOLD_MAX`` (480 in both shipped builds,
+section Overview) is refused (section Registers), so every run takes a hold
+in that range. The time term depends on the clock and on the calibration
+table and is not checked, so software must program the hold to ``H_min`` or
+more. Where ``H_min`` exceeds ``COINC_HOLD_MAX`` (at 450 MHz, ``W + D``
+above 568 steps), partners that a port backlog puts more than the hold
+apart are not found, and their events become rejects.
 
 Coincidence marker
 ------------------
