@@ -64,7 +64,7 @@ module tb_env_model;
     c.coinc_min = 0;
     check(c.rules(4) == (1 << 13), "coinc_min of 0 accepted");
     c.coinc_en = 1'b0;
-    check(c.rules(4, 0) == 0, "unfiltered row refused for its hold");
+    check(c.rules(4) == 0, "unfiltered row refused for its coinc_min");
   endtask
 
   // ---------------------------------------------------------------------------
