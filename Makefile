@@ -158,8 +158,8 @@ PNR_PARAMS_mlh_admit       := PORT=0 PIX_PER_PORT=16
 # A marker of the full 240-copy line is over the 40,000-cell unit size, so it
 # is laid out with a 32-copy line, at a middle port of the large build so that
 # both neighbor sides are built. COINC_UNIT_DEPTH=240 gives the full line,
-# which make pnr UNIT=mlh_coinc COINC_UNIT_DEPTH=240 synthesized to 132,635
-# cells and placed as 176,696, met setup and hold at both corners and proved
+# which make pnr UNIT=mlh_coinc COINC_UNIT_DEPTH=240 synthesized to 132,769
+# cells and placed as 174,925, met setup and hold at both corners and proved
 # equal to its RTL, in under 7 minutes of wall time on 3 cores.
 COINC_UNIT_DEPTH           ?= 32
 PNR_PARAMS_mlh_coinc       := PORT=1 NUM_PORTS=8 PIX_PER_PORT=16 DEPTH=$(COINC_UNIT_DEPTH)

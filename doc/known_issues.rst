@@ -40,13 +40,13 @@ target that measured it.
        and the coincidence marker (32 copies) are laid out at reduced
        sizes. One marker with the full 240-copy line is laid out alone
        (``make pnr UNIT=mlh_coinc COINC_UNIT_DEPTH=240``, on the paced
-       marker of commit 3a92345): 176,696 placed cells with 25,302 hold
-       buffers, 21,662 um2 of cells, setup slack +177.3 ps (WC) and
-       +519.9 ps (BC), hold slack +51.3 ps and +18.3 ps, every net routed,
+       marker of commit 674d159): 174,925 placed cells with 24,840 hold
+       buffers, 21,449 um2 of cells, setup slack +175.2 ps (WC) and
+       +510.7 ps (BC), hold slack +55.5 ps and +17.9 ps, every net routed,
        no router DRC violation, and the routed netlist proved equal to its
-       RTL in 2.2 minutes. The eight full markers of the large build have
+       RTL in 1.6 minutes. The eight full markers of the large build have
        not been laid out together in the router. Even reduced, the router
-       is 71,045 placed cells and the zoom controller 54,004.
+       is 70,729 placed cells and the zoom controller 54,004.
        The peak detector (126,002 placed cells), the pile-up lane
        (84,921), the registers, the range estimator (57,418) and the
        formatter (42,396) are laid out whole, above the 40,000-cell unit
