@@ -749,3 +749,119 @@ the specification, the RTL or the testbench. Each is fixed as given.
      - The testbench ends a pass only while at most one readout waits or
        runs, as the sequencer does.
      - ``acc_interleave`` in both simulators
+
+Coincidence filtering fixes
+===========================
+
+A review of the built filter found the faults below before its release. Each
+is fixed as given, in the specification first and then in the RTL and the
+transaction model.
+
+.. list-table:: Coincidence filtering fixes
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CFF-1
+     - medium
+     - A filtered row at 128 coarse bins of 1 ns with strong ambient light:
+       the reject total counted non-coincident events at any corrected
+       time, and the pile-up lane spread it over the coarse range, so the
+       dead-span sums overstated the rejects by about 15% (4.5% at 512
+       bins of 1 ns) and the corrected ambient rose along the range.
+     - An admitted event outside the coarse range is final at entry. It is
+       pushed and bin mapping counts it out of window, so the reject total
+       holds only rejects inside the range and every admitted event is
+       still counted once.
+     - ``tc_coinc_outside_*`` and ``tc_coinc_outside_il_*`` (128 bins of
+       1 ns, ambient over the whole arrival span, every field against the
+       model, out-of-window and reject totals against the sensor's own
+       count), ``top_coinc_physics_b128``, ``top_coinc_physics_b128m2``
+       (flat corrected ambient), ``cm_coarse_range``, ``cm_coarse_range_s``
+   * - CFF-2
+     - high
+     - Commit rule 13 checked ``GLB_COINC`` only when a filtered row was
+       committed, and a run took the hold at its start unchecked. A write
+       of 300 after the commit ran the filter below the minimum hold, so
+       partners a port backlog apart were lost into the reject totals.
+     - A write of ``GLB_COINC`` that would leave the hold below 464 or
+       above ``COINC_HOLD_MAX`` is refused with PSLVERR and changes
+       nothing. Rule 13 no longer names the hold.
+     - ``tc_coinc_hold_refused_*`` (illegal writes after the commit, a
+       read in the first cycle after each refusal, the run keeps the legal
+       hold), ``tc_coinc_hold_ends_*`` (464 and 480), ``tc_coinc_hold_edge_*``,
+       ``tc_coinc_hold_exact_*``, ``tc_coinc_rule13_*``, ``rg_regs_coinc``,
+       assertion ``a_hold_in_range``
+   * - CFF-3
+     - high
+     - Interleaved filtered and unfiltered rows at queue threshold 63: a
+       64-event burst on a filtered boundary pixel whose partner came late
+       was released at one event a cycle, filled its bank queue, and an
+       unfiltered event of the other row on the same port could be lost to
+       a port overrun inside the sensor contract.
+     - The marker paces its filtered pushes with a credit to at most
+       ``floor(n / 2) + 2`` in any ``n`` cycles, the port rate, so a
+       filtered burst loads its bank as an unfiltered one does.
+     - ``tc_coinc_pace_il_*``, ``tc_coinc_pace_burst_il_*`` (threshold 63,
+       a late-partnered 64-event burst beside an unfiltered row on the same
+       port, nothing lost), ``cm_late_burst``, ``cm_paced_mixed``, assertion
+       ``a_pace``, property ``p_pace`` of ``dv/formal/coinc``
+   * - CFF-4
+     - medium
+     - With the pushes paced, the two-entry output stage is full at the
+       start of every other cycle of a drain, so a copy made final only in
+       its last compare (a late partner of one burst event) found the stage
+       full at its expiry and was lost as an overrun.
+     - The output stage holds four events. Ordinary takes use two of them,
+       and the expiring owed final copy may use all four.
+     - ``cm_late_burst``, ``cm_late_burst_s`` (late partners finalizing
+       copies in their last compare, both pace phases), ``cm_paced_mixed``,
+       ``cm_loss``; both late-burst cases lose events with the two-entry
+       stage
+   * - CFF-5
+     - medium
+     - The marker's accounting had no unbounded proof: only its line
+       bookkeeping was proved, and filtered rows through the router were
+       checked to depth 17, so an owed event pushed twice or never counted
+       could pass.
+     - Induction proof at a small line that every owed event leaves
+       exactly once, as a push, a reject or a counted loss, with a tracked
+       event chosen by the prover, and the same property as an assertion in
+       the simulator.
+     - ``make formal`` (tasks ``line`` and ``deep`` of ``dv/formal/coinc``,
+       induction at depth 4 with lines of 4 and 8 copies; the router task
+       ``coinc`` stays bounded to depth 17), ``cm_track_fv``,
+       ``cm_track_fv_mixed``, assertion ``a_account``
+   * - CFF-6
+     - medium
+     - No gate-level run passed through a marker, and the marker was laid
+       out only with a 32-copy line, which hides the probe broadcast to
+       every copy and the oldest-first pick over the whole line.
+     - A filtered row of the small build in the gate-level run from unknown
+       state, and a layout of a full 240-copy marker at both corners.
+     - ``make gls`` (``tc_coinc_smoke_small`` from a random register start
+       and from unknown state), ``make pnr UNIT=mlh_coinc
+       COINC_UNIT_DEPTH=240``
+   * - CFF-7
+     - medium
+     - The filtered gate-level row from unknown state: the halves and the
+       pixel of the marker's reject counts had no reset and followed retire
+       inputs that stay unknown until the first retire, so the cell models
+       made the first expiry reject's total unknown, and the unknown
+       reached the in-flight count and ``o_tvalid``.
+     - The three registers are reset and load only with a count behind
+       them, which leaves every output unchanged.
+     - ``make gls`` (``tc_coinc_smoke_small`` from unknown state)
+   * - CFF-8
+     - low
+     - The minimum hold left out the calibration: partners within ``W`` in
+       calibrated time of pixels whose offsets differ by ``D`` steps are up
+       to ``W + D`` steps apart in raw time, so pixel 16 calibrated 1,000
+       steps early puts partners 470 cycles apart inside the contract.
+     - The specification's minimum hold adds ``D``, and states what a hold
+       below it loses. The term is left to software as the ``W`` term is.
+     - ``tc_coinc_hold_ends_*``, ``tc_coinc_hold_exact_*``
