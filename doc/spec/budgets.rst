@@ -156,7 +156,16 @@ times these figures, some 1.05 million cells and 143,000 um2, over four
 times the rest of the router (over 240,000 cells). This is the cost of
 comparing every held copy in every cycle. The router's layout unit is built
 with 16-copy lines for that reason, and the marker's own layout unit with a
-32-copy line (``make pnr UNIT=mlh_coinc``).
+32-copy line (``make pnr UNIT=mlh_coinc``). One marker with the full line
+is also laid out alone (``make pnr UNIT=mlh_coinc COINC_UNIT_DEPTH=240``),
+so that the probe's broadcast to every copy and the oldest-first pick over
+the whole line are timed. It meets setup and hold at both corners, with
+figures in the known issues.
+
+A filtered burst leaves a marker no faster than a port delivers events,
+because the push credit allows at most ``floor(n / 2) + 2`` filtered pushes
+in ``n`` cycles, so a burst whose partner arrives late drains at the port
+rate after the partner's compare.
 
 A filtered row adds a few cycles to the drain of a pass. A final event is
 pushed five cycles after admission instead of in the same cycle, and the
