@@ -130,7 +130,9 @@ compares of 19 bits, one against its own port's probe and one against the
 probe of the adjacent port that its pixel borders. The figures of one marker
 of a middle port of the large build, synthesized alone at the slow corner
 with the full line by ``make synth UNIT=mlh_coinc COINC_UNIT_DEPTH=240``, are
-listed below. They were taken on a machine under a load average of about 16
+listed below, on the RTL before the coarse range test and the push credit.
+The layout unit of the present RTL synthesizes to 132,769 cells with 20,480
+flops (``make pnr UNIT=mlh_coinc COINC_UNIT_DEPTH=240``). They were taken on a machine under a load average of about 16
 from other jobs, which changes only the run time (33 s of CPU, 20 s of wall
 time).
 
