@@ -402,6 +402,17 @@ The weaknesses below were found by tests, probes or reasoning.
   runs a retire time of 160 cycles, below the shot sequencer's minimum,
   which a commit does not check. The marker's unit tests use retire times
   of 300 to 700 cycles, so some seeds never reach the expiry path.
+- The range of a flat corrected ambient in the coincidence section was
+  computed at 512 coarse bins of 1 ns with the photon-physics model before
+  rejects outside the coarse range left the reject total, and was not
+  computed again. A probe of the present model (8 pixels, 32,768 shots,
+  outside the repository) at 128 bins of 1 ns and a 40 ns dead time put
+  the first quarter of the range 13.8% low at 4 photons with
+  ``coinc_min`` 1 and 10.3% low at 2 photons with ``coinc_min`` 2, beyond
+  the 10% of the table, while the table's rows at 512 bins may now
+  understate the range (4 photons at 40 ns with ``coinc_min`` 2 came to
+  0.985 to 1.078). The top-level checks at 128 bins
+  (``top_coinc_physics_b128*``, 2 photons) are flat within 10%.
 - The photon-physics check of the filter (``top_coinc_physics_*``) measures
   the flatness of the corrected ambient by applying the integer lane model
   to the dumped coarse histograms, because the block's corrected bins are
