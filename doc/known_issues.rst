@@ -456,8 +456,14 @@ The weaknesses below were found by tests, probes or reasoning.
   5,449 hold buffers), because it selects the reject and out-of-window
   totals of every pixel at readout. The bin mapping's hold slack at the
   fast corner is down to 5.3 ps (``make pnr``), still positive.
+- The large build's estimated slack of ``make synth`` fell from +218 ps
+  (commit 779c34b) to +70 ps (commit 674d159), on a path inside the
+  pile-up lane's live-count stage, whose RTL the filter fixes did not
+  change. The lane's own layout unit met setup with +128.4 ps at the slow
+  corner on commit 779c34b and was not laid out again.
 - The large build's cell area without macros grew from 215,667 um2 to
-  385,602 um2 (``make synth``), mostly the eight markers and 140,237 cells
+  387,327 um2 (``make synth``, commit 674d159), mostly the eight markers
+  and 144,115 cells
   of the pile-up lanes' filtered-row rule, which every lane carries whether
   a row is filtered or not.
 
