@@ -32,8 +32,9 @@ described in section Coincidence Filter.
    ============================  ===  ================  ================================================
    Port                          Dir  Width             Description
    ============================  ===  ================  ================================================
-   ``i_row_cfg``                 in   2 sets            ``queue_threshold``, ``coinc_en``, ``coinc_min``
-                                                        and ``coinc_window`` of each row parity
+   ``i_row_cfg``                 in   2 sets            ``queue_threshold``, ``coinc_en``, ``coinc_min``,
+                                                        ``coinc_window``, ``coarse_bins`` and
+                                                        ``coarse_width`` of each row parity
    ``i_shot_table``              in   8 entries         ``live``, ``ctx.half`` and ``ctx.parity`` of each
                                                         tag are used
    ``i_link_halves``             in   2                 halves that a link error flags
