@@ -1248,10 +1248,9 @@ decided, and that filtered pushes keep to the specified push credit and
 happen whenever credit and port FIFO allow. It proves these with lines of 4
 and of 8 copies, together with the marker's own invariants. It does not
 check marks or matches, so which of the three ways an event takes is not
-proved. On the present marker RTL both induction tasks fail on
-``f_inv_owed``, because the formal reader misreads one index of that
-invariant, and they pass with that index rewritten in a copy (see the known
-issues).
+proved. The owed invariant indexes the output stage as a pointer sum,
+because the formal reader misreads an index cast from an integer sum (see
+the known issues).
 
 The router statements above are proved with unfiltered rows. With the
 coincidence marker in the router, their induction closes on invariants that
