@@ -53,6 +53,13 @@ target that measured it.
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
        threshold stage (44,024) and the measurement stage (49,965) do not.
+   * - CI time, 30 minutes on 8 cores and 75 on 2
+     - 32 minutes on 8 cores, under load
+     - ``.ci/run`` on a clean clone of commit 55adc6a, with a synthesis and
+       two measurement points beside it, so the figure is not a measurement
+       against the aim. No run held to 2 cores has finished since the
+       filter fixes added 22 test runs, two formal tasks and five faults;
+       the last one, before them, took 73.0 minutes.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
