@@ -249,12 +249,9 @@ module mlh_regs
   logic [COINC_HOLD_W-1:0] hold_merged;
   logic                    hold_illegal;
 
-  always_comb begin
-    for (int bit_index = 0; bit_index < GLB_COINC_HOLD_W; bit_index++) begin
-      hold_merged[bit_index] = strb_q[(GLB_COINC_HOLD_LSB+bit_index)/8] ?
-          wdata_q[GLB_COINC_HOLD_LSB+bit_index] : glb_r.coinc_hold[bit_index];
-    end
-  end
+  assign hold_merged = COINC_HOLD_W'(strobe_merge(
+      APB_DATA_W'(glb_r.coinc_hold) << GLB_COINC_HOLD_LSB, wdata_q, strb_q
+  ) >> GLB_COINC_HOLD_LSB);
 
   assign hold_illegal = (addr_q == REG_GLB_COINC) &&
                         ((hold_merged < COINC_HOLD_W'(COINC_HOLD_MIN)) ||
