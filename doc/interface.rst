@@ -20,6 +20,7 @@ Montrose-LHP Histogramming and Ranging Engine
 .. include:: spec/accumulator.rst
 .. include:: spec/pileup.rst
 .. include:: spec/peak.rst
+.. include:: spec/ghost.rst
 .. include:: spec/zoom.rst
 .. include:: spec/range.rst
 .. include:: spec/stream.rst

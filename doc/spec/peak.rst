@@ -168,6 +168,8 @@ The coarse result of the pixel is given below.
    ``cands[j].valid``          candidate ``j`` exists and is kept
    ``cands[j].bin``            its bin ``i``
    ``cands[j].strength``       ``y_i``
+   ``cands[j].prob``           ``prob`` of bin ``i`` (section Pile-up Correction)
+   ``cands[j].cap``            ``cap`` of bin ``i``
    ``ambient``                 ``a``
    ``denom``                   ``D`` of the pixel context
    ``reject``, ``oow``         ``reject`` and ``oow`` of the pixel context

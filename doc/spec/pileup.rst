@@ -327,6 +327,22 @@ two steps and a fine dead span of 64 bins (``X`` = 128), every bin of a window
 that starts at step 3,200 has ``m_i`` = 128 and ``a_i`` = 40, which is added to
 ``e_i``.
 
+Detection probability
+---------------------
+
+Every bin also gets its detection probability per SPAD and shot, for the
+ghost stage (section Ghost Rejection). With ``(q, l)`` the reciprocal of
+``live_i`` of section Live count and correction::
+
+   prob_i = min((h_i x q) >> (21 - l), 65,535)      UQ0.16
+
+``live_i`` is the live count after the clamp at one, and in a filtered row it
+includes the reject term ``a_i``, but ``prob_i`` never includes the neighbor
+fraction. The bin is at the cap when ``h_i`` is 4,095, when its live count was
+clamped or when ``prob_i`` is 65,535. A bin with ``bin_ok`` clear, or any bin
+of a pixel with ``D`` = 0, has ``prob_i`` = 0 and is not at the cap. The
+output item carries ``prob[b]`` and ``cap[b]`` of both bins.
+
 Zero denominator event
 ----------------------
 

@@ -89,13 +89,14 @@ register read as zero and ignore writes.
    0x064    ``ROW_TAPS_HI``        RW      0x00000000   Template taps 4 to 7
    0x068    ``ROW_DUMP``           RW      0x00000000   Histogram dump enables
    0x06C    ``ROW_COINC``          RW      0x00001010   Coincidence filter and totals beat
+   0x070    ``ROW_GHOST``          RW      0x40040210   Ghost rejection
    0x400    ``WALK[0..63]``        RW      0x00000000   Walk table, one entry a word
    0x600    ``STATS[0..95]``       RO      0x00000000   Statistics counters, one a word
    0x800    ``CAL[0..N-1]``        RW      0x00000000   Calibration offsets, N is ``NUM_PIXELS``
    =======  =====================  ======  ===========  ==============================================
 
 Entry ``i`` of a table is at its base plus ``4 x i``. All other addresses are
-unmapped, including 0x030 to 0x03F, 0x070 to 0x3FF, 0x500 to 0x5FF, 0x780 to
+unmapped, including 0x030 to 0x03F, 0x074 to 0x3FF, 0x500 to 0x5FF, 0x780 to
 0x7FF, the calibration words from ``0x800 + 4 x NUM_PIXELS`` up and
 everything from 0xA00. The reset value of ``ROW_FINE`` is 0x00404120 in the
 large build and 0x00402120 in the small one, because ``num_windows`` resets
@@ -250,6 +251,11 @@ which the event router refuses no pixel-shot inside the sensor contract.
    ``ROW_COINC``    5:4     ``coinc_min``          1        neighbors with a partner
    ``ROW_COINC``    15:8    ``coinc_window``       16       TDC steps
    ``ROW_COINC``    16      ``totals_beat``        0        third pixel record beat
+   ``ROW_GHOST``    0       ``ghost_en``           0        reject ghosts in the row
+   ``ROW_GHOST``    6:4     ``ghost_tol``          1        coarse bins, ``B``
+   ``ROW_GHOST``    11:8    ``ghost_span``         2        pixels, ``D``
+   ``ROW_GHOST``    19:12   ``ghost_ratio``        64       1/256 of the source, ``q``
+   ``ROW_GHOST``    31:20   ``ghost_thresh``       1024     UQ4.8 photons per SPAD and shot, ``T``
    ===============  ======  =====================  =======  ==================================
 
 Tables
@@ -339,6 +345,7 @@ positive and zero otherwise. ``E`` is ``NUM_ECHOES``.
    12   ``MIN_SIGNAL``     ``min_signal`` = 0                                    an empty window must not give an echo
    13   ``COINC``          ``coinc_en`` set and ``coinc_min`` is 0 or 3, or a    section Coincidence Filter
                            dead span is 0
+   14   ``GHOST``          ``ghost_en`` set and ``ghost_span`` is 0 or above 8   section Ghost Rejection
    ===  =================  ====================================================  =================================================
 
 With no dither, reference limit or calibration, 512 coarse bins are legal at
@@ -389,7 +396,7 @@ Statistic slot ``s`` is read at ``0x600 + 4 x s``. Each slot is a 32-bit
 saturating counter in the unit that sees the event, and a read returns its
 value in the first access cycle of the transfer. Writing ``STATS_CLEAR``
 clears every counter. The slots are listed below. Slot ``8 x p + k`` belongs
-to port ``p``. The slots of ports that the build lacks and slots 80 to 95
+to port ``p``. The slots of ports that the build lacks and slots 81 to 95
 have no counter. The register block reads them as zero, and like every slot
 they refuse writes. The counters reach the register block as
 ``i_port_stats`` (``port_stats_t``, one a port) and ``i_stats``
@@ -425,6 +432,7 @@ they refuse writes. The counters reach the register block as
    78          ``PASS_WAIT``              cycles of laser idle beyond one shot period at the pass
                                           boundaries of interleaved runs (section Shot Sequencer)
    79          ``COINC_REJECTS``          coincidence rejects (section Coincidence Filter)
+   80          ``GHOSTS``                 ghost candidates rejected (section Ghost Rejection)
    ==========  =========================  =======================================
 
 The exact event that each counter counts is given in the section of the unit

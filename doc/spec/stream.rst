@@ -7,8 +7,8 @@ Packet
 Every row is sent as one AXI4-Stream packet of 128-bit beats. The packet holds a
 header beat, one pixel record for each pixel in pixel order, the row's error
 records and a trailer beat with ``o_tlast`` high. A pixel record is ``R``
-beats, where ``R`` is 2, or 3 when ``totals_beat`` is set in the row's active
-set. Framing is fixed by position: beat 0 is the header, beats 1 to
+beats, where ``R`` is 2, or 3 when ``totals_beat`` or ``ghost_en`` is set in
+the row's active set. Framing is fixed by position: beat 0 is the header, beats 1 to
 ``R x NUM_PIXELS`` are the pixel records, and every further beat before the
 trailer is an error record. ``R`` is shown in bit 40 of the header, so a
 receiver can frame the packet from its own header. A pixel whose data were
@@ -44,19 +44,24 @@ The header beat is laid out as shown below. Reserved bits are zero.
    51          1      ``coinc_en``, the row is filtered
    50:49       2      ``coinc_min``
    48:41       8      ``coinc_window``
-   40          1      ``totals_beat``, pixel records have three beats
-   39:0        40     Reserved
+   40          1      Pixel records have three beats, ``totals_beat`` or ``ghost_en``
+   39          1      ``ghost_en``, the row rejects ghosts
+   38:35       4      ``ghost_span``
+   34:32       3      ``ghost_tol``
+   31:24       8      ``ghost_ratio``
+   23:12       12     ``ghost_thresh``
+   11:0        12     Reserved
    ==========  =====  ============================================
 
-Bits 50:41 are zero when ``coinc_en`` is clear, so the header of an
-unfiltered row without a totals beat equals that of a block without the
-filter.
+Bits 50:41 are zero when ``coinc_en`` is clear and bits 38:12 are zero when
+``ghost_en`` is clear, so the header of a row without filter, ghost
+rejection or totals beat equals that of a block without these features.
 
 Pixel record
 ------------
 
-A pixel record is two beats, or three when the row's ``totals_beat`` is set,
-and the header then shows it. The first two beats each hold two echo slots of 52 bits. Slots
+A pixel record is two beats, or three when the row's ``totals_beat`` or
+``ghost_en`` is set, and the header then shows it. The first two beats each hold two echo slots of 52 bits. Slots
 are filled in window order, and a slot without an echo is zero. The small build
 sends slots 2 and 3 as zero.
 
@@ -85,7 +90,9 @@ sends slots 2 and 3 as zero.
    ==========  =====  ============================================
 
 The third beat, the totals beat, is laid out as shown below. The totals are
-those of section Coincidence Filter, of the row's coarse and fine pass.
+those of section Coincidence Filter, of the row's coarse and fine pass. The
+ghost count and the retroreflector bits are those of section Ghost Rejection,
+and they are zero in a row with ``ghost_en`` clear.
 
 .. table:: Pixel record, totals beat
 
@@ -93,7 +100,9 @@ those of section Coincidence Filter, of the row's coarse and fine pass.
    Bits        Width  Field
    ==========  =====  ============================================
    127:121     7      Pixel
-   120:64      57     Reserved
+   120:72      49     Reserved
+   71:68       4      Retroreflector bit of echo slots 3 to 0, bit 68 + n for slot n
+   67:64       4      Ghost count, 0 to 8
    63:48       16     Coarse reject total
    47:32       16     Fine reject total
    31:16       16     Coarse out-of-window total
@@ -186,7 +195,7 @@ The header of a row is loaded once its fine pass end is queued and the
 previous trailer has been accepted. It can be accepted in the cycle after the
 previous trailer, so back-to-back rows leave no gap. The configuration fields
 come from ``row_cfg[parity]`` of the row, read when the header is loaded, and
-``totals_beat`` is kept from that read for the whole packet. The
+the beat count ``R`` is kept from that read for the whole packet. The
 pixel records follow as soon as each pixel is complete. After the last pixel
 record come the error records and then the trailer, with no idle cycle
 between beats while ``i_tready`` is high.
@@ -225,7 +234,11 @@ A record is built from the items of its pixel as follows.
    Pixel flags               OR of ``flags`` over the pixel's items, with
                              ``truncated`` also set when more than
                              ``NUM_ECHOES`` items had ``found`` set
-   Totals beat fields        ``totals`` of the item with ``pix_last``
+   Totals beat fields        ``totals`` and ``ghosts`` of the item with
+                             ``pix_last``
+   Retroreflector bit ``n``  ``retro`` of the ``n``-th item with ``found`` set,
+                             zero when there is none or ``n`` is
+                             ``NUM_ECHOES`` or above
    ========================  ====================================================
 
 Echoes past ``NUM_ECHOES`` are dropped, and the small build sends slots 2

@@ -193,7 +193,9 @@ module mlh_shot_seq
                         go_cfg.ambient_min_bins, go_cfg.min_signal, go_cfg.taps, go_cfg.num_taps,
                         go_cfg.k_thresh, go_cfg.interp_parabola, go_cfg.queue_threshold,
                         go_cfg.dump_fine, go_cfg.coinc_en, go_cfg.coinc_min,
-                        go_cfg.coinc_window, go_cfg.totals_beat};
+                        go_cfg.coinc_window, go_cfg.totals_beat, go_cfg.ghost_en,
+                        go_cfg.ghost_thresh, go_cfg.ghost_ratio, go_cfg.ghost_span,
+                        go_cfg.ghost_tol};
 
   // ---------------------------------------------------------------------------
   // Fire timing, dither and pass wait

@@ -289,7 +289,8 @@ module mlh_peak_ambient
         result.cands[slot] = '{
             valid: 1'b1,
             bin: snap_list_r[slot].bin,
-            strength: snap_list_r[slot].y
+            strength: snap_list_r[slot].y,
+            default: '0
         };
       end
     end

@@ -48,6 +48,17 @@ package mlh_pkg;
   localparam int COINC_HOLD_W    = 10;  // coincidence hold, cycles
   localparam int COINC_HOLD_MIN  = 464; // backlog term of one port and shot
 
+  // ghost rejection
+  localparam int PROB_W          = 16;  // detection probability, UQ0.16
+  localparam int PROB_MAX        = 65535;
+  localparam int PHOTON_W        = 12;  // photons per SPAD and shot, UQ4.8
+  localparam int GHOST_RATIO_W   = 8;   // fraction of 256
+  localparam int GHOST_SPAN_W    = 4;   // pixels, 1 to 8
+  localparam int GHOST_SPAN_MAX  = 8;
+  localparam int GHOST_TOL_W     = 3;   // coarse bins, 0 to 7
+  localparam int GHOST_CNT_W     = 4;   // ghosts of a pixel, 0 to 8
+  localparam int GHOST_SOURCES   = 2;   // sources a pixel
+
   localparam int NUM_TAPS        = 8;
   localparam int TAP_W           = 8;
   localparam int WALK_ENTRIES    = 64;
@@ -199,6 +210,7 @@ package mlh_pkg;
   typedef struct packed {
     logic                       valid;
     logic [STAMP_W-1:0]         start;      // corrected time of the first fine bin
+    logic                       retro;      // candidate was a retroreflector
   } zoom_window_t;
 
   typedef struct packed {
@@ -208,6 +220,7 @@ package mlh_pkg;
     logic [PIX_TOTAL_W-1:0]             coarse_oow;
     logic [CBIN_W-1:0]              ambient;  // corrected counts per coarse bin
     pix_flags_t                     coarse_flags;
+    logic [GHOST_CNT_W-1:0]         ghosts;   // rejected ghost candidates
   } zoom_pixel_t;
 
   // ---------------------------------------------------------------------------
@@ -236,6 +249,13 @@ package mlh_pkg;
   localparam int STREAM_TOT_COARSE_OOW_LSB    = 16;
   localparam int STREAM_TOT_FINE_OOW_LSB      = 0;
   localparam int STREAM_TOT_FIELD_W           = PIX_TOTAL_W;
+  localparam int STREAM_TOT_GHOSTS_LSB        = 64;
+  localparam int STREAM_TOT_RETRO_LSB         = 68;  // one bit an echo slot
+  localparam int STREAM_HDR_GHOST_EN          = 39;
+  localparam int STREAM_HDR_GHOST_SPAN_LSB    = 35;
+  localparam int STREAM_HDR_GHOST_TOL_LSB     = 32;
+  localparam int STREAM_HDR_GHOST_RATIO_LSB   = 24;
+  localparam int STREAM_HDR_GHOST_THRESH_LSB  = 12;
 
   // ---------------------------------------------------------------------------
   // Pixel record beats
@@ -296,6 +316,8 @@ package mlh_pkg;
     logic                                 pix_last;
     logic                                 no_denom;
     logic                                 live_clamp;
+    logic [BINS_PER_WORD-1:0][PROB_W-1:0] prob;     // h / live of the bin
+    logic [BINS_PER_WORD-1:0]             cap;      // bin at the cap
     pass_ctx_t                            ctx;
   } cbin_item_t;
 
@@ -309,6 +331,8 @@ package mlh_pkg;
     logic                     valid;
     logic [BIN_IDX_W-1:0]     bin;       // coarse bin of the filtered maximum
     logic [FILT_W-1:0]        strength;  // filtered value
+    logic [PROB_W-1:0]        prob;      // h / live of the bin
+    logic                     cap;       // bin saturated or live count clamped
   } cand_t;
 
   typedef struct packed {
@@ -321,6 +345,28 @@ package mlh_pkg;
     logic [PIX_TOTAL_W-1:0]           oow;
     pix_flags_t                   flags;
   } coarse_result_t;
+
+  // ---------------------------------------------------------------------------
+  // Pixel result after the ghost stage, to window placement
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 valid;
+    logic [BIN_IDX_W-1:0] bin;
+    logic                 retro;
+  } zoom_cand_t;
+
+  typedef struct packed {
+    logic [LPIX_W-1:0]               lpix;
+    logic [BANK_W-1:0]               bank;
+    logic                            parity;
+    zoom_cand_t [MAX_WINDOWS-1:0]    cands;   // candidates that are not ghosts, strongest first
+    logic [GHOST_CNT_W-1:0]          ghosts;
+    logic [CBIN_W-1:0]               ambient;
+    logic [SHOTS_W-1:0]              denom;
+    logic [PIX_TOTAL_W-1:0]          reject;
+    logic [PIX_TOTAL_W-1:0]          oow;
+    pix_flags_t                      flags;
+  } zoom_result_t;
 
   // ---------------------------------------------------------------------------
   // Echo measurement of one fine window, from a lane to the range estimator
@@ -354,6 +400,8 @@ package mlh_pkg;
     logic [AMBIENT_W-1:0]       ambient;      // pixel record field
     pix_flags_t                 flags;        // pixel record flags
     pix_totals_t                totals;       // totals beat
+    logic                       retro;        // window candidate was a retroreflector
+    logic [GHOST_CNT_W-1:0]     ghosts;       // ghosts rejected in the pixel
   } echo_meas_t;
 
   // ---------------------------------------------------------------------------
@@ -369,6 +417,8 @@ package mlh_pkg;
     logic [AMBIENT_W-1:0] ambient;
     pix_flags_t           flags;
     pix_totals_t          totals;
+    logic                 retro;
+    logic [GHOST_CNT_W-1:0] ghosts;
   } range_out_t;
 
   // ---------------------------------------------------------------------------
@@ -415,6 +465,11 @@ package mlh_pkg;
     logic [1:0]                       coinc_min;         // neighbors with a partner, 1 or 2
     logic [COINC_WINDOW_W-1:0]        coinc_window;      // TDC steps
     logic                             totals_beat;       // third pixel record beat
+    logic                             ghost_en;          // retroreflector ghost rejection
+    logic [PHOTON_W-1:0]              ghost_thresh;      // T, UQ4.8 photons per SPAD and shot
+    logic [GHOST_RATIO_W-1:0]         ghost_ratio;       // q, fraction of 256
+    logic [GHOST_SPAN_W-1:0]          ghost_span;        // D, pixels
+    logic [GHOST_TOL_W-1:0]           ghost_tol;         // B, coarse bins
   } row_cfg_t;
 
   // Settings outside the row sets take effect when written
@@ -457,6 +512,7 @@ package mlh_pkg;
   localparam int STAT_ECHOES        = 77;
   localparam int STAT_PASS_WAIT     = 78;
   localparam int STAT_COINC_REJECTS = 79;
+  localparam int STAT_GHOSTS        = 80;
   localparam int STATS_W            = 32;
 
   // counters of one event port
@@ -489,6 +545,7 @@ package mlh_pkg;
     logic [STATS_W-1:0] echoes;
     logic [STATS_W-1:0] pass_wait;
     logic [STATS_W-1:0] coinc_rejects;
+    logic [STATS_W-1:0] ghosts;
   } block_stats_t;
 
   // port counters in slot order
