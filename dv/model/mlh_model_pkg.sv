@@ -36,6 +36,7 @@ package mlh_model_pkg;
   localparam logic [11:0] REG_ROW_TAPS_HI = 12'h064;
   localparam logic [11:0] REG_ROW_DUMP = 12'h068;
   localparam logic [11:0] REG_ROW_COINC = 12'h06C;
+  localparam logic [11:0] REG_ROW_GHOST = 12'h070;
   localparam logic [11:0] REG_WALK = 12'h400;
   localparam logic [11:0] REG_STATS = 12'h600;
   localparam logic [11:0] REG_CAL = 12'h800;
@@ -179,6 +180,11 @@ package mlh_model_pkg;
     int coinc_min              = 1;
     int coinc_window           = 16;
     bit totals_beat            = 1'b0;
+    bit ghost_en               = 1'b0;
+    int ghost_thresh           = 1024;
+    int ghost_ratio            = 64;
+    int ghost_span             = 2;
+    int ghost_tol              = 1;
     int walk             [64];
     int cal              [];
 
@@ -221,6 +227,11 @@ package mlh_model_pkg;
       c.coinc_min = coinc_min;
       c.coinc_window = coinc_window;
       c.totals_beat = totals_beat;
+      c.ghost_en = ghost_en;
+      c.ghost_thresh = ghost_thresh;
+      c.ghost_ratio = ghost_ratio;
+      c.ghost_span = ghost_span;
+      c.ghost_tol = ghost_tol;
       c.walk = walk;
       foreach (cal[p]) c.cal[p] = cal[p];
       return c;
@@ -256,6 +267,10 @@ package mlh_model_pkg;
         REG_ROW_DUMP: return {30'd0, dump_fine, dump_coarse};
         REG_ROW_COINC:
         return {15'd0, totals_beat, 8'(coinc_window), 2'd0, 2'(coinc_min), 3'd0, coinc_en};
+        REG_ROW_GHOST:
+        return {
+          12'(ghost_thresh), 8'(ghost_ratio), 4'(ghost_span), 1'b0, 3'(ghost_tol), 3'd0, ghost_en
+        };
         default: return '0;
       endcase
     endfunction
@@ -312,6 +327,13 @@ package mlh_model_pkg;
           coinc_min    = int'(w[5:4]);
           coinc_window = int'(w[15:8]);
           totals_beat  = w[16];
+        end
+        REG_ROW_GHOST: begin
+          ghost_en     = w[0];
+          ghost_tol    = int'(w[6:4]);
+          ghost_span   = int'(w[11:8]);
+          ghost_ratio  = int'(w[19:12]);
+          ghost_thresh = int'(w[31:20]);
         end
         default: ;
       endcase

@@ -367,6 +367,8 @@ module tb_top;
     // written only when it changes, so that unfiltered runs keep their timing
     if (c.word(REG_ROW_COINC) != shadow_image.word(REG_ROW_COINC))
       u_apb.write(REG_ROW_COINC, c.word(REG_ROW_COINC));
+    if (c.word(REG_ROW_GHOST) != shadow_image.word(REG_ROW_GHOST))
+      u_apb.write(REG_ROW_GHOST, c.word(REG_ROW_GHOST));
     for (int p = 0; p < NUM_PIXELS; p++)
       if (c.cal[p] != shadow_image.cal[p]) u_apb.write(REG_CAL + 12'(4 * p), 32'(c.cal[p]));
     for (int i = 0; i < 64; i++)
