@@ -246,6 +246,16 @@ package mlh_tb_pkg;
       add_target(p, time_steps + slope * real'(p - first), signal);
     endfunction
 
+    // retroreflector on one pixel, blooming into the pixels up to spread away
+    // with a fraction of its photons at the same time
+    function void add_retro(int pixel, real time_steps, real signal, int spread, real fraction);
+      add_target(pixel, time_steps, signal);
+      for (int d = 1; d <= spread; d++) begin
+        if (pixel - d >= 0) add_target(pixel - d, time_steps, signal * fraction);
+        if (pixel + d < num_pixels) add_target(pixel + d, time_steps, signal * fraction);
+      end
+    endfunction
+
     function void clear_targets();
       foreach (targets[p]) targets[p].delete();
     endfunction
