@@ -73,6 +73,15 @@ package mlh_tb_pkg;
   localparam int KIND_SIGNAL = 1;
   localparam int KIND_BURST = 2;
 
+  // ghost decisions sampled for the cover points, from the model's notes
+  localparam int GHOST_COVER_ROW = 0;
+  localparam int GHOST_COVER_DISTANCE = 1;
+  localparam int GHOST_COVER_TOL_EDGE = 2;
+  localparam int GHOST_COVER_CAPPED_SOURCE = 3;
+  localparam int GHOST_COVER_CAPPED_KEPT = 4;
+  localparam int GHOST_COVER_ALL_GHOSTS = 5;
+  localparam int GHOST_COVER_OTHER_GROUP = 6;
+
   // ---------------------------------------------------------------------------
   // Word helpers
   // ---------------------------------------------------------------------------
@@ -161,12 +170,16 @@ package mlh_tb_pkg;
   // ---------------------------------------------------------------------------
   // Target times are corrected round-trip times in TDC steps, measured from
   // the laser emission. Signal is the mean photon count a shot on the pixel.
+  // A bloom is scattered light of the retroreflector on pixel bloom_of, and a
+  // real target has bloom_of -1.
   class mlh_tb_target;
     real time_steps;
     real signal;
-    function new(real time_steps, real signal);
+    int  bloom_of;
+    function new(real time_steps, real signal, int bloom_of = -1);
       this.time_steps = time_steps;
       this.signal     = signal;
+      this.bloom_of   = bloom_of;
     endfunction
   endclass
 
@@ -217,7 +230,8 @@ package mlh_tb_pkg;
       mlh_tb_scene c;
       c = new(num_pixels);
       foreach (targets[p])
-      foreach (targets[p][k]) c.add_target(p, targets[p][k].time_steps, targets[p][k].signal);
+      foreach (targets[p][k])
+      c.add_bloom(p, targets[p][k].bloom_of, targets[p][k].time_steps, targets[p][k].signal);
       c.ambient      = ambient;
       c.cal          = cal;
       c.pulse_sigma  = pulse_sigma;
@@ -246,13 +260,32 @@ package mlh_tb_pkg;
       add_target(p, time_steps + slope * real'(p - first), signal);
     endfunction
 
+    // scattered light of the retroreflector on pixel source; a pixel outside
+    // the row is skipped
+    function void add_bloom(int pixel, int source, real time_steps, real signal);
+      mlh_tb_target t;
+      if (pixel < 0 || pixel >= num_pixels) return;
+      t = new(time_steps, signal, source);
+      targets[pixel].push_back(t);
+    endfunction
+
     // retroreflector on one pixel, blooming into the pixels up to spread away
     // with a fraction of its photons at the same time
     function void add_retro(int pixel, real time_steps, real signal, int spread, real fraction);
       add_target(pixel, time_steps, signal);
       for (int d = 1; d <= spread; d++) begin
-        if (pixel - d >= 0) add_target(pixel - d, time_steps, signal * fraction);
-        if (pixel + d < num_pixels) add_target(pixel + d, time_steps, signal * fraction);
+        add_bloom(pixel - d, pixel, time_steps, signal * fraction);
+        add_bloom(pixel + d, pixel, time_steps, signal * fraction);
+      end
+    endfunction
+
+    // a bloom only at the listed pixel distances, on both sides
+    function void add_retro_at(int pixel, real time_steps, real signal, int distances[$],
+                               real fraction);
+      add_target(pixel, time_steps, signal);
+      foreach (distances[i]) begin
+        add_bloom(pixel - distances[i], pixel, time_steps, signal * fraction);
+        add_bloom(pixel + distances[i], pixel, time_steps, signal * fraction);
       end
     endfunction
 

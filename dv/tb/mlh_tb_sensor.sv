@@ -37,6 +37,10 @@ module mlh_tb_sensor
   int                 strip_from = 0;
   int                 strip_every = 1;
 
+  // further stripped pixels, each with its first shot and spacing
+  int                 strip_more_from                [    int];
+  int                 strip_more_every               [    int];
+
   event_t             sent                           [        $];
   longint             cycle = 0;
 
@@ -68,6 +72,18 @@ module mlh_tb_sensor
   function automatic void inject(int port, inject_e kind, int cycles = 0);
     inject_q[port].push_back(kind);
     if (kind == INJ_DOWN) down_len[port].push_back(cycles);
+  endfunction
+
+  function automatic void strip(int pixel, int from, int every);
+    strip_more_from[pixel]  = from;
+    strip_more_every[pixel] = (every < 1) ? 1 : every;
+  endfunction
+
+  function automatic bit stripped(int pixel, int shot);
+    if (pixel == strip_pixel && shot >= strip_from && (shot - strip_from) % strip_every == 0)
+      return 1'b1;
+    return strip_more_from.exists(pixel) && shot >= strip_more_from[pixel]
+        && (shot - strip_more_from[pixel]) % strip_more_every[pixel] == 0;
   endfunction
 
   function automatic void reseed(longint value);
@@ -159,8 +175,7 @@ module mlh_tb_sensor
         e.port = p / TB_PIX_PER_PORT;
         e.stamp = stamps[i];
         e.tot = shot_scene.tot_of(rng, kinds[i]);
-        e.first = (i == 0) && !(p == strip_pixel && s.index >= strip_from
-            && (s.index - strip_from) % strip_every == 0);
+        e.first = (i == 0) && !stripped(p, s.index);
         e.kind = kinds[i];
         e.ready_cycle = s.fire_cycle + longint'($ceil(real'(stamps[i]) / STEPS_PER_CYCLE)) +
             shot_scene.link_latency;
