@@ -730,6 +730,43 @@ module mlh_tb_cover
   end
 
   // ===========================================================================
+  // Ghost decisions
+  // ===========================================================================
+  // The testbench samples this group from the transaction model's ghost
+  // decisions once a test is scored, since the pins show only the counts.
+  // A ghost is sampled at the smallest distance of a source that rejects it.
+  covergroup ghost_cg with function sample (int kind, int value);
+    cp_started: coverpoint kind {bins started = {-1};}
+    cp_row: coverpoint value iff (kind == mlh_tb_pkg::GHOST_COVER_ROW) {
+      bins release_run = {0}; bins interleaved_run = {1};
+    }
+    cp_distance: coverpoint value iff (kind == mlh_tb_pkg::GHOST_COVER_DISTANCE) {
+      bins pixels[] = {[1 : 8]};
+    }
+    cp_tol_edge: coverpoint value iff (kind == mlh_tb_pkg::GHOST_COVER_TOL_EDGE) {
+      bins zero = {0}; bins middle = {[1 : 6]}; bins seven = {7};
+    }
+    cp_capped_source: coverpoint kind iff (kind == mlh_tb_pkg::GHOST_COVER_CAPPED_SOURCE) {
+      bins seen = {mlh_tb_pkg::GHOST_COVER_CAPPED_SOURCE};
+    }
+    cp_capped_kept: coverpoint kind iff (kind == mlh_tb_pkg::GHOST_COVER_CAPPED_KEPT) {
+      bins seen = {mlh_tb_pkg::GHOST_COVER_CAPPED_KEPT};
+    }
+    cp_all_ghosts: coverpoint kind iff (kind == mlh_tb_pkg::GHOST_COVER_ALL_GHOSTS) {
+      bins seen = {mlh_tb_pkg::GHOST_COVER_ALL_GHOSTS};
+    }
+    cp_other_group: coverpoint kind iff (kind == mlh_tb_pkg::GHOST_COVER_OTHER_GROUP) {
+      bins seen = {mlh_tb_pkg::GHOST_COVER_OTHER_GROUP};
+    }
+  endgroup
+
+  ghost_cg ghost_cover = new();
+
+  function automatic void sample_ghost(int kind, int value);
+    ghost_cover.sample(kind, value);
+  endfunction
+
+  // ===========================================================================
   // Start marks
   // ===========================================================================
   // A covergroup that is never sampled reports stale counts in Verilator, so
@@ -752,6 +789,7 @@ module mlh_tb_cover
     coinc_total_cover.sample(-1, 1'b0);
     coinc_boundary_cover.sample(-1, 1'b0, 1'b0);
     coinc_down_cover.sample(-1, 1'b0);
+    ghost_cover.sample(-1, 0);
   end
 
   always @(posedge i_clk) begin

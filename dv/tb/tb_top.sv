@@ -794,6 +794,7 @@ module tb_top;
                        model.stats[STAT_INVALID_SHOTS] > 0);
     end
     sample_records();
+    ghost_sample_cover();
     check(u_monitor.contract_errors == 0 || !u_monitor.check_contract, "sensor contract broken");
     check(u_sink.protocol_errors == 0, "stream protocol errors");
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
@@ -1244,6 +1245,7 @@ module tb_top;
     if (c.shot_period < 450) c.shot_period = 450;
     c.shot_period += pick(0, 100);
     draw_coinc(c);
+    draw_ghost(c);
     return c;
   endfunction
 
@@ -1292,6 +1294,41 @@ module tb_top;
       signal = real'(coinc_rng.range(5, 30)) / 10.0;
       for (int p = first; p <= last; p++)
         u_sensor.scene.add_target(p, real'(at + coinc_rng.range(-4, 4)), signal);
+    end
+  endfunction
+
+  // Ghost settings and retroreflectors come from a generator of their own as
+  // well, drawn only for seeds listed with +rand_ghost.
+  mlh_tb_rng ghost_rng;
+
+  function automatic void draw_ghost(mlh_row_cfg c);
+    if (ghost_rng == null) return;
+    c.ghost_en     = ghost_rng.range(0, 2) != 0;
+    c.ghost_span   = ghost_rng.range(1, 8);
+    c.ghost_tol    = ghost_rng.range(0, 7);
+    c.ghost_ratio  = (ghost_rng.range(0, 7) == 0) ? 255 * ghost_rng.range(0, 1)
+                                                   : ghost_rng.range(1, 254);
+    c.ghost_thresh = (ghost_rng.range(0, 7) == 0) ? 4095 * ghost_rng.range(0, 1)
+                                                   : ghost_rng.range(64, 2048);
+  endfunction
+
+  // one to four retroreflectors with blooms at their own time, on draws
+  // where either set rejects ghosts
+  function automatic void draw_ghost_scene(mlh_row_cfg a, mlh_row_cfg b);
+    int range;
+    if (ghost_rng == null || !(a.ghost_en || b.ghost_en)) return;
+    range = (a.coarse_range() < b.coarse_range()) ? a.coarse_range() : b.coarse_range();
+    repeat (ghost_rng.range(1, 4)) begin
+      int  pixel;
+      int  spread;
+      real signal;
+      real fraction;
+      pixel    = ghost_rng.range(0, NUM_PIXELS - 1);
+      spread   = (ghost_rng.range(0, 3) == 0) ? ghost_rng.range(5, 8) : ghost_rng.range(1, 4);
+      signal   = real'(ghost_rng.range(20, 400));
+      fraction = real'(ghost_rng.range(5, 50)) / 1000.0;
+      u_sensor.scene.add_retro(pixel, real'(ghost_rng.range(0, range - 1)), signal, spread,
+                               fraction);
     end
   endfunction
 
@@ -1407,6 +1444,11 @@ module tb_top;
       u_apb.transfer(1'b0, REG_GLB_COINC, '0, '0, data, error);
       if (coinc_rng.range(0, 1)) bad.coinc_min = 3 * coinc_rng.range(0, 1);
     end
+    // a ghost draw may also break rule 14 in the refused commit
+    if (ghost_rng != null && ghost_rng.range(0, 1)) begin
+      bad.ghost_en   = 1'b1;
+      bad.ghost_span = ghost_rng.range(0, 1) ? 0 : ghost_rng.range(9, 15);
+    end
     program_set(bad);
     u_apb.write(REG_CTRL, 32'(1 << CTRL_COMMIT));
     // a shadow write while the commit is checked is refused
@@ -1422,6 +1464,12 @@ module tb_top;
     next = draw_cfg();
     random_scene(cfg, next);
     draw_coinc_wall(cfg, next);
+    draw_ghost_scene(cfg, next);
+    if (ghost_rng != null)
+      $display("%s: ghost %0d, D %0d, B %0d, q %0d, T %0d; then %0d, %0d, %0d, %0d, %0d", test_name,
+               cfg.ghost_en, cfg.ghost_span, cfg.ghost_tol, cfg.ghost_ratio, cfg.ghost_thresh,
+               next.ghost_en, next.ghost_span, next.ghost_tol, next.ghost_ratio,
+               next.ghost_thresh);
     if (coinc_rng != null)
       $display("%s: filter %0d, min %0d, window %0d, totals beat %0d; then %0d, %0d, %0d, %0d",
                test_name, cfg.coinc_en, cfg.coinc_min, cfg.coinc_window, cfg.totals_beat,
@@ -1455,6 +1503,7 @@ module tb_top;
   `include "dv/tb/tb_top_coinc_pace_tests.svh"
   `include "dv/tb/tb_top_coinc_physics.svh"
   `include "dv/tb/tb_top_coinc_tests.svh"
+  `include "dv/tb/tb_top_ghost_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -2118,6 +2167,7 @@ module tb_top;
     // only seeds listed with +rand_coinc draw filter settings, so the seeds
     // of earlier releases keep their stimulus
     if ($test$plusargs("rand_coinc")) coinc_rng = new(64'hc01c_5eed_0000_0000 + draw_seed);
+    if ($test$plusargs("rand_ghost")) ghost_rng = new(64'h6057_5eed_0000_0000 + draw_seed);
     // the mode comes from a generator of its own, so a seed draws every
     // other setting as it did before the mode existed
     if (!interleave_mode) begin
@@ -2144,8 +2194,9 @@ module tb_top;
     end
     apply_reset(8);
 `ifndef MLH_GLS
-    // walls of the filter draws can fill a bank queue past its threshold
-    if (coinc_rng != null) begin
+    // walls of the filter draws and retroreflectors can fill a bank queue past
+    // its threshold
+    if (coinc_rng != null || ghost_rng != null) begin
       model.admissions       = u_admit_monitor.log;
       u_admit_monitor.enable = 1'b1;
     end
@@ -2189,7 +2240,7 @@ module tb_top;
     end
     random_apb_probes();
     check_rows();
-    if (coinc_rng != null) coinc_check_admissions();
+    if (coinc_rng != null || ghost_rng != null) coinc_check_admissions();
   endtask
 
 `ifndef MLH_GLS
@@ -2536,6 +2587,7 @@ module tb_top;
       "coinc_cf":      coinc_cf_test();
       "coinc_phys":    coinc_physics_test();
       "coinc":         coinc_test();
+      "ghost":         ghost_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
