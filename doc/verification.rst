@@ -819,6 +819,122 @@ its tag can deliver an event within ``W`` of it, so the closure at the retire
 cannot be seen at the pins. The light scene keeps every event of the test
 inside its retire time.
 
+Ghost rejection
+---------------
+
+The ghost tests place retroreflectors in the scene with ``add_retro``, which
+puts a bloom of a chosen fraction of the source's photons on the pixels beside
+it at the same time, and with ``add_bloom`` for a bloom on one pixel only. A
+bloom remembers its source pixel, so the test knows which candidates are
+scattered light. Returns are sharp (a pulse of one step) and placed at the
+centre of a coarse bin, the lanes count the scene's SPADs, and the coarse dead
+span covers the scene's dead time of 64 steps, so the detection probability of
+a bin is that of the scene. The photon figures below are per SPAD and shot.
+
+Every field of every record, the statistics and the dumps are compared with
+the model by the scoreboard. Beside it, every ghost test checks from the
+stream and the model's ghost notes (``ghost_notes``) that:
+
+* header bits 40 to 12 hold the three-beat bit and the ghost settings of the
+  row's active set, and zero in a row without rejection, other than bit 40
+  for the totals beat,
+* every packet has three-beat records in a ghost row, and the third beat
+  names its pixel,
+* the ghost count of every third beat equals the ghosts of the pixel in the
+  notes, the retroreflector bits equal those of the model's record, and a
+  bit of an empty slot, of a slot past ``NUM_ECHOES`` or of a row without
+  rejection is zero,
+* ``GHOSTS`` (slot 80) equals the sum of the ghost counts of the records,
+* every note's ``lambda`` equals the table of section Ghost Rejection for its
+  ``prob``, computed again by the test, no ghost is a retroreflector or at the
+  cap, and a row without rejection has no note.
+
+The scene checks then follow the rule of section Ghost Rejection on the
+scene. A bloom within ``D`` pixels and ``B`` bins of its source is a ghost
+(every candidate in its bin and the bins beside it), unless a real target
+shares its bin or ``q`` is 0. A bloom further away is kept. The strongest
+target of a source pixel is a retroreflector, and a real target above a
+given signal is kept. The scenes keep blooms well below the ratio of their
+source and real targets well above it, within the spread of 16 shots, so that
+the rule decides them the same way for any photon draw. The tests run in both
+builds as ``tg_ghost_<name>_large`` and ``tg_ghost_<name>_small`` with 128
+coarse bins of 1 ns and 16 shots a pass unless stated. They are listed below.
+
+.. table:: Ghost rejection top-level tests
+
+   ==================  ====================================================================  ==============
+   Name                Stimulus                                                              Covers
+   ==================  ====================================================================  ==============
+   ``gr1``             16 SPADs, ``T`` 1.0 and ``q`` 40, in every block of 32 pixels: a      GR-1
+                       source at the cap with 2% blooms (0.5) over three pixels and a real
+                       target of 2.5 beside it, and a weak source of 1.5 with 5% blooms
+                       (0.075) and real targets of 0.5 beside it, above its limit of about
+                       0.23; every bloom rejected, every real target kept
+   ``gr1_s1024``       small build, 1,024 shots and four SPADs, the case of the review:      GR-1
+                       100 photons with 2% blooms, 5 photons with 2% blooms and a 10% real
+                       target beside it, ``q`` 16 and ``T`` 0.875
+   ``gr2``             a source on pixel 15 with blooms across the port boundary, a weak     GR-2
+                       source on pixel 16 with a real target on pixel 15, port 1 down for
+                       three shot periods of the coarse pass, and pixel-shots of pixels 14
+                       and 17 discarded as orphans; the denominators must differ
+   ``gr3_*``           large build, two rows of 512 bins of 1 and of 2 ns and of 128 bins    GR-3
+                       at 1 MHz, 16 shots, no dumps, a source in every group with blooms at
+                       1, 2 and 8 pixels and four targets a pixel, in release and
+                       interleaved runs (``gr3_il_*``); the zoom decision, from the last
+                       coarse fire to the sequencer's zoom-done input, must come within
+                       12 us and within the budget of section Budgets (retire time,
+                       readout, 114 cycles of pipeline and 32 of the ghost stage) plus 16
+                       cycles
+   ``gr4``             1 MHz, a source in every group on pixel ``8k + k mod 8`` with its     GR-4
+                       blooms only at ``D`` = 8 in the groups on both sides, seven targets
+                       and three weak ones a pixel; every pixel must have eight
+                       candidates and every bloom be rejected
+   ``gr5``             64 shots and four SPADs, ``NUM_ECHOES + 1`` targets a pixel, the      GR-5
+                       first ``p mod (NUM_ECHOES + 1)`` above ``T``, blooms on pixels
+                       ``8k + 1``; some record must fill every slot, every slot's
+                       retroreflector bit must be set in some record and some record
+                       must count a ghost
+   ``span``            blooms at every distance 1 to 9 on both sides of a source, rows at    ``D`` edges
+                       ``D`` 1 and 8
+   ``tol``             blooms at bin offsets 0 to 8 around a source, rows at ``B`` 0 and 7   ``B`` edges
+   ``ratio``           a source at the cap (``lambda`` 2,838) and a burst of 4 events a      ``q`` edges,
+                       shot in its bin on the next pixel (``prob`` 16,384 and ``lambda``     estimate
+                       73 exactly), four rows at ``q`` 0, 6, 7 and 255: the burst is kept
+                       at 6 and rejected from 7, a 0.5 bloom only at 255, nothing at 0;
+                       ``prob`` and ``lambda`` of both against the specification
+   ``ends``            sources on pixel 0, the last pixel, pixels 7 and 8 in other bins      row ends,
+                       with blooms on each other, and two adjacent sources in one bin        groups,
+                                                                                             adjacent
+   ``all``             no ambient light, pixel 4 sees only blooms of pixels 3 and 5 in two   every
+                       bins and pixel 2 one; every candidate of both is a ghost, they send   candidate a
+                       no echo and count their ghosts                                        ghost
+   ``cap_s1024``       small build, 1,024 shots and 16 SPADs: the source saturates at        cap
+                       4,095, a 5% bloom saturates and is kept at the cap behind a wider
+                       real target on pixel 13, the one on pixel 11 is its pixel's first
+                       candidate at the cap and a retroreflector, 0.5% blooms are rejected
+   ``denom``           a source beside a pixel with every pixel-shot discarded (no           zero and part
+                       candidate) and one with every second one discarded                    denominators
+   ``coinc``           the ``gr1`` scene and walls in a filtered row with the totals beat    filter and
+                                                                                             ghosts
+   ``il``              four interleaved rows with scenes of their own: ``D`` 2, then ``D``   interleaved,
+                       8, ``B`` 3, ``q`` 200 and ``T`` 512, then no rejection, then the      settings a row
+                       first set, each committed three fires into the row before
+   ``commit``          three rows: no rejection, a ghost set committed in mid-row 0, a       row boundary,
+                       ``ROW_GHOST`` write without commit in mid-row 1 that row 1 must not   shadow write
+                       see, and its commit after row 1's last fire, which row 2 takes        mid-row
+   ``reset``           reset half way through the readout of a ghost row's coarse pass       reset in the
+                       (before its zoom-done), an ID read in the first cycle after it and    zoom decision
+                       ``ROW_GHOST`` read at its reset value, then a ghost row at ``D`` 8
+   ``rule14``          ``ghost_span`` 0, 9 and 15 with rejection on refused with only rule   rule 14
+                       14 in ``COMMIT_RULES``, ``D`` 1 taken; in mid-row 0 a refused set
+                       and a taken one without rejection and with ``ghost_span`` 0
+   ==================  ====================================================================  ==============
+
+A kept real target may miss the candidate list when its pixel already has
+eight stronger candidates, and is then not required. The 1,024-shot cases run
+in the small build only, to keep the test time short. The zoom latency of
+ghost rows at 1,024 shots is left to the measurement points.
+
 Random rows
 -----------
 
@@ -916,6 +1032,20 @@ threshold. The draws of the listed seeds are given below.
    46        interleaved  unfiltered                   ``W`` 0, one
    ========  ===========  ===========================  ===========================
 
+The random rows ``top_rand_ghost_large_51`` to ``_54`` and
+``top_rand_ghost_small_55`` to ``_58`` run with ``+rand_ghost`` and draw the
+ghost settings of each row set from a generator of their own, seeded from the
+same seed, so the earlier seeds keep their stimulus. A set rejects ghosts
+with a chance of two in three, with ``D`` 1 to 8, ``B`` 0 to 7, ``q`` 0 or 255
+in one draw of eight and otherwise 1 to 254, and ``T`` 0 or 4,095 in one draw
+of eight and otherwise 64 to 2,048. A run with a ghost set gets one to four
+retroreflectors of 20 to 400 photons at random pixels and times, with blooms
+of 0.5% to 5% over 1 to 4 pixels, or 5 to 8 on one draw in four. The refused
+commit of the probes breaks rule 14 on one draw in two. Seeds 53 and 57 also
+draw the filter settings. These seeds give the model the admission decisions
+at the router. Only the scoreboard checks them, since the scene does not fix
+the decisions.
+
 The admission rows (``top_admit_rand_large_1`` to ``_4`` and
 ``top_admit_rand_small_5`` to ``_8``) draw two legal row sets in the same
 way, except the threshold. Seed ``s`` takes for its two sets the bands
@@ -968,6 +1098,13 @@ second table below.
                           and 48 to 96, and refused or admitted at a threshold of 1 to 47
    ``cp_parabola``        centroid or parabola
    ``cp_shots``           valid coarse shots, under 32, 32 to 1,023, 1,024
+   ``ghost_cg``           from the model's ghost notes of every scored ghost row: a ghost
+                          row in release and interleaved runs, a ghost rejected at each
+                          pixel distance 1 to 8 (the nearest source that rejects it), at
+                          the tolerance edge ``B`` of 0, 1 to 6 and 7, a source at the
+                          cap, a candidate at the cap kept within reach of a source, a
+                          pixel whose every candidate is a ghost, and a ghost rejected by
+                          a source in the neighbouring group
    ``cp_link_fault``,     a parity or slip fault, a port down, a DMA error response, an
    ``cp_port_down``,      invalid shot in the run
    ``cp_dma_error``,
