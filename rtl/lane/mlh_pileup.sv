@@ -413,6 +413,10 @@ module mlh_pileup
   logic       [     NB-1:0]             clamp_out_r;
   logic       [     NB-1:0][CBIN_W-1:0] frac_cbin;
   logic       [     NB-1:0]             frac_clamp;
+  logic       [     NB-1:0][PROB_W-1:0] prob_r;
+  logic       [     NB-1:0]             cap_r;
+  logic       [     NB-1:0][PROB_W-1:0] frac_prob;
+  logic       [     NB-1:0]             frac_cap;
   pixel_rec_t                           rho_pixel;
   pixel_rec_t                           reject_pixel;
   logic       [SHOTS_W-1:0]             rho_denom;
@@ -449,13 +453,18 @@ module mlh_pileup
       .i_live_spads   (pixel_r[carry_r[ST_LIVE-1].slot].spads),
       .i_product_spads(pixel_r[carry_r[ST_PQ_P-3].slot].spads),
       .i_product_raw  (carry_r[ST_PQ_P-2].raw),
+      .i_prob_raw     (carry_r[ST_PQ_P-1].raw),
       .i_out_bin_ok   (carry_r[ST_OUT-1].bin_ok),
       .i_out_no_denom (pixel_r[carry_r[ST_OUT-1].slot].no_denom),
       .i_out_power    (carry_r[ST_OUT].power),
       .o_cbins        (cbin_r),
       .o_clamp        (clamp_out_r),
+      .o_prob         (prob_r),
+      .o_cap          (cap_r),
       .o_frac_cbins   (frac_cbin),
-      .o_frac_clamp   (frac_clamp)
+      .o_frac_clamp   (frac_clamp),
+      .o_frac_prob    (frac_prob),
+      .o_frac_cap     (frac_cap)
   );
 
   // ---------------------------------------------------------------------------
@@ -481,6 +490,8 @@ module mlh_pileup
     o_item.pix_last   = at_out.pix_last;
     o_item.no_denom   = out_pixel.no_denom;
     o_item.live_clamp = out_long ? |frac_clamp : |clamp_out_r;
+    o_item.prob       = out_long ? frac_prob : prob_r;
+    o_item.cap        = out_long ? frac_cap : cap_r;
     o_item.ctx        = out_pixel.pass;
     o_ctx             = out_pixel.ctx;
   end

@@ -44,6 +44,7 @@ module mlh_pileup_live
     input logic [       15:0]            i_live_spads,     // S = D << G
     input logic [       15:0]            i_product_spads,
     input logic [     NB-1:0][BIN_W-1:0] i_product_raw,
+    input logic [     NB-1:0][BIN_W-1:0] i_prob_raw,       // at the reciprocal output
     input logic [     NB-1:0]            i_out_bin_ok,
     input logic                          i_out_no_denom,
     input logic [        1:0]            i_out_power,      // neighbor fraction power M
@@ -51,10 +52,14 @@ module mlh_pileup_live
     // corrected bins and live clamp flags of the item at the output stage
     output logic [NB-1:0][CBIN_W-1:0] o_cbins,
     output logic [NB-1:0]             o_clamp,
+    output logic [NB-1:0][PROB_W-1:0] o_prob,
+    output logic [NB-1:0]             o_cap,
 
     // the same after the neighbor fraction, four stages later
     output logic [NB-1:0][CBIN_W-1:0] o_frac_cbins,
-    output logic [NB-1:0]             o_frac_clamp
+    output logic [NB-1:0]             o_frac_clamp,
+    output logic [NB-1:0][PROB_W-1:0] o_frac_prob,
+    output logic [NB-1:0]             o_frac_cap
 );
 
   localparam int LIVE_W = SEED_W + 5;
@@ -396,6 +401,57 @@ module mlh_pileup_live
   assign o_clamp = clamp_out_r;
 
   // ---------------------------------------------------------------------------
+  // Detection probability, p = h x q >> (21 - l), UQ0.16
+  // ---------------------------------------------------------------------------
+  localparam int HQ_W = BIN_W + RECIP_Q_W;
+  localparam int HQ_WIDE_W = HQ_W + 15;
+
+  logic [NB-1:0][  BIN_W+12-1:0] hq_low_r;
+  logic [NB-1:0][   HQ_W-12-1:0] hq_high_r;
+  logic [NB-1:0]                 hq_full_r;  // bin saturated at 4,095
+  logic [NB-1:0][       HQ_W-1:0] hq_r;
+  logic [NB-1:0]                 hq_full_2_r;
+  logic [NB-1:0][  HQ_WIDE_W-1:0] hq_wide;
+  logic [NB-1:0][     PROB_W-1:0] prob_value;
+  logic [NB-1:0][     PROB_W-1:0] prob_r;
+  logic [NB-1:0]                 cap_r;
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      hq_wide[b] = HQ_WIDE_W'(hq_r[b]) << out_shift_r[b];
+      if (hq_wide[b][HQ_WIDE_W-1:21+PROB_W] != '0) begin
+        prob_value[b] = '1;
+      end else begin
+        prob_value[b] = hq_wide[b][21+PROB_W-1:21];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      for (int b = 0; b < NB; b++) begin
+        hq_low_r[b]    <= i_prob_raw[b] * live_q[b][11:0];
+        hq_high_r[b]   <= i_prob_raw[b] * live_q[b][RECIP_Q_W-1:12];
+        hq_full_r[b]   <= (i_prob_raw[b] == BIN_W'(BIN_MAX));
+
+        hq_r[b]        <= HQ_W'(hq_low_r[b]) + {hq_high_r[b], 12'd0};
+        hq_full_2_r[b] <= hq_full_r[b];
+
+        if (!i_out_bin_ok[b] || i_out_no_denom) begin
+          prob_r[b] <= '0;
+          cap_r[b]  <= 1'b0;
+        end else begin
+          prob_r[b] <= prob_value[b];
+          cap_r[b]  <= hq_full_2_r[b] || out_clamp_r[b] || (prob_value[b] == PROB_W'(PROB_MAX));
+        end
+      end
+    end
+  end
+
+  assign o_prob = prob_r;
+  assign o_cap  = cap_r;
+
+  // ---------------------------------------------------------------------------
   // Ratio r = S / live, (S x q) >> (21 - l), UQ8.16
   // ---------------------------------------------------------------------------
   localparam int RATIO_SUM_W = 15 + RECIP_Q_W;
@@ -487,11 +543,25 @@ module mlh_pileup_live
   assign o_frac_cbins = frac_c2_r;
   assign o_frac_clamp = frac_clamp_r[3];
 
+  // probability and cap wait for the neighbor fraction, which they skip
+  logic [3:0][NB-1:0][PROB_W-1:0] frac_prob_r;
+  logic [3:0][NB-1:0]             frac_cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      frac_prob_r <= {frac_prob_r[2:0], prob_r};
+      frac_cap_r  <= {frac_cap_r[2:0], cap_r};
+    end
+  end
+
+  assign o_frac_prob = frac_prob_r[3];
+  assign o_frac_cap  = frac_cap_r[3];
+
   // fields that other stages use
   logic unused_bits;
 
   assign unused_bits = ^{i_rst_n, i_live_valid, product_spads_r, rho_wide, seed_round, dens_wide,
-                         reject_round, ratio_wide, frac_sum, frac_sum_2};
+                         reject_round, ratio_wide, frac_sum, frac_sum_2, hq_wide};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -8,7 +8,8 @@
 // cycle after it, interleave readouts in the order of interleaved row pairs,
 // filtered random pixels of filtered and unfiltered rows mixed, filtered_hand
 // the worked examples of the filtered-row rule, lane_model random pixels
-// checked also against the lane model. +filter_even filters the rows of
+// checked also against the lane model, prob the detection probability and
+// cap by hand and in random pixels of both kinds of row. +filter_even filters the rows of
 // parity 0 in the other random modes. PILEUP_LAST_BANK puts the
 // lane on bank 7, so that local pixel 15 is the last pixel of the row, and
 // PILEUP_FIRST_BANK on bank 0, so that local pixel 0 is the first.
@@ -115,6 +116,28 @@ module tb_pileup;
   int lane_mismatches = 0;
   int forced_min;
   int order_holds = 0;  // cycles an unfiltered head waited behind a filtered item
+
+  // bins by the case of their detection probability
+  int prob_full = 0;  // h = 4,095
+  int prob_clamped = 0;  // live count clamped
+  int prob_saturated = 0;  // prob at 65,535
+  int prob_between = 0;  // 0 < prob < 65,535 and not at the cap
+  int prob_off = 0;  // bin_ok clear
+  int prob_no_denom = 0;  // D = 0 with counts
+  int prob_filtered = 0;  // filtered row, prob above 0
+
+  function automatic void note_prob(input bit ok, input longint d, input longint h,
+                                    input bit clamped, input longint p, input bit filtered);
+    if (!ok) prob_off++;
+    else if (d == 0) prob_no_denom += (h != 0);
+    else begin
+      prob_full += (h == BIN_MAX);
+      prob_clamped += clamped;
+      prob_saturated += (p == PROB_MAX);
+      prob_between += (p > 0 && p < PROB_MAX && h != BIN_MAX && !clamped);
+      prob_filtered += (filtered && p > 0);
+    end
+  endfunction
 
   // one block (pixel or window) of bins h, with its configuration
   task automatic add_block(input bit fine, input bit parity, input int lpix, input int window,
@@ -250,12 +273,14 @@ module tb_pileup;
         longint q;
         int     l;
         longint c;
+        bit     clamped;
         // the count of an unused bin is junk on the bus and must be ignored
         st.item.counts[b] = ok ? BIN_W'(h[i]) : BIN_W'($urandom);
         st.item.bin_ok[b] = ok;
         ex.bin_ok[b]      = ok;
         ex.raw[b]         = BIN_W'(hv);
         live              = s - dead[i] - seed[i];
+        clamped           = (live < 1);
         if (live < 1) begin
           live = 1;
           if (ok && d != 0) begin
@@ -277,6 +302,21 @@ module tb_pileup;
         end
         ex.cbins[b] = CBIN_W'(c);
         exp_live_q.push_back(live);
+
+        // detection probability from the same reciprocal, never the neighbor fraction
+        begin
+          longint p = (hv * q) >> (21 - l);
+          bit     at_cap;
+          if (p > PROB_MAX) p = PROB_MAX;
+          at_cap = (hv == BIN_MAX) || clamped || (p == PROB_MAX);
+          if (!ok || d == 0) begin
+            p      = 0;
+            at_cap = 1'b0;
+          end
+          ex.prob[b] = PROB_W'(p);
+          ex.cap[b]  = at_cap;
+          note_prob(ok, d, hv, clamped, p, filtered);
+        end
       end
       stim_q.push_back(st);
       exp_q.push_back(ex);
@@ -667,6 +707,85 @@ module tb_pileup;
     mode_checks++;
   endtask
 
+  // Detection probability by hand, parity 0 unfiltered with one SPAD and a
+  // dead span of one bin, D = 1,000. Bin 10 (h = 300 after 100) has live 900
+  // and prob 21,845, bin 20 (h = 2,000) saturates at 65,535, bin 30 (h =
+  // 4,095) saturates too, bin 31 (h = 5 after 4,095) has a clamped live count,
+  // and bin 129 is the bin_ok-clear half of the last word. A pixel of D = 0
+  // follows with full bins.
+  int prob_index[$];
+  int prob_bin  [$];
+  int prob_value[$];
+  bit prob_cap  [$];
+
+  function automatic void expect_prob(input int index, input int bin, input int value,
+                                      input bit cap);
+    prob_index.push_back(index);
+    prob_bin.push_back(bin);
+    prob_value.push_back(value);
+    prob_cap.push_back(cap);
+  endfunction
+
+  task automatic prob_plain_pixels(input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[130];
+    int       base;
+    row_cfg[0].coinc_en          = 1'b0;
+    row_cfg[0].coarse_spads_log2 = 3'd0;
+    row_cfg[0].coarse_dead_span  = 1;
+    ctx.denom                    = 1000;
+    foreach (h[i]) h[i] = 0;
+    h[9]  = 100;
+    h[10] = 300;
+    h[20] = 2000;
+    h[30] = 4095;
+    h[31] = 5;
+    h[128] = 1;
+    base  = exp_q.size();
+    add_block(1'b0, 1'b0, lpix, 0, 129, h, ctx, 1'b1, 1'b1);
+    expect_prob(base + 5, 0, 21845, 1'b0);
+    expect_prob(base + 10, 0, PROB_MAX, 1'b1);
+    expect_prob(base + 15, 0, PROB_MAX, 1'b1);
+    expect_prob(base + 15, 1, PROB_MAX, 1'b1);
+    expect_prob(base + 64, 1, 0, 1'b0);
+
+    ctx.denom = 0;
+    foreach (h[i]) h[i] = (i % 3 == 0) ? 4095 : i;
+    base = exp_q.size();
+    add_block(1'b0, 1'b0, lpix + 1, 0, 128, h, ctx, 1'b1, 1'b1);
+    expect_prob(base, 0, 0, 1'b0);
+  endtask
+
+  // Parity 1 filtered with 16 SPADs, D = 1,000, B = 300 bins of 2 ns, L = 16
+  // and R = 3,000, so a = 160 from bin 16 on. Bin 20 (h = 50 after 200) has
+  // live 16,000 - 360 and prob 209, bin 60 (h = 4,095) live 15,840, prob
+  // 16,942 and the cap. Sixteen full bins from 200 clamp the live count of
+  // bin 216 (h = 3). The neighbor fraction (M = 2) never enters prob.
+  task automatic prob_filtered_pixel(input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       h                  [] = new[300];
+    int       base;
+    row_cfg[1].coinc_en          = 1'b1;
+    row_cfg[1].coinc_min         = 2'd2;
+    row_cfg[1].coarse_bins       = 300;
+    row_cfg[1].coarse_width      = 2'd1;
+    row_cfg[1].coarse_spads_log2 = 3'd4;
+    row_cfg[1].coarse_dead_span  = 16;
+    ctx.denom                    = 1000;
+    ctx.reject                   = 3000;
+    foreach (h[i]) h[i] = 0;
+    h[19] = 200;
+    h[20] = 50;
+    h[60] = 4095;
+    for (int i = 200; i < 216; i++) h[i] = 4095;
+    h[216] = 3;
+    base = exp_q.size();
+    add_block(1'b0, 1'b1, lpix, 0, 300, h, ctx, 1'b1, 1'b1);
+    expect_prob(base + 10, 0, 209, 1'b0);
+    expect_prob(base + 30, 0, 16942, 1'b1);
+    expect_prob(base + 108, 0, PROB_MAX, 1'b1);
+  endtask
+
   // Readouts in the order of an interleaved pair: Z(r), Z(r+1), R(r), R(r+1),
   // twice over, with dense coarse bins so that a fine block seeded from the
   // other parity's record would come out different.
@@ -773,6 +892,13 @@ module tb_pileup;
         filtered_hand_pixel(1'b0, 0, 1);
         filtered_hand_pixel(1'b1, 1, 2);
       end
+      "prob": begin
+        prob_plain_pixels(0);
+        prob_filtered_pixel(2);
+        prob_filtered_pixel(3);
+        random_zoom();
+        for (int p = 0; p < 12; p++) random_pixel($urandom_range(0, 1), p % 2, p % PPB);
+      end
       "far_window": begin
         far_window_pixel(1'b0, 0);
         far_window_pixel(1'b1, 1);
@@ -786,7 +912,7 @@ module tb_pileup;
       default: $fatal(1, "no mode selected, +test=NAME expected");
     endcase
     // The reciprocal of B needs 14 cycles after the row set is applied.
-    repeat ((filtered_rows != '0 || test_name inside {"filtered_hand", "far_window"}) ? 16 : 3)
+    repeat ((filtered_rows != '0 || test_name inside {"filtered_hand", "far_window", "prob"}) ? 16 : 3)
     @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -848,6 +974,20 @@ module tb_pileup;
           void'(hand_index.pop_front());
           void'(hand_bin.pop_front());
           void'(hand_value.pop_front());
+        end
+        while (prob_index.size() > 0 && checked - 1 == prob_index[0]) begin
+          if (out_item.prob[prob_bin[0]] != PROB_W'(prob_value[0]) ||
+              out_item.cap[prob_bin[0]] != prob_cap[0]) begin
+            errors++;
+            $error("probability example: item %0d bin %0d gives %0d cap %0d, %0d cap %0d expected",
+                   prob_index[0], prob_bin[0], out_item.prob[prob_bin[0]],
+                   out_item.cap[prob_bin[0]], prob_value[0], prob_cap[0]);
+          end
+          mode_checks++;
+          void'(prob_index.pop_front());
+          void'(prob_bin.pop_front());
+          void'(prob_value.pop_front());
+          void'(prob_cap.pop_front());
         end
         if (test_name == "seed_leave") begin
           // Worked by hand from the definition: bin 4 has u = 3,080, half of
@@ -925,6 +1065,13 @@ module tb_pileup;
           errors++;
           $error("lane model disagrees on %0d of %0d bins", lane_mismatches, lane_checks);
         end
+        if (test_name == "prob" && (prob_index.size() != 0 || prob_full == 0 ||
+            prob_clamped == 0 || prob_saturated == 0 || prob_between == 0 || prob_off == 0 ||
+            prob_no_denom == 0 || prob_filtered == 0)) begin
+          errors++;
+          $error("%0d probability examples not reached, or a probability case not seen",
+                 prob_index.size());
+        end
         if (test_name == "filtered_hand" && hand_index.size() != 0) begin
           errors++;
           $error("%0d worked examples not reached", hand_index.size());
@@ -938,6 +1085,10 @@ module tb_pileup;
             "filtered blocks by power %0d %0d, with rejects %0d, unfiltered blocks %0d, order holds %0d",
             powers[1], powers[2], reject_pixels, unfiltered_blocks, order_holds);
         $display("lane model bins %0d, disagreeing %0d", lane_checks, lane_mismatches);
+        $display(
+            "probability bins: full %0d, clamped %0d, saturated %0d, between %0d, off %0d, no denominator %0d, filtered %0d",
+            prob_full, prob_clamped, prob_saturated, prob_between, prob_off, prob_no_denom,
+            prob_filtered);
         $finish;
       end
       if (cycles > 400000) begin
