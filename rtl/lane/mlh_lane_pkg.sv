@@ -72,6 +72,8 @@ package mlh_lane_pkg;
     logic [FILT_W-1:0] y;
     logic [BOX_W-1:0]  box;
     logic [CNT_W-1:0]  count;
+    logic [PROB_W-1:0] prob;
+    logic              cap;
   } bin_t;
 
   // collector candidate
@@ -81,6 +83,8 @@ package mlh_lane_pkg;
     logic [FILT_W-1:0]    y;
     logic [BOX_W-1:0]     box;
     logic [CNT_W-1:0]     count;
+    logic [PROB_W-1:0]    prob;
+    logic                 cap;
   } peak_slot_t;
 
   // row settings of the peak detector, registered from the active set

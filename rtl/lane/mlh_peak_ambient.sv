@@ -290,7 +290,8 @@ module mlh_peak_ambient
             valid: 1'b1,
             bin: snap_list_r[slot].bin,
             strength: snap_list_r[slot].y,
-            default: '0
+            prob: snap_list_r[slot].prob,
+            cap: snap_list_r[slot].cap
         };
       end
     end

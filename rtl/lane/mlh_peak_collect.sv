@@ -92,7 +92,9 @@ module mlh_peak_collect
             bin: BIN_IDX_W'(bin_even),
             y: prev_r[0].y,
             box: prev_r[0].box,
-            count: prev_r[0].count
+            count: prev_r[0].count,
+            prob: prev_r[0].prob,
+            cap: prev_r[0].cap
         };
       end else if (odd_max) begin
         d_new_r <= '{
@@ -100,7 +102,9 @@ module mlh_peak_collect
             bin: BIN_IDX_W'(bin_odd),
             y: prev_r[1].y,
             box: prev_r[1].box,
-            count: prev_r[1].count
+            count: prev_r[1].count,
+            prob: prev_r[1].prob,
+            cap: prev_r[1].cap
         };
       end
 

@@ -273,6 +273,26 @@ module mlh_peak_filter
     end
   end
 
+  // Probability and cap of the bins under the centre slots. They enter with
+  // the bins at slots 7 and 8 and reach slots 3 and 4 two words later. A
+  // padding word or a block start needs no fill, because no bin outside the
+  // block becomes a candidate.
+  typedef struct packed {
+    logic [PROB_W-1:0] prob;
+    logic              cap;
+  } prob_t;
+
+  prob_t [2:0][NB-1:0] p_window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && front_valid) begin
+      for (int b = 0; b < NB; b++) begin
+        p_window_r[2][b] <= pad_active ? '0 : '{prob: head.prob[b], cap: head.cap[b]};
+      end
+      p_window_r[1:0] <= p_window_r[2:1];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
@@ -282,6 +302,7 @@ module mlh_peak_filter
   logic [NB-1:0][1:0][1:0][BOX_GROUP_W-1:0] m_box_r;  // part and group of four slots
   logic [NB-1:0][CNT_W-1:0] m_count_r;
   logic [NB-1:0][CBIN_W-1:0] m_c_r;
+  prob_t [NB-1:0] m_prob_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,6 +315,7 @@ module mlh_peak_filter
   always_ff @(posedge i_clk) begin
     if (i_en && s_valid_r) begin
       m_meta_r <= s_meta_r;
+      m_prob_r <= p_window_r[0];
       for (int b = 0; b < NB; b++) begin
         logic [CNT_W-1:0] count;
         logic [1:0][1:0][BOX_GROUP_W-1:0] box;
@@ -327,6 +349,7 @@ module mlh_peak_filter
   logic       [NB-1:0][       1:0][BOX_PART_W-1:0] a1_box_r;
   logic       [NB-1:0][ CNT_W-1:0]                 a1_count_r;
   logic       [NB-1:0][CBIN_W-1:0]                 a1_c_r;
+  prob_t      [NB-1:0]                             a1_prob_r;
 
   logic                                            a2_valid_r;
   word_meta_t                                      a2_meta_r;
@@ -347,6 +370,7 @@ module mlh_peak_filter
       a1_meta_r  <= m_meta_r;
       a1_count_r <= m_count_r;
       a1_c_r     <= m_c_r;
+      a1_prob_r  <= m_prob_r;
       for (int b = 0; b < NB; b++) begin
         for (int part = 0; part < 2; part++) begin
           logic [PROD_SUM_W-1:0] sum;
@@ -375,6 +399,8 @@ module mlh_peak_filter
           a1_box_r[b][0][PART_SPLIT_W-1:0]
         };
         a2_bin_r[b].count <= a1_count_r[b];
+        a2_bin_r[b].prob  <= a1_prob_r[b].prob;
+        a2_bin_r[b].cap   <= a1_prob_r[b].cap;
       end
     end
   end

@@ -344,6 +344,8 @@ module mlh_peak_measure
     meas.totals.coarse_oow = w_zoom_r.coarse_oow;
     meas.totals.fine_reject = w_meta_r.ctx.reject;
     meas.totals.fine_oow = w_meta_r.ctx.oow;
+    meas.retro = w_zoom_r.windows[w_meta_r.window].retro;
+    meas.ghosts = w_zoom_r.ghosts;
   end
 
   mlh_fifo #(

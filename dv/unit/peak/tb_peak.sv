@@ -5,7 +5,10 @@
 // flat-topped return over two maxima, dr3 eight strong returns under the
 // widest template at 128 coarse bins, reset resets in mid-traffic followed by
 // new pixels from the first cycle after each, random pixels of both passes
-// in random and reset. Both outputs see random backpressure in every mode.
+// in random and reset, prob candidates that must carry the probability and
+// cap of their own bin, retro the retroreflector bit and ghost count of the
+// zoom entry in every measurement. Both outputs see random backpressure in
+// every mode.
 
 module tb_peak;
 
@@ -141,7 +144,8 @@ module tb_peak;
   // one block into items; returns the pixel's live_clamp so far
   function automatic bit push_block(input bit fine, input bit half, input bit parity,
                                     input int lpix, input int window, input longint c[],
-                                    input int raw[], input pix_ctx_t ctx, input bit pixel_first,
+                                    input int raw[], input int prob[], input bit cap[],
+                                    input pix_ctx_t ctx, input bit pixel_first,
                                     input bit pixel_last, input bit clamp_in);
     int n = c.size();
     int words = (n + 1) / 2;
@@ -166,10 +170,14 @@ module tb_peak;
         if (i < n) begin
           st.item.cbins[b]  = CBIN_W'(c[i]);
           st.item.raw[b]    = BIN_W'(raw[i]);
+          st.item.prob[b]   = PROB_W'(prob[i]);
+          st.item.cap[b]    = cap[i];
           st.item.bin_ok[b] = 1'b1;
         end else begin
           st.item.cbins[b] = CBIN_W'({$urandom, $urandom});
           st.item.raw[b]   = BIN_W'($urandom);
+          st.item.prob[b]  = PROB_W'($urandom);
+          st.item.cap[b]   = 1'($urandom);
         end
       end
       st.ctx = (word == 0 && pixel_first) ? ctx : pix_ctx_t'($urandom);
@@ -177,6 +185,33 @@ module tb_peak;
     end
     return clamp;
   endfunction
+
+  // Detection probability and cap of each bin, random with the ends of the
+  // range now and then, or a pattern of the bin index when prob_pattern is set
+  bit prob_pattern = 1'b0;
+
+  function automatic void random_prob(input int nb, output int prob[], output bit cap[]);
+    prob = new[nb];
+    cap  = new[nb];
+    foreach (prob[i]) begin
+      if (prob_pattern) begin
+        prob[i] = (i * 131 + 7) % 65536;
+        cap[i]  = (i % 3 == 1);
+      end else begin
+        case ($urandom_range(0, 7))
+          0:       prob[i] = 0;
+          1:       prob[i] = PROB_MAX;
+          default: prob[i] = $urandom_range(0, PROB_MAX);
+        endcase
+        cap[i] = ($urandom_range(0, 3) == 0);
+      end
+    end
+  endfunction
+
+  int prob_cands = 0;  // valid candidates with prob neither 0 nor 65,535
+  int cap_cands = 0;  // valid candidates at the cap
+  int edge_cands = 0;  // valid candidates in the first or last bin
+  int odd_cands = 0;  // valid candidates in odd bins
 
   // coarse pixel model
   task automatic coarse_pixel(input bit parity, input int lpix, input longint c[],
@@ -202,9 +237,12 @@ module tb_peak;
     longint         resp;
     coarse_result_t ex;
     bit             clamp;
+    int             prob                  [];
+    bit             cap                   [];
     foreach (raw[i]) raw[i] = $urandom_range(0, 4095);
+    random_prob(nb, prob, cap);
     if (ctx.denom == 0) foreach (c[i]) c[i] = 0;
-    clamp = push_block(1'b0, half, parity, lpix, 0, c, raw, ctx, 1'b1, 1'b1, 1'b0);
+    clamp = push_block(1'b0, half, parity, lpix, 0, c, raw, prob, cap, ctx, 1'b1, 1'b1, 1'b0);
     for (int i = 0; i < nb; i++) begin
       y[i] = filt(cfg, c, i);
       total += c[i];
@@ -271,6 +309,12 @@ module tb_peak;
           ex.cands[s].valid    = 1'b1;
           ex.cands[s].bin      = BIN_IDX_W'(list[s].bin);
           ex.cands[s].strength = FILT_W'(list[s].y);
+          ex.cands[s].prob     = PROB_W'(prob[list[s].bin]);
+          ex.cands[s].cap      = cap[list[s].bin];
+          prob_cands += (prob[list[s].bin] != 0 && prob[list[s].bin] != PROB_MAX);
+          cap_cands += cap[list[s].bin];
+          edge_cands += (list[s].bin == 0 || list[s].bin == nb - 1);
+          odd_cands += list[s].bin % 2;
         end
       end
       ex.ambient = CBIN_W'(a);
@@ -288,6 +332,9 @@ module tb_peak;
       mode_checks++;
     end
   endtask
+
+  int retro_windows = 0;  // measurements with the retroreflector bit
+  int ghost_windows[10] = '{default: 0};  // measurements by ghost count, 9 and above last
 
   // fine pixel model, every window of the pixel
   task automatic fine_pixel(input bit parity, input int lpix, input int nwin, input int nb,
@@ -310,6 +357,8 @@ module tb_peak;
     for (int w = 0; w < nwin; w++) begin
       longint     c         [] = new[nb];
       int         raw       [] = new[nb];
+      int         prob      [];
+      bit         cap       [];
       longint     y         [] = new[nb];
       int         p = 0;
       echo_meas_t ex;
@@ -322,7 +371,9 @@ module tb_peak;
         raw[i] = $urandom_range(0, 4095);
         totc += raw[i];
       end
-      clamp = push_block(1'b1, half, parity, lpix, w, c, raw, ctx, w == 0, w == nwin - 1, clamp);
+      random_prob(nb, prob, cap);
+      clamp = push_block(1'b1, half, parity, lpix, w, c, raw, prob, cap, ctx, w == 0, w == nwin - 1,
+                         clamp);
       for (int i = 0; i < nb; i++) begin
         y[i] = filt(cfg, c, i);
         if (y[i] > y[p]) p = i;
@@ -359,6 +410,10 @@ module tb_peak;
       ex.totals.coarse_oow = z.coarse_oow;
       ex.totals.fine_reject = ctx.reject;
       ex.totals.fine_oow = ctx.oow;
+      ex.retro = z.windows[w].retro;
+      ex.ghosts = z.ghosts;
+      retro_windows += z.windows[w].retro;
+      ghost_windows[z.ghosts > 8 ? 9 : int'(z.ghosts)]++;
       ex.noise = CBIN_W'((af * n > (1 << 28) - 1) ? (1 << 28) - 1 : af * n);
       ex.ambient = AMBIENT_W'((z.ambient >> 4) > 65535 ? 65535 : (z.ambient >> 4));
       ex.flags = z.coarse_flags;
@@ -568,6 +623,53 @@ module tb_peak;
     coarse_pixel(1'b0, lpix, c, ctx);
   endtask
 
+  // Candidates with the probability of their bin: every bin carries a
+  // different prob, so a candidate that took a neighbour's would show. Echoes
+  // sit in the first and last bins, in odd and even bins, in an odd number of
+  // bins, and one pixel has D = 0.
+  task automatic prob_pixels();
+    pix_ctx_t ctx = random_ctx();
+    longint   c  [];
+    prob_pattern = 1'b1;
+    row_cfg[0].coarse_bins = 131;
+    row_cfg[0].num_taps = 3;
+    row_cfg[0].taps = '0;
+    row_cfg[0].taps[0] = 1;
+    row_cfg[0].taps[1] = 2;
+    row_cfg[0].taps[2] = 1;
+    row_cfg[0].k_thresh = 16'h0300;
+    row_cfg[0].ambient_min_bins = 10;
+    for (int p = 0; p < 6; p++) begin
+      c = new[131];
+      foreach (c[i]) c[i] = 256 * 2;
+      c[0] += 256 * 400;
+      c[130] += 256 * 300;
+      for (int r = 0; r < 6; r++) c[10+19*r+(p+r)%2] += 256 * (500 + 100 * r + 37 * p);
+      ctx.denom = (p == 5) ? 0 : SHOTS_W'(100 + p);
+      coarse_pixel(1'b0, p, c, ctx);
+      mode_checks++;
+    end
+  endtask
+
+  // Fine windows of zoom entries with every ghost count from 0 to 8 and
+  // every pattern of retroreflector bits, used windows or not
+  task automatic retro_pixels();
+    longint win_c[4][];
+    for (int p = 0; p < 16; p++) begin
+      pix_ctx_t ctx = random_ctx();
+      int       lpix = p % PPB;
+      zoom[1][lpix].ghosts = GHOST_CNT_W'(p % 9);
+      for (int w = 0; w < 4; w++) begin
+        zoom[1][lpix].windows[w].retro = p[w];
+        zoom[1][lpix].windows[w].valid = ((p + w) % 3 != 0);
+        win_c[w] = new[row_cfg[1].fine_bins];
+      end
+      for (int w = 0; w < 4; w++) scene(win_c[w], $urandom_range(0, 2), $urandom_range(0, 50));
+      fine_pixel(1'b1, lpix, 4, row_cfg[1].fine_bins, win_c, ctx);
+      mode_checks++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Drivers and checkers
   // ---------------------------------------------------------------------------
@@ -618,6 +720,8 @@ module tb_peak;
       "dr3":   for (int p = 0; p < 4; p++) dr3_pixel(p);
       "empty": for (int p = 0; p < 4; p++) empty_pixel(p);
       "random", "reset": random_pixels(60);
+      "prob":  prob_pixels();
+      "retro": retro_pixels();
       default: $fatal(1, "no mode selected, +test=NAME expected");
     endcase
     repeat (3) @(posedge clk);
@@ -671,14 +775,18 @@ module tb_peak;
                    cand_checked, cand.ambient, ex.ambient, cand.flags, ex.flags);
             for (int s = 0; s < NUM_CANDS; s++)
             $display(
-                "  cand %0d: %0d %0d %0d, expected %0d %0d %0d",
+                "  cand %0d: %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d",
                 s,
                 cand.cands[s].valid,
                 cand.cands[s].bin,
                 cand.cands[s].strength,
+                cand.cands[s].prob,
+                cand.cands[s].cap,
                 ex.cands[s].valid,
                 ex.cands[s].bin,
-                ex.cands[s].strength
+                ex.cands[s].strength,
+                ex.cands[s].prob,
+                ex.cands[s].cap
             );
           end
         end
@@ -701,6 +809,26 @@ module tb_peak;
         $display("coarse %0d, windows %0d, found %0d, stalls %0d %0d, mode checks %0d, resets %0d",
                  cand_checked, meas_checked, found_count, stall_cand, stall_meas, mode_checks,
                  resets);
+        $display("candidates: prob inside %0d, at the cap %0d, edge %0d, odd %0d",
+                 prob_cands, cap_cands, edge_cands, odd_cands);
+        $display("windows: retroreflector %0d, by ghost count %p", retro_windows, ghost_windows);
+        if (test_name == "prob" && (prob_cands == 0 || cap_cands == 0 || edge_cands == 0
+            || odd_cands == 0)) begin
+          errors++;
+          $error("a candidate case of the probability test not seen");
+        end
+        if (test_name == "retro") begin
+          for (int k = 0; k <= 8; k++) begin
+            if (ghost_windows[k] == 0) begin
+              errors++;
+              $error("no window with ghost count %0d", k);
+            end
+          end
+          if (retro_windows == 0) begin
+            errors++;
+            $error("no window with the retroreflector bit");
+          end
+        end
         if (errors == 0 && cand_checked + meas_checked > 0) $display("TEST PASSED");
         else $error("TEST FAILED, %0d errors", errors);
         $finish;
