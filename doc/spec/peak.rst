@@ -74,7 +74,8 @@ Symbols
 The symbols below are used throughout. ``N`` is ``coarse_bins`` (taken as 512
 when larger) in a coarse pass and ``fine_bins`` (taken as 64 when larger) in a
 fine pass, ``c_i`` is ``cbins`` of bin ``i`` of the block (``i = 2 x word +
-b``) and ``h_i`` is ``raw``. A block is a coarse pixel or a fine window, and it
+b``), ``h_i`` is ``raw``, and ``prob_i`` and ``cap_i`` are ``prob`` and
+``cap`` of the bin. A block is a coarse pixel or a fine window, and it
 starts at an item with ``first`` set.
 
 .. table:: Template symbols
@@ -131,7 +132,10 @@ than ``n`` bins, so their exclusion spans below are disjoint.
 
 Each candidate carries the exclusion span of its bin ``i``, which is the set
 of bins ``i - A + k`` (``k < n``) that lie in ``[0, N)``, with the sum ``B_i``
-of their ``c`` and their count ``K_i``.
+of their ``c`` and their count ``K_i``. It also carries ``prob_i`` and
+``cap_i`` of its own bin, which the filter passes along with ``c_i`` and
+``y_i`` and which take no part in the filter, the maxima or the collector's
+order.
 
 Coarse ambient and threshold
 ----------------------------
@@ -168,8 +172,8 @@ The coarse result of the pixel is given below.
    ``cands[j].valid``          candidate ``j`` exists and is kept
    ``cands[j].bin``            its bin ``i``
    ``cands[j].strength``       ``y_i``
-   ``cands[j].prob``           ``prob`` of bin ``i`` (section Pile-up Correction)
-   ``cands[j].cap``            ``cap`` of bin ``i``
+   ``cands[j].prob``           ``prob_i`` (section Pile-up Correction)
+   ``cands[j].cap``            ``cap_i``
    ``ambient``                 ``a``
    ``denom``                   ``D`` of the pixel context
    ``reject``, ``oow``         ``reject`` and ``oow`` of the pixel context
@@ -229,6 +233,8 @@ ambient and ``d_i = max(c_i - a_f, 0)``.
                                       hold still during the readout
    ``tot_count``                      ``sum h_i`` over the window
    ``win_start``                      ``z.windows[window].start``
+   ``retro``                          ``z.windows[window].retro``
+   ``ghosts``                         ``z.ghosts``
    ``fine_width``                     ``fine_width`` of the row set
    ``denom``                          ``D``
    ``noise``                          ``min(a_f x n, 2^28 - 1)``

@@ -343,6 +343,20 @@ clamped or when ``prob_i`` is 65,535. A bin with ``bin_ok`` clear, or any bin
 of a pixel with ``D`` = 0, has ``prob_i`` = 0 and is not at the cap. The
 output item carries ``prob[b]`` and ``cap[b]`` of both bins.
 
+The product ``h_i x q`` is formed beside ``h_i x S x q`` from the same
+reciprocal output and in the same three stages, so the probability leaves
+with ``c_i`` and the latency of section Handshake and order holds. In a
+filtered row it is held for the four stages of the neighbor fraction.
+
+As an example, take a coarse pass with ``D`` = 1,000, one SPAD and a dead
+span of one bin. Bin 10 with ``h_10`` = 300 after 100 events in bin 9 has a
+live count of 900, ``(q, l)`` = (2,386,093, 6) and ``prob_10`` = 21,845
+(0.333). A bin of 2,000 events against a live count of 1,000 saturates at
+65,535 and is at the cap, as is the bin after a full bin of 4,095, whose
+live count is clamped. With 16 SPADs (``S`` = 16,384) a full bin with no
+event before it gives ``prob`` = 16,380 and is at the cap because ``h`` is
+4,095.
+
 Zero denominator event
 ----------------------
 
@@ -368,9 +382,10 @@ listed below.
 The first items of two pixels of one lane are at least eight items apart, so
 the merge always passes every event before the lane can raise another.
 
-The output item carries, per bin, ``cbins[b] = c_i`` and ``raw[b] = h_i``.
-``live_clamp`` of the item is set when either bin of the item was clamped.
-All other fields are copied from the input item.
+The output item carries, per bin, ``cbins[b] = c_i``, ``raw[b] = h_i``,
+``prob[b] = prob_i`` and ``cap[b]``. ``live_clamp`` of the item is set when
+either bin of the item was clamped. All other fields are copied from the
+input item.
 
 Modules
 -------
@@ -389,9 +404,10 @@ submodules are listed below, and their ports are connected by name.
                           sum)
    ``mlh_pileup_seed``    coarse record, its reads for a fine window and the seed
                           pipeline (sections Coarse record and Fine-pass seed)
-   ``mlh_pileup_live``    seed ratio, reject terms, live count, correction and
-                          neighbor fraction, with the reciprocals of the lane
-                          (sections Live count and correction, Filtered rows)
+   ``mlh_pileup_live``    seed ratio, reject terms, live count, correction,
+                          neighbor fraction and detection probability, with the
+                          reciprocals of the lane (sections Live count and
+                          correction, Filtered rows, Detection probability)
    =====================  ========================================================
 
 Reciprocal
