@@ -399,8 +399,8 @@ module mlh_peak_filter
           a1_box_r[b][0][PART_SPLIT_W-1:0]
         };
         a2_bin_r[b].count <= a1_count_r[b];
-        a2_bin_r[b].prob  <= a1_prob_r[b].prob;
-        a2_bin_r[b].cap   <= a1_prob_r[b].cap;
+        a2_bin_r[b].prob <= a1_prob_r[b].prob;
+        a2_bin_r[b].cap <= a1_prob_r[b].cap;
       end
     end
   end

@@ -406,15 +406,15 @@ module mlh_pileup_live
   localparam int HQ_W = BIN_W + RECIP_Q_W;
   localparam int HQ_WIDE_W = HQ_W + 15;
 
-  logic [NB-1:0][  BIN_W+12-1:0] hq_low_r;
-  logic [NB-1:0][   HQ_W-12-1:0] hq_high_r;
-  logic [NB-1:0]                 hq_full_r;  // bin saturated at 4,095
-  logic [NB-1:0][       HQ_W-1:0] hq_r;
-  logic [NB-1:0]                 hq_full_2_r;
-  logic [NB-1:0][  HQ_WIDE_W-1:0] hq_wide;
-  logic [NB-1:0][     PROB_W-1:0] prob_value;
-  logic [NB-1:0][     PROB_W-1:0] prob_r;
-  logic [NB-1:0]                 cap_r;
+  logic [NB-1:0][ BIN_W+12-1:0] hq_low_r;
+  logic [NB-1:0][  HQ_W-12-1:0] hq_high_r;
+  logic [NB-1:0]                hq_full_r;  // bin saturated at 4,095
+  logic [NB-1:0][     HQ_W-1:0] hq_r;
+  logic [NB-1:0]                hq_full_2_r;
+  logic [NB-1:0][HQ_WIDE_W-1:0] hq_wide;
+  logic [NB-1:0][   PROB_W-1:0] prob_value;
+  logic [NB-1:0][   PROB_W-1:0] prob_r;
+  logic [NB-1:0]                cap_r;
 
   always_comb begin
     for (int b = 0; b < NB; b++) begin
