@@ -573,6 +573,15 @@ module mlh_pileup
   a_one_exit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(out_short && out_long))
     else $error("unfiltered and filtered items reached the output together");
+  a_prob_unused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> ((~o_item.bin_ok | {NB{o_item.no_denom}}) & o_item.cap) == '0
+                && (o_item.bin_ok[0] && !o_item.no_denom || o_item.prob[0] == '0)
+                && (o_item.bin_ok[1] && !o_item.no_denom || o_item.prob[1] == '0))
+    else $error("probability or cap on an unused bin or a pixel of no denominator");
+  a_prob_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (o_item.prob[0] != PROB_W'(PROB_MAX) || o_item.cap[0])
+                && (o_item.prob[1] != PROB_W'(PROB_MAX) || o_item.cap[1]))
+    else $error("saturated probability without the cap");
   a_long_filtered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[ST_END] |-> filtered_r[ST_END] && carry_r[ST_END].power != 2'd0)
     else $error("unfiltered item in the neighbor fraction stages");
