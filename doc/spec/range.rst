@@ -43,7 +43,12 @@ The output fields are listed below.
    ``ambient``        ``ambient`` of the measurement
    ``flags``          ``flags`` of the measurement
    ``totals``         ``totals`` of the measurement
+   ``retro``          ``retro`` of the measurement
+   ``ghosts``         ``ghosts`` of the measurement
    =================  =====================================================
+
+The retroreflector bit and the ghost count (section Ghost Rejection) are
+carried with their item, found or not, and take no part in the computation.
 
 ``o_stat_echoes`` counts the items with ``found`` set that are accepted on the
 output. It is updated at the clock edge after the cycle of the handshake,

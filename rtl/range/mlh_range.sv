@@ -568,6 +568,8 @@ module mlh_range
     logic [AMBIENT_W-1:0] ambient;
     pix_flags_t           flags;
     pix_totals_t          totals;
+    logic                 retro;
+    logic [GHOST_CNT_W-1:0] ghosts;
   } item_t;
 
   typedef struct packed {
@@ -604,7 +606,9 @@ module mlh_range
       at_edge: meas_r.at_edge,
       ambient: meas_r.ambient,
       flags: meas_r.flags,
-      totals: meas_r.totals
+      totals: meas_r.totals,
+      retro: meas_r.retro,
+      ghosts: meas_r.ghosts
     };
 
   // pointers wrap at the power-of-two depth
@@ -663,6 +667,8 @@ module mlh_range
     o_echo.ambient  = head_item.ambient;
     o_echo.flags    = head_item.flags;
     o_echo.totals   = head_item.totals;
+    o_echo.retro    = head_item.retro;
+    o_echo.ghosts   = head_item.ghosts;
     if (head_item.found) begin
       o_echo.echo.range_mm    = head_range.range_mm;
       o_echo.echo.intensity   = head_int.intensity;

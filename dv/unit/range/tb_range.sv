@@ -100,6 +100,8 @@ module tb_range;
     out.ambient  = m.ambient;
     out.flags    = m.flags;
     out.totals   = m.totals;
+    out.retro    = m.retro;
+    out.ghosts   = m.ghosts;
     if (!m.found) return out;
 
     // offset
@@ -235,6 +237,8 @@ module tb_range;
     m.ambient    = AMBIENT_W'($urandom);
     m.flags      = pix_flags_t'($urandom);
     m.totals     = pix_totals_t'({$urandom, $urandom});
+    m.retro      = 1'($urandom);
+    m.ghosts     = GHOST_CNT_W'($urandom_range(0, NUM_CANDS));
     return m;
   endfunction
 
@@ -476,6 +480,27 @@ module tb_range;
     end
   endtask
 
+  // Ghost fields that differ from item to item, with the found bit and the
+  // retroreflector bit in all four combinations, so that an item that took a
+  // neighbour's fields is seen.
+  int carry_retro = 0;
+  int carry_ghosts = 0;
+
+  task automatic carry_load(input int count);
+    echo_meas_t m;
+    for (int idx = 0; idx < count; idx++) begin
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        m        = random_meas(idx % NUM_ECHOES);
+        m.found  = ((idx + lane) % 3) != 0;
+        m.retro  = ((idx + lane) % 2) != 0;
+        m.ghosts = GHOST_CNT_W'((idx * NUM_BANKS + lane) % (NUM_CANDS + 1));
+        if (m.retro) carry_retro++;
+        if (m.ghosts != 0) carry_ghosts++;
+        queue_meas(lane, m);
+      end
+    end
+  endtask
+
   task automatic drain();
     int idle;
     idle = 0;
@@ -594,6 +619,23 @@ module tb_range;
         drain();
         if (max_wait == 0) begin
           $error("no lane ever waited, fairness not exercised");
+          errors++;
+        end
+      end
+      "carry": begin
+        // ghost fields ride with their own item through backpressure and a
+        // full buffer
+        carry_load(40);
+        repeat (100) @(posedge clk);
+        hold_ready_low = 1;
+        repeat (80) @(posedge clk);
+        hold_ready_low = 0;
+        carry_load(40);
+        valid_percent = 100;
+        ready_percent = 40;
+        drain();
+        if (carry_retro == 0 || carry_ghosts == 0) begin
+          $error("no ghost fields sent");
           errors++;
         end
       end
