@@ -8,8 +8,10 @@ Every localparam of rtl/regs/mlh_regmap_pkg.sv becomes a macro, together with
 the statistics slots and interrupt bits of rtl/pkg/mlh_pkg.sv. A name ending
 in _LSB gives a shift, and with its _W partner a mask. Single-bit positions of
 the control, status, rule and row registers become bit masks. The stream
-fields of the filter (STREAM_ names of the shared package) are bit positions
-and widths in the 128-bit beat. The hold range of GLB_COINC gives the
+fields of the filter and of ghost rejection (STREAM_ names of the shared
+package) are bit positions and widths in the 128-bit beat. A ghost field
+whose width the package gives under another name takes it from
+STREAM_WIDTHS. The hold range of GLB_COINC gives the
 minimum of the shared package and the default limit of the marker package,
 which a build may change.
 """
@@ -21,6 +23,16 @@ MAP = 'rtl/regs/mlh_regmap_pkg.sv'
 COINC = 'rtl/router/mlh_coinc_pkg.sv'
 PARAM = re.compile(r'^\s*localparam\s+(?:int|logic\s*\[[^\]]*\])\s+(\w+)\s*=\s*([^;]+);')
 BIT_PREFIXES = ('CTRL_', 'STATUS_', 'RULE_', 'GLB_', 'ROW_')
+
+# stream fields and the package width of each
+STREAM_WIDTHS = {
+    'STREAM_HDR_GHOST_SPAN': 'GHOST_SPAN_W',
+    'STREAM_HDR_GHOST_TOL': 'GHOST_TOL_W',
+    'STREAM_HDR_GHOST_RATIO': 'GHOST_RATIO_W',
+    'STREAM_HDR_GHOST_THRESH': 'PHOTON_W',
+    'STREAM_TOT_GHOSTS': 'GHOST_CNT_W',
+    'STREAM_TOT_RETRO': 'MAX_WINDOWS',
+}
 
 
 def value(text, names):
@@ -110,6 +122,9 @@ def main():
     for name in shared:
         if name.startswith('STREAM_'):
             define(name, f'{names[name]}u')
+            field = name[:-4]
+            if name.endswith('_LSB') and field + '_W' not in names and field in STREAM_WIDTHS:
+                define(field + '_W', f'{names[STREAM_WIDTHS[field]]}u')
     out.append('')
 
     out.append('/* interrupt status and enable bits */')

@@ -29,6 +29,7 @@
 #define MLH_ROW_TAPS_HI                      0x064u
 #define MLH_ROW_DUMP                         0x068u
 #define MLH_ROW_COINC                        0x06Cu
+#define MLH_ROW_GHOST                        0x070u
 #define MLH_WALK_BASE                        0x400u
 #define MLH_STATS_BASE                       0x600u
 #define MLH_CAL_BASE                         0x800u
@@ -37,7 +38,7 @@
 #define MLH_CAL_ADDR(p)                      (MLH_CAL_BASE + 4u * (p))
 
 /* fields */
-#define MLH_NUM_ROW_REGS                     12u
+#define MLH_NUM_ROW_REGS                     13u
 #define MLH_ID_VALUE                         0x4D4C4801u
 #define MLH_BUILD_PIXELS_SHIFT               0u
 #define MLH_BUILD_PIXELS_MASK                0x000000FFu
@@ -124,7 +125,16 @@
 #define MLH_ROW_COINC_WINDOW_SHIFT           8u
 #define MLH_ROW_COINC_WINDOW_MASK            0x0000FF00u
 #define MLH_ROW_TOTALS_BEAT                  (1u << 16)
-#define MLH_NUM_RULES                        14u
+#define MLH_ROW_GHOST_EN                     (1u << 0)
+#define MLH_ROW_GHOST_TOL_SHIFT              4u
+#define MLH_ROW_GHOST_TOL_MASK               0x00000070u
+#define MLH_ROW_GHOST_SPAN_SHIFT             8u
+#define MLH_ROW_GHOST_SPAN_MASK              0x00000F00u
+#define MLH_ROW_GHOST_RATIO_SHIFT            12u
+#define MLH_ROW_GHOST_RATIO_MASK             0x000FF000u
+#define MLH_ROW_GHOST_THRESH_SHIFT           20u
+#define MLH_ROW_GHOST_THRESH_MASK            0xFFF00000u
+#define MLH_NUM_RULES                        15u
 #define MLH_RULE_COARSE_BINS                 (1u << 0)
 #define MLH_RULE_FINE_BINS                   (1u << 1)
 #define MLH_RULE_COARSE_SHOTS                (1u << 2)
@@ -139,6 +149,7 @@
 #define MLH_RULE_DEAD_SPAN                   (1u << 11)
 #define MLH_RULE_MIN_SIGNAL                  (1u << 12)
 #define MLH_RULE_COINC                       (1u << 13)
+#define MLH_RULE_GHOST                       (1u << 14)
 #define MLH_DEAD_SPAN_MAX                    128u
 #define MLH_SPADS_LOG2_MAX                   4u
 #define MLH_RANGE_SUM_W                      19u
@@ -171,6 +182,10 @@
 #define MLH_RST_COINC_MIN                    1u
 #define MLH_RST_COINC_WINDOW                 16u
 #define MLH_RST_COINC_HOLD                   472u
+#define MLH_RST_GHOST_TOL                    1u
+#define MLH_RST_GHOST_SPAN                   2u
+#define MLH_RST_GHOST_RATIO                  64u
+#define MLH_RST_GHOST_THRESH                 1024u
 
 /* GLB_COINC hold range of the shipped builds, writes outside it are refused */
 #define MLH_COINC_HOLD_MIN                   464u
@@ -204,6 +219,7 @@
 #define MLH_STAT_ECHOES                      77u
 #define MLH_STAT_PASS_WAIT                   78u
 #define MLH_STAT_COINC_REJECTS               79u
+#define MLH_STAT_GHOSTS                      80u
 #define MLH_STAT_PORT(p, k)                  (MLH_STAT_PORT_BASE + MLH_STAT_PORT_SLOTS * (p) + (k))
 
 /* stream fields, bit positions and widths in the 128-bit beat */
@@ -220,6 +236,19 @@
 #define MLH_STREAM_TOT_COARSE_OOW_LSB        16u
 #define MLH_STREAM_TOT_FINE_OOW_LSB          0u
 #define MLH_STREAM_TOT_FIELD_W               16u
+#define MLH_STREAM_TOT_GHOSTS_LSB            64u
+#define MLH_STREAM_TOT_GHOSTS_W              4u
+#define MLH_STREAM_TOT_RETRO_LSB             68u
+#define MLH_STREAM_TOT_RETRO_W               4u
+#define MLH_STREAM_HDR_GHOST_EN              39u
+#define MLH_STREAM_HDR_GHOST_SPAN_LSB        35u
+#define MLH_STREAM_HDR_GHOST_SPAN_W          4u
+#define MLH_STREAM_HDR_GHOST_TOL_LSB         32u
+#define MLH_STREAM_HDR_GHOST_TOL_W           3u
+#define MLH_STREAM_HDR_GHOST_RATIO_LSB       24u
+#define MLH_STREAM_HDR_GHOST_RATIO_W         8u
+#define MLH_STREAM_HDR_GHOST_THRESH_LSB      12u
+#define MLH_STREAM_HDR_GHOST_THRESH_W        12u
 
 /* interrupt status and enable bits */
 #define MLH_IRQ_ROW_DONE                     (1u << 0)

@@ -37,7 +37,8 @@ package mlh_regmap_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_TAPS_HI = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_DUMP = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_COINC = 12'h06C;
-  localparam int NUM_ROW_REGS = 12;
+  localparam logic [APB_ADDR_W-1:0] REG_ROW_GHOST = 12'h070;
+  localparam int NUM_ROW_REGS = 13;
 
   // ---------------------------------------------------------------------------
   // Tables and statistics, one 32-bit word an entry
@@ -141,11 +142,20 @@ package mlh_regmap_pkg;
   localparam int ROW_COINC_WINDOW_LSB = 8;
   localparam int ROW_COINC_WINDOW_W = COINC_WINDOW_W;
   localparam int ROW_TOTALS_BEAT = 16;
+  localparam int ROW_GHOST_EN = 0;
+  localparam int ROW_GHOST_TOL_LSB = 4;
+  localparam int ROW_GHOST_TOL_W = GHOST_TOL_W;
+  localparam int ROW_GHOST_SPAN_LSB = 8;
+  localparam int ROW_GHOST_SPAN_W = GHOST_SPAN_W;
+  localparam int ROW_GHOST_RATIO_LSB = 12;
+  localparam int ROW_GHOST_RATIO_W = GHOST_RATIO_W;
+  localparam int ROW_GHOST_THRESH_LSB = 20;
+  localparam int ROW_GHOST_THRESH_W = PHOTON_W;
 
   // ---------------------------------------------------------------------------
   // Commit rules, one bit of COMMIT_RULES each
   // ---------------------------------------------------------------------------
-  localparam int NUM_RULES = 14;
+  localparam int NUM_RULES = 15;
   localparam int RULE_COARSE_BINS = 0;
   localparam int RULE_FINE_BINS = 1;
   localparam int RULE_COARSE_SHOTS = 2;
@@ -160,6 +170,7 @@ package mlh_regmap_pkg;
   localparam int RULE_DEAD_SPAN = 11;
   localparam int RULE_MIN_SIGNAL = 12;
   localparam int RULE_COINC = 13;
+  localparam int RULE_GHOST = 14;
 
   // the lanes keep a running dead-span sum over at most this many coarse bins
   localparam int DEAD_SPAN_MAX = 128;
@@ -194,6 +205,10 @@ package mlh_regmap_pkg;
   localparam logic [1:0] RST_COINC_MIN = 2'd1;
   localparam logic [COINC_WINDOW_W-1:0] RST_COINC_WINDOW = 8'd16;
   localparam logic [COINC_HOLD_W-1:0] RST_COINC_HOLD = 10'd472;
+  localparam logic [GHOST_TOL_W-1:0] RST_GHOST_TOL = 3'd1;
+  localparam logic [GHOST_SPAN_W-1:0] RST_GHOST_SPAN = 4'd2;
+  localparam logic [GHOST_RATIO_W-1:0] RST_GHOST_RATIO = 8'd64;
+  localparam logic [PHOTON_W-1:0] RST_GHOST_THRESH = 12'd1024;  // 4.0 photons
 
   // coinc_min of a filtered row
   localparam logic [1:0] COINC_MIN_LO = 2'd1;
@@ -225,6 +240,10 @@ package mlh_regmap_pkg;
     cfg.taps[2]          = RST_TAP_2;
     cfg.coinc_min        = RST_COINC_MIN;
     cfg.coinc_window     = RST_COINC_WINDOW;
+    cfg.ghost_tol        = RST_GHOST_TOL;
+    cfg.ghost_span       = RST_GHOST_SPAN;
+    cfg.ghost_ratio      = RST_GHOST_RATIO;
+    cfg.ghost_thresh     = RST_GHOST_THRESH;
     return cfg;
   endfunction
 
@@ -298,6 +317,13 @@ package mlh_regmap_pkg;
         word[ROW_COINC_WINDOW_LSB+:ROW_COINC_WINDOW_W] = cfg.coinc_window;
         word[ROW_TOTALS_BEAT]                          = cfg.totals_beat;
       end
+      REG_ROW_GHOST[5:0]: begin
+        word[ROW_GHOST_EN]                             = cfg.ghost_en;
+        word[ROW_GHOST_TOL_LSB+:ROW_GHOST_TOL_W]       = cfg.ghost_tol;
+        word[ROW_GHOST_SPAN_LSB+:ROW_GHOST_SPAN_W]     = cfg.ghost_span;
+        word[ROW_GHOST_RATIO_LSB+:ROW_GHOST_RATIO_W]   = cfg.ghost_ratio;
+        word[ROW_GHOST_THRESH_LSB+:ROW_GHOST_THRESH_W] = cfg.ghost_thresh;
+      end
       default: word = '0;
     endcase
     return word;
@@ -361,6 +387,13 @@ package mlh_regmap_pkg;
         next.coinc_min    = word[ROW_COINC_MIN_LSB+:ROW_COINC_MIN_W];
         next.coinc_window = word[ROW_COINC_WINDOW_LSB+:ROW_COINC_WINDOW_W];
         next.totals_beat  = word[ROW_TOTALS_BEAT];
+      end
+      REG_ROW_GHOST[5:0]: begin
+        next.ghost_en     = word[ROW_GHOST_EN];
+        next.ghost_tol    = word[ROW_GHOST_TOL_LSB+:ROW_GHOST_TOL_W];
+        next.ghost_span   = word[ROW_GHOST_SPAN_LSB+:ROW_GHOST_SPAN_W];
+        next.ghost_ratio  = word[ROW_GHOST_RATIO_LSB+:ROW_GHOST_RATIO_W];
+        next.ghost_thresh = word[ROW_GHOST_THRESH_LSB+:ROW_GHOST_THRESH_W];
       end
       default: next = cfg;
     endcase

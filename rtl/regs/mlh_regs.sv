@@ -299,6 +299,7 @@ module mlh_regs
     stats_word[STAT_ECHOES]         = i_stats.echoes;
     stats_word[STAT_PASS_WAIT]      = i_stats.pass_wait;
     stats_word[STAT_COINC_REJECTS]  = i_stats.coinc_rejects;
+    stats_word[STAT_GHOSTS]         = i_stats.ghosts;
   end
 
   always_comb begin

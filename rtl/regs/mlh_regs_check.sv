@@ -139,6 +139,9 @@ module mlh_regs_check
                                 (i_row_cfg.coinc_min > COINC_MIN_HI) ||
                                 (i_row_cfg.coarse_dead_span == '0) ||
                                 (i_row_cfg.fine_dead_span == '0));
+    rules[RULE_GHOST]        = i_row_cfg.ghost_en &&
+                               ((i_row_cfg.ghost_span == '0) ||
+                                (i_row_cfg.ghost_span > GHOST_SPAN_W'(GHOST_SPAN_MAX)));
   end
 
   always_ff @(posedge i_clk) begin

@@ -28,11 +28,11 @@ module tb_regs;
   localparam logic [11:0] A_RULES = 12'h010, A_CROW = 12'h014, A_ISTAT = 12'h018, A_IEN = 12'h01C;
   localparam logic [11:0] A_LINK = 12'h020, A_ROWS = 12'h024, A_DMA = 12'h028, A_COINC = 12'h02C;
   localparam logic [11:0] A_ROW = 12'h040, A_WALK = 12'h400, A_STATS = 12'h600, A_CAL = 12'h800;
-  localparam int NROW = 12;
+  localparam int NROW = 13;
 
   localparam int R_COARSE = 0, R_FINE = 1, R_TIMING = 2, R_REF = 3, R_SHOT = 4, R_PILEUP = 5;
   localparam int R_AMBIENT = 6, R_PEAK = 7, R_TAPS_LO = 8, R_TAPS_HI = 9, R_DUMP = 10;
-  localparam int R_COINC = 11;
+  localparam int R_COINC = 11, R_GHOST = 12;
 
   // build parameter of the hold and the clock-independent minimum
   localparam int HOLD_MAX = 480;
@@ -50,7 +50,8 @@ module tb_regs;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h00000003,
-      32'h0001FF31
+      32'h0001FF31,
+      32'hFFFFFF71
   };
 
   function automatic logic [31:0] row_reset(int idx);
@@ -64,6 +65,7 @@ module tb_regs;
       R_PEAK:    return 32'h04000003;
       R_TAPS_LO: return 32'h00010201;
       R_COINC:   return 32'h00001010;
+      R_GHOST:   return 32'h40040210;
       default:   return 32'h0;
     endcase
   endfunction
@@ -71,8 +73,8 @@ module tb_regs;
   // rule bits
   localparam int B_CBINS = 0, B_FBINS = 1, B_CSHOTS = 2, B_FSHOTS = 3, B_WIN = 4, B_TAPS = 5;
   localparam int B_SPADS = 6, B_RANGE = 7, B_REFTO = 8, B_RETIRE = 9, B_SPAN = 10;
-  localparam int B_DEAD = 11, B_MIN_SIGNAL = 12, B_COINC = 13;
-  localparam int NRULES = 14;
+  localparam int B_DEAD = 11, B_MIN_SIGNAL = 12, B_COINC = 13, B_GHOST = 14;
+  localparam int NRULES = 15;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -139,6 +141,7 @@ module tb_regs;
     block_stats.echoes         = stats[STAT_ECHOES];
     block_stats.pass_wait      = stats[STAT_PASS_WAIT];
     block_stats.coinc_rejects  = stats[STAT_COINC_REJECTS];
+    block_stats.ghosts         = stats[STAT_GHOSTS];
     irq_event.row_done         = irq_pulse[IRQ_ROW_DONE];
     irq_event.run_done         = irq_pulse[IRQ_RUN_DONE];
     irq_event.err_overflow     = irq_pulse[IRQ_ERR_OVERFLOW];
@@ -148,7 +151,7 @@ module tb_regs;
 
   // a slot with a counter behind it in this build
   function automatic bit stat_driven(int slot);
-    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_COINC_REJECTS);
+    return (slot < 8 * NPORT) || (slot >= STAT_SHOTS && slot <= STAT_GHOSTS);
   endfunction
 
   always #1 clk = ~clk;
@@ -308,6 +311,11 @@ module tb_regs;
     c.coinc_min    = w[11][5:4];
     c.coinc_window = w[11][15:8];
     c.totals_beat  = w[11][16];
+    c.ghost_en     = w[12][0];
+    c.ghost_tol    = w[12][6:4];
+    c.ghost_span   = w[12][11:8];
+    c.ghost_ratio  = w[12][19:12];
+    c.ghost_thresh = w[12][31:20];
     return c;
   endfunction
 
@@ -337,6 +345,7 @@ module tb_regs;
     r[B_MIN_SIGNAL] = c.min_signal == 0;
     r[B_COINC] = c.coinc_en && (c.coinc_min == 0 || c.coinc_min == 3 ||
                                 c.coarse_dead_span == 0 || c.fine_dead_span == 0);
+    r[B_GHOST] = c.ghost_en && (c.ghost_span == 0 || c.ghost_span > 8);
     return r;
   endfunction
 
@@ -597,6 +606,7 @@ module tb_regs;
       "stats":  test_stats();
       "interleave": test_interleave();
       "coinc":  test_coinc();
+      "ghost":  test_ghost();
       default:  $fatal(1, "no test selected, +test=NAME expected");
     endcase
     cycles(4);

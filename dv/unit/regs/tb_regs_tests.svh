@@ -161,7 +161,8 @@ task automatic test_apb();
   bad = '{
       12'h030,
       12'h03C,
-      12'h070,
+      12'h074,
+      12'h078,
       12'h07C,
       12'h080,
       12'h0FC,
@@ -978,7 +979,7 @@ task automatic test_interleave();
     stats[STAT_PASS_WAIT] = value;
     rd_expect(A_STATS + 12'(4 * STAT_PASS_WAIT), value, "pass wait statistic");
   end
-  for (int s = STAT_COINC_REJECTS + 1; s < 96; s++) begin
+  for (int s = STAT_GHOSTS + 1; s < 96; s++) begin
     stats[s] = 32'hFFFF_FFFF;
     rd_expect(A_STATS + 12'(4 * s), 32'h0, $sformatf("empty statistics slot %0d", s));
     wr(A_STATS + 12'(4 * s), 32'h0, 4'hF, err);
@@ -1206,5 +1207,129 @@ task automatic test_coinc();
   end
   stats[STAT_COINC_REJECTS] = 32'hFFFF_FFFF;
   rd_expect(A_STATS + 12'(4 * STAT_COINC_REJECTS), 32'hFFFF_FFFF, "saturated reject statistic");
-  rd_expect(A_STATS + 12'(4 * (STAT_COINC_REJECTS + 1)), 32'h0, "slot 80");
+endtask
+
+// ---------------------------------------------------------------------------
+// Ghost settings, commit rule 14, slot 80
+// ---------------------------------------------------------------------------
+localparam logic [11:0] A_GHOST = A_ROW + 12'(4 * R_GHOST);
+
+task automatic ghost_check_active(input int parity, input logic [31:0] word, input string what);
+  check(row_cfg[parity].ghost_en == word[0] && row_cfg[parity].ghost_tol == word[6:4] &&
+        row_cfg[parity].ghost_span == word[11:8] && row_cfg[parity].ghost_ratio == word[19:12] &&
+        row_cfg[parity].ghost_thresh == word[31:20],
+        $sformatf("%s: ghost fields of active set %0d differ from %h", what, parity, word));
+endtask
+
+task automatic test_ghost();
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [ 3:0] strb;
+  bit          err;
+  int          spans[$];
+  int          row;
+
+  // reset word, fields and both active sets
+  rd_expect(A_GHOST, 32'h4004_0210, "ROW_GHOST reset");
+  for (int p = 0; p < 2; p++) begin
+    check(!row_cfg[p].ghost_en && row_cfg[p].ghost_tol == 1 && row_cfg[p].ghost_span == 2 &&
+          row_cfg[p].ghost_ratio == 64 && row_cfg[p].ghost_thresh == 1024,
+          $sformatf("ghost fields of active set %0d after reset", p));
+  end
+
+  // write and read, the bits between the fields read zero
+  row_write(R_GHOST, 32'hFFFF_FFFF);
+  rd_expect(A_GHOST, 32'hFFFF_FF71, "ROW_GHOST ones");
+  row_write(R_GHOST, 32'h0000_0000);
+  rd_expect(A_GHOST, 32'h0000_0000, "ROW_GHOST zeros");
+  row_write(R_GHOST, 32'hABC5_6731);
+  rd_expect(A_GHOST, 32'hABC5_6731, "ROW_GHOST written");
+  for (int n = 0; n < 8; n++) begin
+    value = $urandom;
+    row_write(R_GHOST, value);
+    rd_expect(A_GHOST, value & 32'hFFFF_FF71, "ROW_GHOST random");
+  end
+
+  // byte strobes, one field or part of one in each byte
+  for (int s = 0; s < 16; s++) begin
+    strb  = 4'(s);
+    value = $urandom;
+    wr(A_GHOST, value, strb, err);
+    check(!err, "strobed ROW_GHOST write refused");
+    sh_row[R_GHOST] = merge(sh_row[R_GHOST], value, strb) & ROW_MASK[R_GHOST];
+    rd_expect(A_GHOST, sh_row[R_GHOST], $sformatf("ROW_GHOST strobe %h", strb));
+  end
+
+  // neither the shadow write nor its read reaches the active sets
+  for (int p = 0; p < 2; p++) ghost_check_active(p, 32'h4004_0210, "before any commit");
+
+  // rule 14 at the edges of the span, with the enable set and clear
+  for (int i = 0; i < NROW; i++) base_row[i] = row_reset(i);
+  base_row[R_COARSE][13:12] = 2'd0;
+  spans = '{0, 1, 8, 9, 15};
+  foreach (spans[i]) begin
+    bit bad;
+    bad = (spans[i] == 0) || (spans[i] > 8);
+    to_base();
+    row_write(R_GHOST, 32'h7FF1_0001 | (32'(spans[i]) << 8));
+    try_commit($sformatf("ghost row, span %0d", spans[i]), bad, B_GHOST);
+    if (bad) rd_expect(A_RULES, 32'(1 << B_GHOST), "only rule 14");
+    else ghost_check_active((loads - 1) % 2, sh_row[R_GHOST], "ghost row taken");
+    to_base();
+    row_write(R_GHOST, 32'h7FF1_0070 | (32'(spans[i]) << 8));
+    try_commit($sformatf("row without ghosts, span %0d", spans[i]), 0, B_GHOST);
+    ghost_check_active((loads - 1) % 2, sh_row[R_GHOST], "row without ghosts taken");
+  end
+
+  // rule 14 together with another rule
+  to_base();
+  row_write(R_GHOST, 32'h0000_0001);
+  row_field(R_PEAK, 0, 4, 0);
+  try_commit("span 0 and no taps", 1, B_GHOST);
+  rd_expect(A_RULES, 32'((1 << B_GHOST) | (1 << B_TAPS)), "rules 5 and 14");
+
+  // refused while a commit is checking or pending, taken again after
+  to_base();
+  row_write(R_GHOST, 32'h2003_0401);
+  commit_request(err);
+  check(!err, "ghost commit refused");
+  row_write(R_GHOST, 32'h1111_1111);
+  wr(A_GHOST, 32'h2222_2222, 4'h2, err);
+  check(err, "strobed ROW_GHOST write while checking not refused");
+  commit_result();
+  row_write(R_GHOST, 32'h3333_3333);
+  rd_expect(A_GHOST, 32'h2003_0401, "ROW_GHOST after refused writes");
+
+  // the commit lands at a row start of one parity, the other copies it
+  row   = 200;
+  value = act_row[0][R_GHOST];
+  check(value != 32'h2003_0401, "set 0 already holds the committed ghost word");
+  row_go(1'b1, 16'(row));
+  ghost_check_active(1, 32'h2003_0401, "set 1 at the commit row");
+  ghost_check_active(0, value, "set 0 before its row start");
+  row_write(R_GHOST, 32'h0000_0000);
+  row_go(1'b0, 16'(row + 1));
+  ghost_check_active(0, 32'h2003_0401, "set 0 copied from set 1");
+  ghost_check_active(1, 32'h2003_0401, "set 1 kept");
+  row_go(1'b1, 16'(row + 2));
+  ghost_check_active(1, 32'h2003_0401, "set 1 copied without a commit");
+  wr_ok(A_ISTAT, 32'hFF);
+  row_write(R_GHOST, 32'h4004_0210);
+
+  // slot 80 and the empty slots above it
+  for (int n = 0; n < 4; n++) begin
+    value              = $urandom;
+    stats[STAT_GHOSTS] = value;
+    rd_expect(A_STATS + 12'(4 * STAT_GHOSTS), value, "ghost statistic");
+  end
+  stats[STAT_GHOSTS] = 32'hFFFF_FFFF;
+  rd_expect(A_STATS + 12'(4 * STAT_GHOSTS), 32'hFFFF_FFFF, "saturated ghost statistic");
+  wr(A_STATS + 12'(4 * STAT_GHOSTS), 32'h0, 4'hF, err);
+  check(err, "write of the ghost statistic not refused");
+  for (int s = STAT_GHOSTS + 1; s < NUM_STATS; s++) begin
+    stats[s] = 32'hFFFF_FFFF;
+    rd_expect(A_STATS + 12'(4 * s), 32'h0, $sformatf("empty statistics slot %0d", s));
+  end
+  rd(A_STATS + 12'(4 * NUM_STATS), data, err);
+  check(err && data == 0, "slot 96 not refused");
 endtask
