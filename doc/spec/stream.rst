@@ -61,9 +61,9 @@ Pixel record
 ------------
 
 A pixel record is two beats, or three when the row's ``totals_beat`` or
-``ghost_en`` is set, and the header then shows it. The first two beats each hold two echo slots of 52 bits. Slots
-are filled in window order, and a slot without an echo is zero. The small build
-sends slots 2 and 3 as zero.
+``ghost_en`` is set, and the header then shows it. The first two beats each
+hold two echo slots of 52 bits. Slots are filled in window order, and a slot
+without an echo is zero. The small build sends slots 2 and 3 as zero.
 
 .. table:: Pixel record, first beat
 
@@ -90,9 +90,12 @@ sends slots 2 and 3 as zero.
    ==========  =====  ============================================
 
 The third beat, the totals beat, is laid out as shown below. The totals are
-those of section Coincidence Filter, of the row's coarse and fine pass. The
-ghost count and the retroreflector bits are those of section Ghost Rejection,
-and they are zero in a row with ``ghost_en`` clear.
+those of section Coincidence Filter, of the row's coarse and fine pass, and
+every three-beat record carries them, also in a row that has ``ghost_en`` set
+and ``totals_beat`` clear. The ghost count and the retroreflector bits are
+those of section Ghost Rejection. In a row with ``ghost_en`` clear the
+formatter sends them as zero, whatever the items carry, so the totals beat of
+such a row equals that of a block without ghost rejection.
 
 .. table:: Pixel record, totals beat
 
@@ -295,14 +298,15 @@ registered full flag of a two-entry input buffer, so it never depends on
 long as records are complete. A row of 128 pixels with no error is 258 beats,
 or 344 cycles (0.77 us at 450 MHz) with the stream stalled a quarter of the
 cycles, and these beats leave while the fine readout is still running. With
-the totals beat the row is 386 beats, or 515 cycles (1.14 us) with the same
-stall. After
+three-beat records (``totals_beat`` or ``ghost_en``) the row is 386 beats, or
+515 cycles (1.14 us) with the same stall. After
 the last item only the records of the last group, the error records and the
 trailer remain. With a quarter of the cycles stalled, the unit testbench saw
 the trailer accepted at most 42 cycles (93 ns) after the last item.
-With the totals beat, the tests ``of_totals`` and ``of_il_totals`` of
-``make test``, with a quarter of the cycles stalled and error records in most
-packets, saw at most 55 cycles (122 ns).
+With three-beat records, the tests ``of_totals``, ``of_il_totals`` and
+``of_ghost`` of ``make test``, with a quarter of the cycles stalled and error
+records in most packets, saw at most 55 cycles (122 ns). The rows of
+``of_ghost`` take every mix of ``ghost_en`` and ``totals_beat`` in turn.
 
 After reset ``o_tvalid`` is low, both queues and their lost counts are empty,
 no row is queued and the next beat is a header.

@@ -51,6 +51,8 @@ module mlh_out_fmt
   localparam int PIX_BEATS_TWO = 2 * NUM_PIXELS;
   localparam int PIX_BEATS_THREE = 3 * NUM_PIXELS;
 
+  localparam logic [MAX_WINDOWS-1:0] ECHO_SLOTS = MAX_WINDOWS'((1 << NUM_ECHOES) - 1);
+
   localparam logic [3:0] BEAT_HEADER = 4'hA;
   localparam logic [3:0] BEAT_ERROR = 4'hE;
   localparam logic [3:0] BEAT_TRAILER = 4'hF;
@@ -157,6 +159,8 @@ module mlh_out_fmt
   logic       [NUM_BANKS-1:0][  AMBIENT_W-1:0] slot_ambient_r;
   pix_flags_t [NUM_BANKS-1:0]                  slot_flags_r;
   pix_totals_t [NUM_BANKS-1:0]                 slot_totals_r;
+  logic       [NUM_BANKS-1:0][ NUM_ECHOES-1:0] slot_retro_r;
+  logic       [NUM_BANKS-1:0][GHOST_CNT_W-1:0] slot_ghosts_r;
 
   logic       [   SLOT_W-1:0]                  in_slot;
   logic                                        slot_open_match;
@@ -217,11 +221,19 @@ module mlh_out_fmt
           slot_echo_r[in_slot][slot] <= '0;
         end
       end
+      for (int slot = 0; slot < NUM_ECHOES; slot++) begin
+        if (echo_we[slot]) begin
+          slot_retro_r[in_slot][slot] <= in_head.retro;
+        end else if (take_new) begin
+          slot_retro_r[in_slot][slot] <= 1'b0;
+        end
+      end
       slot_pixel_r[in_slot]   <= in_head.pixel;
       slot_count_r[in_slot]   <= new_count;
       slot_flags_r[in_slot]   <= new_flags;
       slot_ambient_r[in_slot] <= in_head.ambient;
       slot_totals_r[in_slot]  <= in_head.totals;
+      slot_ghosts_r[in_slot]  <= in_head.ghosts;
     end
   end
 
@@ -262,7 +274,8 @@ module mlh_out_fmt
   state_e                     state_nxt;
   logic     [      ROW_W-1:0] cur_row_r;
   logic                       cur_parity_r;
-  logic                       cur_totals_r;
+  logic                       cur_three_r;
+  logic                       cur_ghost_r;
   logic     [    PIXEL_W-1:0] emit_pix_r;
   logic     [    PIXEL_W-1:0] emit_pix_nxt;
   logic     [ERR_LEVEL_W-1:0] err_left_r;
@@ -289,6 +302,11 @@ module mlh_out_fmt
   row_cfg_t                   head_cfg_unused;
   logic     [           1:0]  head_coinc_min;
   logic     [COINC_WINDOW_W-1:0] head_coinc_window;
+  logic                       head_three;
+  logic     [GHOST_SPAN_W-1:0]  head_ghost_span;
+  logic     [GHOST_TOL_W-1:0]   head_ghost_tol;
+  logic     [GHOST_RATIO_W-1:0] head_ghost_ratio;
+  logic     [PHOTON_W-1:0]      head_ghost_thresh;
 
   assign accept = tvalid_r && i_tready;
   assign can_load = !tvalid_r || i_tready;
@@ -300,13 +318,20 @@ module mlh_out_fmt
   assign cur_parity = cur_parity_r;
   assign head_cfg = i_row_cfg[row_head.parity];
 
-  // only the bin, interpolation and filter fields go into the header
+  // only the bin, interpolation, filter and ghost fields go into the header
   assign head_cfg_unused = head_cfg;
 
   // The filter fields are zero in an unfiltered row, so its header is that of
   // a row without the filter.
   assign head_coinc_min    = head_cfg.coinc_en ? head_cfg.coinc_min : '0;
   assign head_coinc_window = head_cfg.coinc_en ? head_cfg.coinc_window : '0;
+
+  // Likewise for the ghost fields. R is read here once and kept for the packet.
+  assign head_three        = head_cfg.totals_beat || head_cfg.ghost_en;
+  assign head_ghost_span   = head_cfg.ghost_en ? head_cfg.ghost_span : '0;
+  assign head_ghost_tol    = head_cfg.ghost_en ? head_cfg.ghost_tol : '0;
+  assign head_ghost_ratio  = head_cfg.ghost_en ? head_cfg.ghost_ratio : '0;
+  assign head_ghost_thresh = head_cfg.ghost_en ? head_cfg.ghost_thresh : '0;
 
   // beat images
   logic       [     AXIS_W-1:0] header_beat;
@@ -336,8 +361,13 @@ module mlh_out_fmt
     head_cfg.coinc_en,
     head_coinc_min,
     head_coinc_window,
-    head_cfg.totals_beat,
-    40'd0
+    head_three,
+    head_cfg.ghost_en,
+    head_ghost_span,
+    head_ghost_tol,
+    head_ghost_ratio,
+    head_ghost_thresh,
+    12'd0
   };
 
   assign pix0_beat = {
@@ -356,9 +386,19 @@ module mlh_out_fmt
     slot_echo_r[emit_slot][2]
   };
 
+  // The ghost fields of a row without ghost rejection are sent as zero, so a
+  // totals beat row is that of a block without the feature.
+  logic [MAX_WINDOWS-1:0] pix2_retro;
+  logic [GHOST_CNT_W-1:0] pix2_ghosts;
+
+  assign pix2_retro  = cur_ghost_r ? MAX_WINDOWS'(slot_retro_r[emit_slot]) : '0;
+  assign pix2_ghosts = cur_ghost_r ? slot_ghosts_r[emit_slot] : '0;
+
   assign pix2_beat = {
     emit_pix_r,
-    57'd0,
+    49'd0,
+    pix2_retro,
+    pix2_ghosts,
     slot_totals_r[emit_slot].coarse_reject,
     slot_totals_r[emit_slot].fine_reject,
     slot_totals_r[emit_slot].coarse_oow,
@@ -427,7 +467,7 @@ module mlh_out_fmt
         if (can_load) begin
           load      = 1'b1;
           load_data = pix1_beat;
-          if (cur_totals_r) begin
+          if (cur_three_r) begin
             state_nxt = ST_PIX2;
           end else begin
             slot_free = 1'b1;
@@ -501,7 +541,8 @@ module mlh_out_fmt
       state_r    <= ST_HEADER;
       cur_row_r    <= '0;
       cur_parity_r <= 1'b0;
-      cur_totals_r <= 1'b0;
+      cur_three_r  <= 1'b0;
+      cur_ghost_r  <= 1'b0;
       emit_pix_r <= '0;
       err_left_r <= '0;
       err_sent_r <= '0;
@@ -518,7 +559,8 @@ module mlh_out_fmt
       if (row_pop) begin
         cur_row_r    <= row_head.row;
         cur_parity_r <= row_head.parity;
-        cur_totals_r <= head_cfg.totals_beat;
+        cur_three_r  <= head_three;
+        cur_ghost_r  <= head_cfg.ghost_en;
       end
       if (load) begin
         tvalid_r <= 1'b1;
@@ -597,6 +639,7 @@ module mlh_out_fmt
   // from bit 40 of its own header beat.
   logic [     15:0] frame_beat;
   logic             frame_three;
+  logic             frame_ghost;
   logic [      1:0] frame_phase;
   logic [PIXEL_W:0] frame_pix;
   logic [     15:0] frame_end;
@@ -609,12 +652,14 @@ module mlh_out_fmt
     if (!i_rst_n) begin
       frame_beat  <= '0;
       frame_three <= 1'b0;
+      frame_ghost <= 1'b0;
       frame_phase <= '0;
       frame_pix   <= '0;
     end else if (accept) begin
       frame_beat <= tlast_r ? '0 : frame_beat + 1'b1;
       if (frame_beat == '0) begin
         frame_three <= tdata_r[STREAM_HDR_TOTALS_BEAT];
+        frame_ghost <= tdata_r[STREAM_HDR_GHOST_EN];
         frame_phase <= '0;
         frame_pix   <= '0;
       end else if (frame_in_pix) begin
@@ -654,8 +699,23 @@ module mlh_out_fmt
   a_frame_totals :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(accept && frame_in_pix && (frame_phase == 2'd2)) ||
-    (tdata_r[AXIS_W-1-PIXEL_W-:57] == '0))
+    (tdata_r[AXIS_W-1-PIXEL_W-:49] == '0))
   else $error("reserved bits of a totals beat set");
+  a_frame_ghost_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(accept && frame_in_pix && (frame_phase == 2'd2)) ||
+    (frame_ghost ?
+     ((tdata_r[STREAM_TOT_RETRO_LSB+:MAX_WINDOWS] & ~ECHO_SLOTS) == '0) :
+     (tdata_r[STREAM_TOT_GHOSTS_LSB+:GHOST_CNT_W+MAX_WINDOWS] == '0)))
+  else $error("retroreflector bit past the echo slots, or ghost fields in a row without them");
+  a_frame_header_ghost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(accept && (frame_beat == '0)) ||
+    ((tdata_r[STREAM_HDR_GHOST_THRESH_LSB-1:0] == '0) &&
+     (tdata_r[STREAM_HDR_GHOST_EN] ?
+      tdata_r[STREAM_HDR_TOTALS_BEAT] :
+      (tdata_r[STREAM_HDR_GHOST_EN-1:STREAM_HDR_GHOST_THRESH_LSB] == '0))))
+  else $error("ghost fields of a header without ghost rejection, or two beats with it");
 
   a_stream_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -685,6 +745,10 @@ module mlh_out_fmt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !in_empty |-> int'(in_head.pixel) < NUM_PIXELS)
   else $error("item pixel out of range");
+  a_ghost_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !in_empty |-> in_head.ghosts <= GHOST_CNT_W'(NUM_CANDS))
+  else $error("item ghost count above the candidates of a pixel");
   a_last_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_LAST) || (state_r == ST_CLOSE) |-> tvalid_r)
@@ -697,6 +761,7 @@ module mlh_out_fmt
   // ===========================================================================
   logic [      15:0] formal_beat;
   logic              formal_three;
+  logic              formal_ghost;
   logic [       1:0] formal_phase;
   logic [ PIXEL_W:0] formal_pix;
   logic [      15:0] formal_end;
@@ -725,6 +790,7 @@ module mlh_out_fmt
     if (!i_rst_n) begin
       formal_beat  <= '0;
       formal_three <= 1'b0;
+      formal_ghost <= 1'b0;
       formal_phase <= '0;
       formal_pix   <= '0;
       formal_stall <= 1'b0;
@@ -734,6 +800,7 @@ module mlh_out_fmt
         formal_beat <= tlast_r ? '0 : formal_beat + 1'b1;
         if (formal_beat == '0) begin
           formal_three <= tdata_r[STREAM_HDR_TOTALS_BEAT];
+          formal_ghost <= tdata_r[STREAM_HDR_GHOST_EN];
           formal_phase <= '0;
           formal_pix   <= '0;
         end else if (formal_in_pix) begin
@@ -762,10 +829,22 @@ module mlh_out_fmt
                        ((tdata_r[AXIS_W-1-:4] == BEAT_ERROR) && !tlast_r) ||
                        ((tdata_r[AXIS_W-1-:4] == BEAT_TRAILER) && tlast_r));
       f_errors : assert (formal_beat <= formal_end + 16'(1 + ERR_DEPTH));
+      f_ghost_fields :
+      assert (!(accept && formal_in_pix && (formal_phase == 2'd2)) ||
+              (formal_ghost ?
+               ((tdata_r[STREAM_TOT_RETRO_LSB+:MAX_WINDOWS] & ~ECHO_SLOTS) == '0) :
+               (tdata_r[STREAM_TOT_GHOSTS_LSB+:GHOST_CNT_W+MAX_WINDOWS] == '0)));
+      f_header_ghost :
+      assert (!(accept && (formal_beat == '0)) ||
+              ((tdata_r[STREAM_HDR_GHOST_THRESH_LSB-1:0] == '0) &&
+               (tdata_r[STREAM_HDR_GHOST_EN] ?
+                tdata_r[STREAM_HDR_TOTALS_BEAT] :
+                (tdata_r[STREAM_HDR_GHOST_EN-1:STREAM_HDR_GHOST_THRESH_LSB] == '0))));
       f_stable :
       assert (!formal_stall || (tvalid_r && (tdata_r == formal_data) && (tlast_r == formal_last)));
       f_packet_end : cover (accept && tlast_r);
       f_packet_three : cover (accept && tlast_r && formal_three);
+      f_packet_ghost : cover (accept && tlast_r && formal_ghost);
     end
   end
 `endif

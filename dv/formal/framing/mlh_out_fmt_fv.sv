@@ -57,6 +57,8 @@ module mlh_out_fmt_fv
   localparam int FOUND_W = 3;
   localparam int PROGRESS_W = 8;
 
+  localparam logic [MAX_WINDOWS-1:0] ECHO_SLOTS = MAX_WINDOWS'((1 << NUM_ECHOES) - 1);
+
   localparam logic [3:0] BEAT_HEADER = 4'hA;
   localparam logic [3:0] BEAT_ERROR = 4'hE;
   localparam logic [3:0] BEAT_TRAILER = 4'hF;
@@ -206,6 +208,7 @@ module mlh_out_fmt_fv
   logic                trailer_take_q;
   logic                trailer_parity_q;
   logic                pkt_three_r;
+  logic                pkt_ghost_r;
   logic [   1:0]       phase_r;
   logic [ PIXEL_W:0]   pix_r;
   logic [  BEAT_W-1:0] last_pix;
@@ -238,6 +241,7 @@ module mlh_out_fmt_fv
       pkt_parity_r     <= 1'b0;
       pkt_errors_r     <= '0;
       pkt_three_r      <= 1'b0;
+      pkt_ghost_r      <= 1'b0;
       phase_r          <= '0;
       pix_r            <= '0;
     end else begin
@@ -255,6 +259,7 @@ module mlh_out_fmt_fv
           pkt_parity_r <= o_tdata[107];
           pkt_errors_r <= '0;
           pkt_three_r  <= o_tdata[STREAM_HDR_TOTALS_BEAT];
+          pkt_ghost_r  <= o_tdata[STREAM_HDR_GHOST_EN];
           phase_r      <= '0;
           pix_r        <= '0;
         end
@@ -277,6 +282,48 @@ module mlh_out_fmt_fv
     end
   end
 
+  // Ghost fields of a header: bits 11:0 reserved, bits 38:12 zero without
+  // ghost rejection, and three-beat records with it.
+  function automatic logic header_ghost_ok(input logic [AXIS_W-1:0] data);
+    return (data[STREAM_HDR_GHOST_THRESH_LSB-1:0] == '0)
+           && (data[STREAM_HDR_GHOST_EN] ? data[STREAM_HDR_TOTALS_BEAT]
+               : (data[STREAM_HDR_GHOST_EN-1:STREAM_HDR_GHOST_THRESH_LSB] == '0));
+  endfunction
+
+  // Reserved bits of a totals beat, and its ghost fields: retroreflector bits
+  // of echo slots only, and nothing in a row without ghost rejection.
+  function automatic logic totals_shape_ok(input logic [AXIS_W-1:0] data, input logic ghost);
+    return (data[120:72] == '0)
+           && (ghost ? ((data[STREAM_TOT_RETRO_LSB+:MAX_WINDOWS] & ~ECHO_SLOTS) == '0)
+               : (data[STREAM_TOT_GHOSTS_LSB+:GHOST_CNT_W+MAX_WINDOWS] == '0));
+  endfunction
+
+  // The header takes the row set of its parity at the edge that loads it,
+  // the edge before it is first presented.
+  row_cfg_t [1:0] cfg_q;
+  logic           header_new;
+  logic           header_cfg_ok;
+  row_cfg_t       header_cfg;
+
+  always_ff @(posedge i_clk) begin
+    cfg_q <= i_row_cfg;
+  end
+
+  assign header_new    = new_beat && is_header;
+  assign header_cfg    = cfg_q[o_tdata[107]];
+  assign header_cfg_ok = (o_tdata[STREAM_HDR_TOTALS_BEAT]
+                          == (header_cfg.totals_beat || header_cfg.ghost_en))
+                         && (o_tdata[STREAM_HDR_GHOST_EN] == header_cfg.ghost_en)
+                         && (!header_cfg.ghost_en
+                             || ((o_tdata[STREAM_HDR_GHOST_SPAN_LSB+:GHOST_SPAN_W]
+                                  == header_cfg.ghost_span)
+                                 && (o_tdata[STREAM_HDR_GHOST_TOL_LSB+:GHOST_TOL_W]
+                                     == header_cfg.ghost_tol)
+                                 && (o_tdata[STREAM_HDR_GHOST_RATIO_LSB+:GHOST_RATIO_W]
+                                     == header_cfg.ghost_ratio)
+                                 && (o_tdata[STREAM_HDR_GHOST_THRESH_LSB+:PHOTON_W]
+                                     == header_cfg.ghost_thresh)));
+
   // expected fields of each beat class
   logic               header_ok;
   logic               pixel_ok;
@@ -291,12 +338,12 @@ module mlh_out_fmt_fv
                      && (o_tdata[107] == end_parity_r[out_rows_r[0]])
                      && (o_tdata[106:96] == end_coarse_r[out_rows_r[0]])
                      && (o_tdata[95:85] == end_fine_r[out_rows_r[0]])
-                     && (o_tdata[39:0] == '0)
+                     && header_ghost_ok(o_tdata)
                      && (o_tdata[STREAM_HDR_COINC_EN] || (o_tdata[50:41] == '0));
   assign pixel_ok = !o_tlast
                     && ((phase_r != 2'd0) || (o_tdata[117:110] == pkt_row_r[7:0]))
                     && ((phase_r == 2'd1) || (o_tdata[127:121] == beat_pixel))
-                    && ((phase_r != 2'd2) || (o_tdata[120:64] == '0));
+                    && ((phase_r != 2'd2) || totals_shape_ok(o_tdata, pkt_ghost_r));
   assign tail_ok = ((beat_type == BEAT_ERROR) && !o_tlast && (pkt_errors_r < exp_errors_r))
                    || ((beat_type == BEAT_TRAILER) && o_tlast);
   assign trailer_ok = (o_tdata[123:108] == pkt_row_r)
@@ -409,6 +456,9 @@ module mlh_out_fmt_fv
   logic       [  AMBIENT_W-1:0] watch_ambient_r;
   pix_flags_t                   watch_flags_r;
   pix_totals_t                  watch_totals_r;
+  logic       [MAX_WINDOWS-1:0] watch_retro_r;
+  logic       [GHOST_CNT_W-1:0] watch_ghosts_r;
+  logic       [MAX_WINDOWS-1:0] watch_retro;
   logic                         watch_beat2;
   logic                         watch_end;
   logic                         record2_ok;
@@ -445,7 +495,12 @@ module mlh_out_fmt_fv
     record1_ok = (o_tdata[127:112] == watch_ambient_r) && (o_tdata[111:104] == watch_flags)
                  && (o_tdata[51:0] == ((watch_count > 2) ? watch_echo_r[2] : '0))
                  && (o_tdata[103:52] == ((watch_count > 3) ? watch_echo_r[3] : '0));
-    record2_ok = (o_tdata[127:121] == watch_pixel_r) && (o_tdata[63:0] == watch_totals_r);
+    for (int slot = 0; slot < MAX_WINDOWS; slot++) begin
+      watch_retro[slot] = (slot < int'(watch_count)) && watch_retro_r[slot];
+    end
+    record2_ok = (o_tdata[127:121] == watch_pixel_r) && (o_tdata[63:0] == watch_totals_r)
+                 && (o_tdata[STREAM_TOT_GHOSTS_LSB+:GHOST_CNT_W+MAX_WINDOWS]
+                     == (pkt_ghost_r ? {watch_retro, watch_ghosts_r} : '0));
   end
 
   always_ff @(posedge i_clk) begin
@@ -459,6 +514,8 @@ module mlh_out_fmt_fv
       watch_ambient_r   <= '0;
       watch_flags_r     <= '0;
       watch_totals_r    <= '0;
+      watch_retro_r     <= '0;
+      watch_ghosts_r    <= '0;
       records_checked_r <= '0;
     end else if (watch_end) begin
       armed_r           <= 1'b0;
@@ -469,19 +526,23 @@ module mlh_out_fmt_fv
       watch_pixel_r   <= i_echo.pixel;
       watch_ambient_r <= i_echo.ambient;
       watch_totals_r  <= i_echo.totals;
+      watch_ghosts_r  <= i_echo.ghosts;
       if (watch_first) begin
         watch_row_r <= in_rows_r;
         watch_found_r <= FOUND_W'(i_echo.found);
         watch_flags_r <= i_echo.flags;
         watch_echo_r <= '0;
         watch_echo_r[0] <= i_echo.echo;
+        watch_retro_r <= '0;
+        watch_retro_r[0] <= i_echo.retro;
       end else begin
         watch_flags_r <= watch_flags_r | i_echo.flags;
         if (i_echo.found && (int'(watch_found_r) <= NUM_ECHOES)) begin
           watch_found_r <= watch_found_r + 1'b1;
         end
         if (i_echo.found && (int'(watch_found_r) < MAX_WINDOWS)) begin
-          watch_echo_r[watch_found_r[1:0]] <= i_echo.echo;
+          watch_echo_r[watch_found_r[1:0]]  <= i_echo.echo;
+          watch_retro_r[watch_found_r[1:0]] <= i_echo.retro;
         end
       end
     end
@@ -537,6 +598,7 @@ module mlh_out_fmt_fv
   logic       [       15:0]                 fmt_row;
   logic                                     fmt_parity;
   logic                                     fmt_three;
+  logic                                     fmt_ghost;
   logic       [        1:0][   SHOTS_W-1:0] fmt_coarse;
   logic       [        1:0][ROW_INFO_W-1:0] row_mem;
   logic                                     row_rd;
@@ -554,7 +616,8 @@ module mlh_out_fmt_fv
   assign fmt_err_sent = u_out_fmt.err_sent_r;
   assign fmt_row      = u_out_fmt.cur_row_r;
   assign fmt_parity   = u_out_fmt.cur_parity_r;
-  assign fmt_three    = u_out_fmt.cur_totals_r;
+  assign fmt_three    = u_out_fmt.cur_three_r;
+  assign fmt_ghost    = u_out_fmt.cur_ghost_r;
   assign fmt_coarse   = u_out_fmt.coarse_shots_r;
   assign row_mem      = u_out_fmt.u_row_fifo.mem_r;
   assign row_rd       = u_out_fmt.u_row_fifo.rd_ptr_r;
@@ -595,7 +658,8 @@ module mlh_out_fmt_fv
     rec       = fmt_three ? 3 : 2;
     pix_end   = rec * NUM_PIXELS;
     tail_base = pix_end + 1;
-    inv_beat  = (fmt_state <= ST_CLOSE) && (int'(fmt_emit) < NUM_PIXELS);
+    inv_beat  = (fmt_state <= ST_CLOSE) && (int'(fmt_emit) < NUM_PIXELS)
+                && (!fmt_ghost || fmt_three);
 
     // history of the stream
     if ((beat_take_q && !tvalid_q) || (stall_q != (tvalid_q && !beat_take_q))) begin
@@ -615,13 +679,14 @@ module mlh_out_fmt_fv
           if (beat != rec * int'(fmt_emit)) inv_beat = 1'b0;
           // the totals beat of the previous pixel waits in the register
           if ((fmt_emit != '0) && fmt_three && ((o_tdata[127:121] != fmt_emit - 1'b1)
-                                                || (o_tdata[120:64] != '0))) begin
+                                                || !totals_shape_ok(o_tdata, fmt_ghost))) begin
             inv_beat = 1'b0;
           end
           if ((fmt_emit == '0) && ((beat_type != BEAT_HEADER) || (o_tdata[123:108] != fmt_row)
                                    || (o_tdata[107] != fmt_parity)
                                    || (o_tdata[STREAM_HDR_TOTALS_BEAT] != fmt_three)
-                                   || (o_tdata[39:0] != '0)
+                                   || (o_tdata[STREAM_HDR_GHOST_EN] != fmt_ghost)
+                                   || !header_ghost_ok(o_tdata)
                                    || (!o_tdata[STREAM_HDR_COINC_EN] && (o_tdata[50:41] != '0))
                                    || (o_tdata[106:96] != end_coarse_r[out_rows_r[0]])
                                    || (o_tdata[95:85] != end_fine_r[out_rows_r[0]]))) begin
@@ -646,7 +711,8 @@ module mlh_out_fmt_fv
         if (!o_tvalid || (beat != pix_end) || (int'(fmt_emit) != NUM_PIXELS - 1)) begin
           inv_beat = 1'b0;
         end
-        if (fmt_three && ((o_tdata[127:121] != fmt_emit) || (o_tdata[120:64] != '0))) begin
+        if (fmt_three && ((o_tdata[127:121] != fmt_emit)
+                          || !totals_shape_ok(o_tdata, fmt_ghost))) begin
           inv_beat = 1'b0;
         end
       end
@@ -672,6 +738,7 @@ module mlh_out_fmt_fv
     // position counters against the beat count
     if (beat >= 1) begin
       if ((pkt_row_r != fmt_row) || (pkt_parity_r != fmt_parity) || (pkt_three_r != fmt_three)
+          || (pkt_ghost_r != fmt_ghost)
           || (int'(pkt_errors_r) != ((beat >= tail_base) ? beat - tail_base : 0))) begin
         inv_beat = 1'b0;
       end
@@ -753,6 +820,8 @@ module mlh_out_fmt_fv
   // ===========================================================================
   // p_stable      : a stalled beat holds its data and TLAST, and TVALID stays
   // p_header      : beat 0 is a header of the next queued row
+  // p_header_cfg  : its record length and ghost fields are those of the row
+  //                 set of its parity when it was loaded
   // p_pixel       : the pixel records, two or three beats each as the header
   //                 says, carry no TLAST and the pixels in order
   // p_tail        : later beats are error records, then one trailer with TLAST
@@ -835,6 +904,8 @@ module mlh_out_fmt_fv
       c_one_row : cover (cover_rows_r == 2'd1);
       c_two_rows : cover (cover_rows_r == 2'd2);
       c_interleaved : cover (il_step_r == 3'd6);
+      c_ghost_record : cover (watch_beat2 && pkt_ghost_r && (watch_retro != '0)
+                              && (watch_ghosts_r != '0));
     end
   end
 
@@ -856,6 +927,7 @@ module mlh_out_fmt_fv
 
   assign inv_own = (u_out_fmt.formal_beat == 16'(beat_r)) && (u_out_fmt.formal_stall == stall_q)
                    && (u_out_fmt.formal_three == pkt_three_r)
+                   && (u_out_fmt.formal_ghost == pkt_ghost_r)
                    && (u_out_fmt.formal_phase == phase_r) && (u_out_fmt.formal_pix == pix_r)
                    && (!stall_q || ((u_out_fmt.formal_data == tdata_q)
                                     && (u_out_fmt.formal_last == tlast_q)));
@@ -879,6 +951,9 @@ module mlh_out_fmt_fv
       end
       if (beat_take && is_header) begin
         p_header : assert (header_ok);
+      end
+      if (header_new) begin
+        p_header_cfg : assert (header_cfg_ok);
       end
       if (beat_take && is_pixel) begin
         p_pixel : assert (pixel_ok);
@@ -944,6 +1019,12 @@ module mlh_out_fmt_fv
   else begin
     fails++;
     $error("beat 0 is not the header of the next row");
+  end
+  p_header_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_new |-> header_cfg_ok)
+  else begin
+    fails++;
+    $error("header record length or ghost fields differ from the row set of its parity");
   end
   p_pixel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take && is_pixel |-> pixel_ok)

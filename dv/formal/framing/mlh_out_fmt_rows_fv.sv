@@ -19,6 +19,7 @@ module mlh_out_fmt_rows_fv
   input pass_ctx_t       i_ctx,
   input logic      [1:0] i_shots,
   input logic      [1:0] i_totals_beat,
+  input logic      [1:0] i_ghost_en,
 
   // range items, two payload bits a field
   input logic                          i_valid,
@@ -29,6 +30,8 @@ module mlh_out_fmt_rows_fv
   input logic                          i_ambient,
   input logic [                   1:0] i_flags,
   input logic                          i_totals,
+  input logic                          i_retro,
+  input logic                          i_ghosts,
 
   // error events, parity and two payload bits
   input logic [NUM_ERR_SRC-1:0]      i_err_valid,
@@ -48,7 +51,9 @@ module mlh_out_fmt_rows_fv
   // Narrow inputs
   // ===========================================================================
   // Payload bits that the formatter only copies are held at zero, which keeps
-  // the proof small. Every control field stays free.
+  // the proof small. Every control field stays free. The ghost settings are
+  // all ones, so a header without ghost rejection shows that they are masked,
+  // and the ghost count takes 0 or 8.
   row_cfg_t   [            1:0]                 row_cfg;
   pass_info_t                                   pass_end_info;
   range_out_t                                   item;
@@ -59,6 +64,13 @@ module mlh_out_fmt_rows_fv
     row_cfg           = '0;
     row_cfg[0].totals_beat = i_totals_beat[0];
     row_cfg[1].totals_beat = i_totals_beat[1];
+    for (int parity = 0; parity < 2; parity++) begin
+      row_cfg[parity].ghost_en     = i_ghost_en[parity];
+      row_cfg[parity].ghost_span   = '1;
+      row_cfg[parity].ghost_tol    = '1;
+      row_cfg[parity].ghost_ratio  = '1;
+      row_cfg[parity].ghost_thresh = '1;
+    end
     pass_end_info     = '0;
     pass_end_info.row         = 16'(i_row);
     pass_end_info.ctx         = i_ctx;
@@ -71,6 +83,8 @@ module mlh_out_fmt_rows_fv
     item.ambient      = AMBIENT_W'(i_ambient);
     item.flags        = pix_flags_t'(i_flags);
     item.totals       = pix_totals_t'(i_totals);
+    item.retro        = i_retro;
+    item.ghosts       = {i_ghosts, 3'b000};
     for (int parity = 0; parity < 2; parity++) begin
       err_lost[parity] = ERR_LOST_W'(i_err_lost[parity]);
     end

@@ -112,11 +112,13 @@ module tb_framing;
   // packets of each record length seen by the first checker
   int headers_two = 0;
   int headers_three = 0;
+  int headers_ghost = 0;
 
   always @(posedge clk) begin
     if (rst_n && g_checker[0].u_checker.beat_take && g_checker[0].u_checker.is_header) begin
       if (tdata_unused[0][STREAM_HDR_TOTALS_BEAT]) headers_three++;
       else headers_two++;
+      if (tdata_unused[0][STREAM_HDR_GHOST_EN]) headers_ghost++;
     end
   end
 
@@ -304,6 +306,7 @@ module tb_framing;
           next.parity   = 1'(row);
           next.pix_last = (left[lane] == 1);
           next.found    = ($urandom % 3) != 0;
+          next.ghosts   = GHOST_CNT_W'($urandom % (NUM_CANDS + 1));
           send_item(next);
           left[lane]--;
           sent[lane]++;
@@ -331,9 +334,19 @@ module tb_framing;
     for (int parity = 0; parity < 2; parity++) begin
       row_cfg[parity] = row_cfg_t'({16{$urandom}});
     end
-    // rows of parity 1 send three-beat records, those of parity 0 two
+    // Rows of parity 1 send three-beat records, those of parity 0 two. With
+    // +ghost the rows of parity 0 reject ghosts, which alone gives them three
+    // beats (+ghost_totals adds the totals beat setting), and those of parity
+    // 1 send two.
     row_cfg[0].totals_beat = 1'b0;
+    row_cfg[0].ghost_en    = 1'b0;
     row_cfg[1].totals_beat = 1'b1;
+    row_cfg[1].ghost_en    = 1'b0;
+    if ($test$plusargs("ghost")) begin
+      row_cfg[0].ghost_en    = 1'b1;
+      row_cfg[0].totals_beat = $test$plusargs("ghost_totals");
+      row_cfg[1].totals_beat = 1'b0;
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -363,10 +376,18 @@ module tb_framing;
       $error("too few error events checked");
       fails++;
     end
-    $display("packets with two-beat records %0d, with three-beat records %0d", headers_two,
-             headers_three);
+    $display("packets with two-beat records %0d, with three-beat records %0d, of ghost rows %0d",
+             headers_two, headers_three, headers_ghost);
     if (headers_two == 0 || headers_three == 0) begin
       $error("packets of one record length only");
+      fails++;
+    end
+    if ($test$plusargs("ghost") && headers_ghost == 0) begin
+      $error("no packet of a ghost row");
+      fails++;
+    end
+    if (!$test$plusargs("ghost") && headers_ghost != 0) begin
+      $error("packet of a ghost row with ghost rejection off");
       fails++;
     end
     if ($test$plusargs("interleave") && il_pairs == 0) begin

@@ -33,6 +33,8 @@ module tb_out_fmt;
   localparam int SC_IL_STALL = 10;
   localparam int SC_TOTALS = 11;
   localparam int SC_IL_TOTALS = 12;
+  localparam int SC_GHOST = 13;
+  localparam int SC_IL_GHOST = 14;
 
   int scenario;
 
@@ -106,9 +108,10 @@ module tb_out_fmt;
   bit check_gaps;
   bit interleave;
   bit filter_fields;
+  bit ghost_fields;
 
   initial begin
-    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_IL_TOTALS]}))
+    if (!$value$plusargs("scenario=%d", scenario) || !(scenario inside {[SC_FRAMING : SC_IL_GHOST]}))
       $fatal(1, "no scenario, +scenario=N expected");
     num_rows         = 4;
     stall_pct        = 0;
@@ -122,6 +125,7 @@ module tb_out_fmt;
     check_gaps       = 1'b0;
     interleave       = 1'b0;
     filter_fields    = 1'b0;
+    ghost_fields     = 1'b0;
     case (scenario)
       SC_NO_ECHO: begin
         found_pct = 0;
@@ -189,6 +193,25 @@ module tb_out_fmt;
         pass_gap      = 20;
         err_permille  = 3;
       end
+      SC_GHOST: begin
+        filter_fields = 1'b1;
+        ghost_fields  = 1'b1;
+        num_rows      = 8;
+        stall_pct     = 25;
+        err_permille  = 2;
+        max_items     = NUM_ECHOES + 1;
+      end
+      SC_IL_GHOST: begin
+        filter_fields = 1'b1;
+        ghost_fields  = 1'b1;
+        interleave    = 1'b1;
+        num_rows      = 12;
+        stall_pct     = 25;
+        long_stall_pct = 1;
+        pass_gap      = 20;
+        err_permille  = 3;
+        max_items     = NUM_ECHOES + 1;
+      end
       default: begin
       end
     endcase
@@ -211,7 +234,9 @@ module tb_out_fmt;
   bit                                   fine_ready           [int];
   int                                   last_item_cycle      [int];
 
-  function automatic row_cfg_t random_cfg();
+  int ghost_mix[4];  // rows by ghost_en and totals_beat
+
+  function automatic row_cfg_t random_cfg(input int row);
     row_cfg_t cfg;
     cfg                 = '0;
     cfg.coarse_bins     = COARSE_BINS_W'($urandom_range(128, 512));
@@ -228,11 +253,21 @@ module tb_out_fmt;
       cfg.coinc_window = COINC_WINDOW_W'($urandom);
       cfg.totals_beat  = ($urandom_range(0, 9) < 6);
     end
+    // Ghost rows take the four mixes of ghost_en and totals_beat in turn, so
+    // the two rows of an interleaved pair always differ.
+    if (ghost_fields) begin
+      cfg.ghost_en     = ((row % 4) >= 2);
+      cfg.totals_beat  = ((row % 2) == 1);
+      cfg.ghost_span   = GHOST_SPAN_W'($urandom);
+      cfg.ghost_tol    = GHOST_TOL_W'($urandom);
+      cfg.ghost_ratio  = GHOST_RATIO_W'($urandom);
+      cfg.ghost_thresh = PHOTON_W'($urandom);
+    end
     return cfg;
   endfunction
 
   // items of one row in an order the range estimator may use
-  task automatic build_row(input int row, input bit totals_beat);
+  task automatic build_row(input int row, input row_cfg_t cfg);
     range_out_t lane_items [ NUM_BANKS] [$];
     int         pixel_items[NUM_PIXELS];
     bit         complete   [NUM_PIXELS];
@@ -248,7 +283,12 @@ module tb_out_fmt;
       echo_rec_t                  slots   [MAX_WINDOWS];
       logic       [AMBIENT_W-1:0] ambient;
       pix_totals_t                totals;
+      logic       [MAX_WINDOWS-1:0] retro;
+      logic       [GHOST_CNT_W-1:0] ghosts;
       int                         beats;
+      bit                         three;
+      three = cfg.totals_beat || cfg.ghost_en;
+      retro = '0;
       count = $urandom_range(1, max_items);
       found = 0;
       over  = 1'b0;
@@ -266,6 +306,12 @@ module tb_out_fmt;
         entry.ambient  = AMBIENT_W'($urandom);
         entry.flags    = pix_flags_t'(8'(($urandom_range(0, 9) == 0) ? $urandom : 0));
         if (filter_fields) entry.totals = pix_totals_t'({$urandom, $urandom});
+        // Rows without ghost rejection get ghost fields too, which the
+        // formatter must not send.
+        if (ghost_fields) begin
+          entry.retro  = 1'($urandom);
+          entry.ghosts = GHOST_CNT_W'($urandom_range(0, NUM_CANDS));
+        end
         if (scenario == SC_NO_ECHO) begin
           entry.flags.discarded = 1'b1;
           entry.flags.overrun   = 1'b1;
@@ -273,6 +319,7 @@ module tb_out_fmt;
         flags = flags | entry.flags;
         if (entry.found && found < NUM_ECHOES) begin
           slots[found] = entry.echo;
+          retro[found] = entry.retro;
           found++;
         end else if (entry.found) begin
           if (!over) truncated_pixels++;
@@ -281,20 +328,25 @@ module tb_out_fmt;
         end
         ambient = entry.ambient;
         totals  = entry.totals;
+        ghosts  = entry.ghosts;
         lane_items[pixel%NUM_BANKS].push_back(entry);
       end
       pixel_items[pixel]          = count;
       complete[pixel]             = 1'b0;
-      // the totals of a record are those of the pixel's last item
-      beats                             = totals_beat ? 3 : 2;
+      // the totals and ghost count of a record are those of the pixel's last
+      // item, and the retroreflector bits those of its found items
+      beats                             = three ? 3 : 2;
       exp_rec[row*1024+beats*pixel]     = {PIXEL_W'(pixel), 3'(found), 8'(row), 6'd0, slots[1], slots[0]};
       exp_rec[row*1024+beats*pixel+1]   = {ambient, flags, slots[3], slots[2]};
-      if (totals_beat) begin
-        exp_rec[row*1024+beats*pixel+2] = {PIXEL_W'(pixel), 57'd0, totals.coarse_reject,
-                                           totals.fine_reject, totals.coarse_oow, totals.fine_oow};
+      if (three) begin
+        exp_rec[row*1024+beats*pixel+2] = {PIXEL_W'(pixel), 49'd0,
+                                           cfg.ghost_en ? retro : 4'd0,
+                                           cfg.ghost_en ? ghosts : 4'd0,
+                                           totals.coarse_reject, totals.fine_reject,
+                                           totals.coarse_oow, totals.fine_oow};
       end
     end
-    row_beats[row] = NUM_PIXELS * (totals_beat ? 3 : 2);
+    row_beats[row] = NUM_PIXELS * ((cfg.totals_beat || cfg.ghost_en) ? 3 : 2);
 
     // merge lanes: an item of pixel q waits until pixels below q - 7 are complete
     lowest = 0;
@@ -328,9 +380,10 @@ module tb_out_fmt;
     row_cfg_t cfg;
     wait (rows_closed >= row - 1);
     @(posedge clk);
-    cfg = random_cfg();
+    cfg = random_cfg(row);
     row_cfg[row%2] <= cfg;
-    build_row(row, cfg.totals_beat);
+    if (ghost_fields) ghost_mix[row%4]++;
+    build_row(row, cfg);
   endtask
 
   task automatic coarse_end(input int row, input bit half);
@@ -371,8 +424,13 @@ module tb_out_fmt;
       row_cfg[row%2].coinc_en,
       row_cfg[row%2].coinc_en ? row_cfg[row%2].coinc_min : 2'd0,
       row_cfg[row%2].coinc_en ? row_cfg[row%2].coinc_window : 8'd0,
-      row_cfg[row%2].totals_beat,
-      40'd0
+      row_cfg[row%2].totals_beat || row_cfg[row%2].ghost_en,
+      row_cfg[row%2].ghost_en,
+      row_cfg[row%2].ghost_en ? row_cfg[row%2].ghost_span : 4'd0,
+      row_cfg[row%2].ghost_en ? row_cfg[row%2].ghost_tol : 3'd0,
+      row_cfg[row%2].ghost_en ? row_cfg[row%2].ghost_ratio : 8'd0,
+      row_cfg[row%2].ghost_en ? row_cfg[row%2].ghost_thresh : 12'd0,
+      12'd0
     };
   endtask
 
@@ -751,6 +809,12 @@ module tb_out_fmt;
     end
     if (filter_fields && (three_beat_rows == 0 || three_beat_rows == num_rows)) begin
       $error("%0d of %0d rows with a totals beat, both kinds expected", three_beat_rows, num_rows);
+      errors++;
+    end
+    if (ghost_fields && (ghost_mix[0] == 0 || ghost_mix[1] == 0 || ghost_mix[2] == 0 ||
+                         ghost_mix[3] == 0)) begin
+      $error("rows by ghost_en and totals_beat %0d %0d %0d %0d, every mix expected",
+             ghost_mix[0], ghost_mix[1], ghost_mix[2], ghost_mix[3]);
       errors++;
     end
     if (interleave && interleaved_pairs == 0) begin
