@@ -9,6 +9,7 @@ rtl/accum/mlh_accum_pkg.sv
 rtl/lane/mlh_lane_pkg.sv
 rtl/regs/mlh_regmap_pkg.sv
 rtl/router/mlh_coinc_pkg.sv
+rtl/zoom/mlh_ghost_pkg.sv
 
 // common modules
 rtl/common/mlh_fifo.sv
@@ -63,6 +64,10 @@ rtl/lane/mlh_peak_measure.sv
 rtl/lane/mlh_peak.sv
 
 // zoom and range
+rtl/zoom/mlh_ghost_log.sv
+rtl/zoom/mlh_ghost_entry.sv
+rtl/zoom/mlh_ghost_decide.sv
+rtl/zoom/mlh_ghost.sv
 rtl/zoom/mlh_zoom.sv
 rtl/range/mlh_div.sv
 rtl/range/mlh_range_delay.sv

@@ -178,6 +178,8 @@ module mlh_top
   logic [NUM_BANKS-1:0]                         cand_valid;
   logic [NUM_BANKS-1:0]                         cand_ready;
   coarse_result_t [NUM_BANKS-1:0]               cand;
+  logic                                         zoom_in_valid;
+  zoom_result_t                                 zoom_in;
   logic [NUM_BANKS-1:0]                         meas_valid;
   logic [NUM_BANKS-1:0]                         meas_ready;
   echo_meas_t [NUM_BANKS-1:0]                   meas;
@@ -579,8 +581,24 @@ module mlh_top
   );
 
   // ---------------------------------------------------------------------------
-  // Zoom controller
+  // Ghost stage and zoom controller
   // ---------------------------------------------------------------------------
+  mlh_ghost #(
+    .NUM_PIXELS   (NUM_PIXELS),
+    .PIX_PER_BANK (PIX_PER_BANK)
+  ) u_ghost (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_row_cfg     (row_cfg),
+    .i_cand_valid  (cand_valid),
+    .i_cand        (cand),
+    .o_cand_ready  (cand_ready),
+    .o_valid       (zoom_in_valid),
+    .o_result      (zoom_in),
+    .i_stats_clear (stats_clear),
+    .o_stat_ghosts (stats.ghosts)
+  );
+
   mlh_zoom #(
     .NUM_PIXELS   (NUM_PIXELS),
     .PIX_PER_BANK (PIX_PER_BANK),
@@ -589,9 +607,8 @@ module mlh_top
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_row_cfg    (row_cfg),
-    .i_cand_valid (cand_valid),
-    .i_cand       (cand),
-    .o_cand_ready (cand_ready),
+    .i_valid      (zoom_in_valid),
+    .i_result     (zoom_in),
     .o_zoom_table (zoom_table),
     .o_zoom_done  (zoom_done)
   );

@@ -13,9 +13,8 @@ module mlh_zoom
     input logic           i_rst_n,
     input row_cfg_t [1:0] i_row_cfg,
 
-    input  logic           [NUM_BANKS-1:0] i_cand_valid,
-    input  coarse_result_t [NUM_BANKS-1:0] i_cand,
-    output logic           [NUM_BANKS-1:0] o_cand_ready,
+    input logic         i_valid,
+    input zoom_result_t i_result,
 
     output zoom_pixel_t [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] o_zoom_table,
     output logic                                               o_zoom_done
@@ -39,6 +38,7 @@ module mlh_zoom
   // one pixel on its way through placement
   typedef struct packed {
     logic [NWIN-1:0]           live;       // active, then placed once resolved
+    logic [NWIN-1:0]           retro;
     time_t [NWIN-1:0]          start;
     time_t [NWIN-1:0]          centre;
     logic [NWIN-1:0][NWIN-1:0] above;      // above[i][j]: centre i > centre j
@@ -55,44 +55,25 @@ module mlh_zoom
     logic [PIX_TOTAL_W-1:0]    reject;
     logic [PIX_TOTAL_W-1:0]    oow;
     pix_flags_t                flags;
+    logic [GHOST_CNT_W-1:0]    ghosts;
   } pixel_t;
-
-  // ---------------------------------------------------------------------------
-  // Lane slot
-  // ---------------------------------------------------------------------------
-  // Each lane gets every eighth cycle whatever it presents, so ready never
-  // depends on valid.
-  logic [BANK_W-1:0] slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_r <= '0;
-    end else begin
-      slot_r <= slot_r + 1'b1;
-    end
-  end
-
-  // no result is taken while in reset
-  assign o_cand_ready = i_rst_n ? (NUM_BANKS'(1) << slot_r) : '0;
 
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  logic                        cap_valid_r;
-  coarse_result_t              cap_r;
-  logic           [BANK_W-1:0] cap_bank_r;
+  logic         cap_valid_r;
+  zoom_result_t cap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cap_valid_r <= 1'b0;
     end else begin
-      cap_valid_r <= i_cand_valid[slot_r];
+      cap_valid_r <= i_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cap_r      <= i_cand[slot_r];
-    cap_bank_r <= slot_r;
+    cap_r <= i_result;
   end
 
   // ---------------------------------------------------------------------------
@@ -135,18 +116,20 @@ module mlh_zoom
     centre_r.span      <= SPAN_W'(span);
     centre_r.range_end <= range_end;
     centre_r.lpix      <= cap_r.lpix;
-    centre_r.bank      <= cap_bank_r;
+    centre_r.bank      <= cap_r.bank;
     centre_r.parity    <= cap_r.parity;
     centre_r.denom     <= cap_r.denom;
     centre_r.ambient   <= cap_r.ambient;
     centre_r.reject    <= cap_r.reject;
     centre_r.oow       <= cap_r.oow;
     centre_r.flags     <= cap_r.flags;
+    centre_r.ghosts    <= cap_r.ghosts;
     for (int win = 0; win < NWIN; win++) begin
       centre = (time_t'(cap_r.cands[win].bin) << (3'd4 + 3'(coarse_width)))
              + (time_t'(8) << coarse_width);
       centre_r.centre[win] <= centre;
       centre_r.live[win]   <= (win < 32'(num_use)) && cap_r.cands[win].valid && (cap_r.denom != '0);
+      centre_r.retro[win]  <= cap_r.cands[win].retro;
       raw_start_r[win]     <= centre - (span >>> 1);
     end
   end
@@ -317,10 +300,12 @@ module mlh_zoom
     entry.coarse_reject = done_pixel.reject;
     entry.coarse_oow    = done_pixel.oow;
     entry.coarse_flags  = done_pixel.flags;
+    entry.ghosts        = done_pixel.ghosts;
     for (int win = 0; win < NWIN; win++) begin
       if (done_pixel.live[win]) begin
         entry.windows[win].valid = 1'b1;
         entry.windows[win].start = done_pixel.start[win][STAMP_W-1:0];
+        entry.windows[win].retro = done_pixel.retro[win];
       end
     end
   end
@@ -363,31 +348,14 @@ module mlh_zoom
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_ready_onehot :
-  assert property (@(posedge i_clk) i_rst_n |-> $onehot(o_cand_ready));
-  a_no_take_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> o_cand_ready == '0);
   a_lpix_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cap_valid_r |-> 32'(cap_r.lpix) < PIX_PER_BANK);
+  a_ghost_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cap_valid_r |-> 32'(cap_r.ghosts) <= NUM_CANDS);
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_zoom_done |=> !o_zoom_done);
-
-  // a lane holds its result until it is taken
-  for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane_check
-    coarse_result_t last_r;
-
-    always_ff @(posedge i_clk) begin
-      last_r <= i_cand[lane];
-    end
-
-    a_hold_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cand_valid[lane] && !o_cand_ready[lane] |=> i_cand_valid[lane]);
-    a_hold_data :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cand_valid[lane] && !o_cand_ready[lane] |=> i_cand[lane] == last_r);
-  end
 
   // placed windows hold their centre, stay in range and never overlap
   for (genvar win = 0; win < NWIN; win++) begin : g_check

@@ -27,6 +27,8 @@ module tb_zoom;
   logic [NUM_BANKS-1:0]                               cand_valid;
   coarse_result_t [NUM_BANKS-1:0]                     cand;
   logic [NUM_BANKS-1:0]                               cand_ready;
+  logic                                               zoom_valid;
+  zoom_result_t                                       zoom_in;
   zoom_pixel_t [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] zoom_table;
   logic                                               zoom_done;
 
@@ -40,12 +42,49 @@ module tb_zoom;
     .i_clk        (clk),
     .i_rst_n      (rst_n),
     .i_row_cfg    (row_cfg),
-    .i_cand_valid (cand_valid),
-    .i_cand       (cand),
-    .o_cand_ready (cand_ready),
+    .i_valid      (zoom_valid),
+    .i_result     (zoom_in),
     .o_zoom_table (zoom_table),
     .o_zoom_done  (zoom_done)
   );
+
+  // ---------------------------------------------------------------------------
+  // Lane slot ahead of the controller, with random retroreflector bits
+  // ---------------------------------------------------------------------------
+  // The ghost stage passes one result a cycle. Here a fixed slot stands in
+  // for it and adds the retroreflector bits and ghost count of each pixel.
+  logic [BANK_W-1:0]      slot_r;
+  logic [MAX_WINDOWS-1:0] retro_of[2][NUM_BANKS][PIX_PER_BANK];
+  int                     ghosts_of[2][NUM_BANKS][PIX_PER_BANK];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_r <= '0;
+    else slot_r <= slot_r + 1'b1;
+  end
+
+  function automatic zoom_result_t to_zoom(input coarse_result_t r, input int bank);
+    zoom_result_t z;
+    z         = '0;
+    z.lpix    = r.lpix;
+    z.bank    = BANK_W'(bank);
+    z.parity  = r.parity;
+    z.ambient = r.ambient;
+    z.denom   = r.denom;
+    z.reject  = r.reject;
+    z.oow     = r.oow;
+    z.flags   = r.flags;
+    z.ghosts  = GHOST_CNT_W'(ghosts_of[r.parity][bank][r.lpix]);
+    for (int w = 0; w < MAX_WINDOWS; w++) begin
+      z.cands[w].valid = r.cands[w].valid;
+      z.cands[w].bin   = r.cands[w].bin;
+      z.cands[w].retro = retro_of[r.parity][bank][r.lpix][w];
+    end
+    return z;
+  endfunction
+
+  assign cand_ready = rst_n ? (NUM_BANKS'(1) << slot_r) : '0;
+  assign zoom_valid = rst_n && cand_valid[slot_r];
+  assign zoom_in    = to_zoom(cand[slot_r], int'(slot_r));
 
   // ---------------------------------------------------------------------------
   // Placement model, from the zoom controller section of the specification
@@ -55,8 +94,9 @@ module tb_zoom;
   int dropped_count = 0;
   int clip_lo_count = 0;
   int clip_hi_count = 0;
+  int retro_placed_count = 0;
 
-  function automatic zoom_pixel_t model(input coarse_result_t r, input row_cfg_t cfg);
+  function automatic zoom_pixel_t model(input zoom_result_t r, input row_cfg_t cfg);
     zoom_pixel_t entry;
     longint      cw;
     longint      range_end;
@@ -74,6 +114,7 @@ module tb_zoom;
     entry.coarse_flags = r.flags;
     entry.coarse_reject = r.reject;
     entry.coarse_oow   = r.oow;
+    entry.ghosts       = r.ghosts;
     cw        = 16 << cfg.coarse_width;
     range_end = longint'(cfg.coarse_bins) << (4 + cfg.coarse_width);
     span      = longint'(cfg.fine_bins) << cfg.fine_width;
@@ -139,6 +180,8 @@ module tb_zoom;
       if (placed[w]) begin
         entry.windows[w].valid = 1'b1;
         entry.windows[w].start = STAMP_W'(start[w]);
+        entry.windows[w].retro = r.cands[w].retro;
+        if (r.cands[w].retro) retro_placed_count++;
       end
     end
     return entry;
@@ -229,7 +272,7 @@ module tb_zoom;
     if (rst_n) begin
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
         if (cand_valid[lane] && cand_ready[lane]) begin
-          expected[cand[lane].parity][lane][cand[lane].lpix] = model(cand[lane],
+          expected[cand[lane].parity][lane][cand[lane].lpix] = model(to_zoom(cand[lane], lane),
                                                                     row_cfg[cand[lane].parity]);
           known[cand[lane].parity][lane][cand[lane].lpix] = 1;
           taken++;
@@ -302,6 +345,12 @@ module tb_zoom;
       end
     end
     if (directed_set) directed_results(results, parity);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
+        retro_of[parity][bank][lpix]  = MAX_WINDOWS'($urandom);
+        ghosts_of[parity][bank][lpix] = $urandom_range(0, NUM_CANDS);
+      end
+    end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
         known[parity][bank][lpix] = 0;
@@ -492,7 +541,7 @@ module tb_zoom;
       errors++;
     end
     if (placed_count == 0 || moved_count == 0 || dropped_count == 0
-        || clip_lo_count == 0 || clip_hi_count == 0) begin
+        || clip_lo_count == 0 || clip_hi_count == 0 || retro_placed_count == 0) begin
       $error("cases not reached: placed %0d moved %0d dropped %0d clipped %0d %0d", placed_count,
              moved_count, dropped_count, clip_lo_count, clip_hi_count);
       errors++;
