@@ -130,7 +130,8 @@ PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_UNITS := mlh_peak mlh_pileup mlh_regs mlh_zoom mlh_hist_bank mlh_bank_queue mlh_crossbar \
              mlh_range mlh_hist_dma mlh_out_fmt mlh_admit mlh_readout_seq mlh_bin_map mlh_shot_seq \
              mlh_event_rx mlh_lane_err mlh_time_corr mlh_event_stats mlh_bank_stats mlh_router \
-             mlh_peak_filter mlh_peak_collect mlh_peak_ambient mlh_peak_measure mlh_coinc
+             mlh_peak_filter mlh_peak_collect mlh_peak_ambient mlh_peak_measure mlh_coinc \
+             mlh_ghost
 
 # module and parameters of each layout unit
 PNR_PARAMS_mlh_time_corr   :=
@@ -144,6 +145,7 @@ PNR_PARAMS_mlh_hist_dma    := PIX_PER_BANK=16
 PNR_PARAMS_mlh_range       := NUM_ECHOES=4
 PNR_PARAMS_mlh_out_fmt     := NUM_PIXELS=128 NUM_ECHOES=4 NUM_ERR_SRC=12
 PNR_PARAMS_mlh_zoom        := NUM_PIXELS=32 PIX_PER_BANK=4 NUM_ECHOES=2
+PNR_PARAMS_mlh_ghost       := NUM_PIXELS=128 PIX_PER_BANK=16
 PNR_PARAMS_mlh_pileup      := PIX_PER_BANK=16
 PNR_PARAMS_mlh_pileup_dead :=
 PNR_PARAMS_mlh_pileup_seed := PIX_PER_BANK=16
