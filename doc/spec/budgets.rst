@@ -50,10 +50,13 @@ detector adds three padding cycles after every pixel, so 512 bins take
 the pipeline term, which runs from the last readout command to
 ``o_zoom_done``: two cycles to the lane, 32 in pile-up correction, about 59 in
 the peak detector (filter, padding, ambient and threshold) and 21 in the zoom
-controller, about 114 cycles in all. The budget for the cases of the
-requirements is given below, with the retire-time terms of the example above.
-At 8 ns those terms allow at most 234 bins, because the range and the margins
-must fit 32,768 steps.
+controller, about 114 cycles in all. A ghost row adds the ghost stage's cycles
+from the row's last result to its last result handed to placement, at most
+32 (26 measured by ``make test TESTS=gh_period``), so its pipeline term is
+about 146 cycles (0.32 us). The budget for the cases of the requirements is
+given below, with the retire-time terms of the example above. At 8 ns those
+terms allow at most 234 bins, because the range and the margins must fit
+32,768 steps.
 
 .. table:: Zoom latency at 450 MHz
 
@@ -63,9 +66,15 @@ must fit 32,768 steps.
    512 bins of 1 ns             1.80 us    9.20 us      0.25 us     11.3 us
    512 bins of 2 ns             2.31 us    9.20 us      0.25 us     11.8 us
    234 bins of 8 ns             3.16 us    4.26 us      0.25 us     7.7 us
+   512 bins of 1 ns, ghost row  1.80 us    9.20 us      0.32 us     11.3 us
+   512 bins of 2 ns, ghost row  2.31 us    9.20 us      0.32 us     11.8 us
+   128 bins of 1 ns, ghost row  1.41 us    2.35 us      0.32 us     4.1 us
    ===========================  =========  ===========  ==========  =========
 
-Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.24 us.
+Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.24 us,
+and 0.17 us in a ghost row. The 128-bin case takes 16 x 64 + 15 x 3 = 1,059
+readout cycles, and its drain is that of the example with a coarse range of
+128 ns, 0.30 us in steps and 498 cycles.
 Of its drain, 1.20 us is the window in steps and the other 498 cycles are
 counted in cycles. With the readout and the pipeline that makes 4,753 cycles
 in 10.8 us, so the target holds down to about 440 MHz. The fine-pass seed does

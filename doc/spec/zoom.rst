@@ -9,14 +9,15 @@ again during the fine readout.
 Input and table
 ---------------
 
-Each of the eight lanes presents one ``coarse_result_t`` per pixel on
-``i_cand_valid`` and ``o_cand_ready``. The lane index is the bank of the pixel.
-The controller serves the lanes by a fixed time slot. ``o_cand_ready`` is
-one-hot, and it moves from lane 0 to lane 7 and back to lane 0, one lane a
-cycle, from the first cycle after reset. It never depends on
-``i_cand_valid``. A result is taken in the cycle in which its lane's ready and
-valid are both high, so every lane is served once every eight cycles. This is
-eight times the rate that 128 coarse bins need (eight pixels every 64 cycles).
+The controller takes one ``zoom_result_t`` a cycle from the ghost stage on
+``i_valid`` and ``i_result``, with no ready (section Ghost Rejection, Ghost
+stage). The stage serves the eight lanes by a fixed slot, one lane a cycle,
+which is eight times the rate that 128 coarse bins need (eight pixels every
+64 cycles). A result of a row without ghost rejection reaches ``i_valid`` in
+the cycle in which its lane's result is taken, so its timing is that of a
+lane result taken directly. ``i_result.bank`` is the lane, and
+``i_result.cands`` holds the candidates that are not ghosts, strongest first,
+each with its retroreflector bit.
 
 The table is ``o_zoom_table[parity][bank][lpix]`` of type ``zoom_pixel_t``,
 held in flops (28,416 bits in the large build). It stays in flops because bin
@@ -35,6 +36,8 @@ disturbed. The fields written are listed below.
    ====================  ======================================================
    ``windows[w].valid``  window ``w`` is placed (see Window placement)
    ``windows[w].start``  first step of window ``w``, corrected time
+   ``windows[w].retro``  ``cands[w].retro`` when window ``w`` is placed, else 0
+   ``ghosts``            ``ghosts`` of the result
    ``coarse_denom``      ``denom`` of the result
    ``ambient``           ``ambient`` of the result
    ``coarse_flags``      ``flags`` of the result
@@ -42,12 +45,13 @@ disturbed. The fields written are listed below.
    ``coarse_oow``        ``oow`` of the result
    ====================  ======================================================
 
-A window that is not placed is written with ``valid`` and ``start`` both
-zero. Windows ``NUM_ECHOES`` and above are always written as zero. The table
+A window that is not placed is written with ``valid``, ``start`` and
+``retro`` all zero. Windows ``NUM_ECHOES`` and above are always written as zero. The table
 is not reset. An entry is defined once its pixel has been written.
 
 The entry is written ``3 x NUM_ECHOES + 1`` clock edges after the edge at
-which the result was taken (13 in the large build, 7 in the small). The controller
+which ``i_valid`` is high (for a row without ghost rejection, the edge at
+which the lane's result was taken) (13 in the large build, 7 in the small). The controller
 counts the writes of each parity. When the count of a parity reaches
 ``NUM_PIXELS`` it is cleared and ``o_zoom_done`` is high for one cycle, in the
 cycle after the last write, when the table already holds every entry of the
@@ -64,8 +68,9 @@ table waits for its fine pass.
 Reset
 -----
 
-While ``i_rst_n`` is low, ``o_cand_ready`` is low, so no result is taken. The
-reset clears the slot to lane 0, empties the placement pipeline and clears the
+The controller is reset with the ghost stage, whose ready is low while
+``i_rst_n`` is low, so no result arrives. The reset empties the placement
+pipeline and clears the
 write counts of both parities and ``o_zoom_done``. A result that was taken and
 not yet written is lost, and its entry is not written. The table itself is not
 reset and keeps every entry written before. After a reset in the middle of a
@@ -90,8 +95,9 @@ quantities below are integers in TDC steps.
    ``N``   ``min(num_windows, NUM_ECHOES)``                  windows a pixel
    ======  ================================================  ===================
 
-Window ``w`` (``w < NUM_ECHOES``) is built from candidate ``cands[w]``, which
-the lane sorts strongest first. The window is active when ``w < N``,
+Window ``w`` (``w < NUM_ECHOES``) is built from candidate ``cands[w]`` of
+``i_result``, the ``w``-th candidate that is not a ghost in the lane's order,
+strongest first. The window is active when ``w < N``,
 ``cands[w].valid`` is set and ``denom`` is not zero. A pixel with a zero
 denominator or no valid candidate therefore gets no window. Candidates
 ``N`` and above are not used.
@@ -129,8 +135,10 @@ template span apart.
 Latency
 -------
 
-A result waits at most seven cycles for its slot. When all eight lanes raise
-the valids of their last pixels at one clock edge, ``o_zoom_done`` is high in
-the cycle that starts at most ``3 x NUM_ECHOES + 9`` edges later (21 in the
-large build, 47 ns at 450 MHz). This is the whole share of the zoom controller
-in the zoom budget.
+A result waits at most seven cycles for its slot in the ghost stage. In a row
+without ghost rejection, when all eight lanes raise the valids of their last
+pixels at one clock edge, ``o_zoom_done`` is high in the cycle that starts at
+most ``3 x NUM_ECHOES + 9`` edges later (21 in the large build, 47 ns at
+450 MHz), as ``make test TESTS=zm_place`` checks. A ghost row adds the
+stage's 26 cycles from its last result taken to its last result handed on
+(at most 32 in the zoom budget).
