@@ -474,7 +474,39 @@ module mlh_ghost
     out_pop |-> out_pixel == ((left_pixel_r[out_head.parity] == (PIXEL_W + 1)'(NUM_PIXELS - 1))
                                ? '0 : left_pixel_r[out_head.parity] + 1'b1));
 
-  // decision bound: a complete group's last compares start within 16 cycles
+  // decision bound: the row's last group has left 21 cycles after it was
+  // complete, not counting cycles given to bypass results
+  logic [1:0]      last_open_r;
+  logic [1:0][5:0] last_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_open_r <= '0;
+      last_age_r  <= '0;
+    end else begin
+      for (int parity = 0; parity < 2; parity++) begin
+        if (last_open_r[parity] && !bypass) begin
+          last_age_r[parity] <= last_age_r[parity] + 1'b1;
+        end
+      end
+      if (out_pop && 32'(out_head.lpix) == LAST_LPIX && out_head.bank == BANK_W'(NUM_BANKS - 1)) begin
+        last_open_r[out_head.parity] <= 1'b0;
+      end
+      if (group_done && new_job.last) begin
+        last_open_r[entry_pixel.info.parity] <= 1'b1;
+        last_age_r[entry_pixel.info.parity]  <= '0;
+      end
+    end
+  end
+
+  a_last_group_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_open_r[0] |-> last_age_r[0] <= 6'd20);
+  a_last_group_bound_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_open_r[1] |-> last_age_r[1] <= 6'd20);
+
+  // a complete group's job starts within 16 cycles
   logic [4:0] wait_r;
 
   always_ff @(posedge i_clk) begin
