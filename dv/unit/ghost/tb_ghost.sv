@@ -95,6 +95,8 @@ module tb_ghost;
   int miss_past_ratio = 0;
   int kept_at_cap = 0;
   int all_ghosts = 0;
+  int adjacent_retro = 0;
+  int source_at[4];  // ghosts of a source at pixel 0, 7, 8 and the last pixel
 
   function automatic bit is_retro(input coarse_result_t r, input int c, input row_cfg_t cfg);
     return r.cands[c].valid
@@ -117,6 +119,9 @@ module tb_ghost;
           src_count[p]++;
         end
       end
+    end
+    for (int p = 1; p < NUM_PIXELS; p++) begin
+      if (cfg.ghost_en && src_count[p] > 0 && src_count[p-1] > 0) adjacent_retro++;
     end
     for (int p = 0; p < NUM_PIXELS; p++) begin
       coarse_result_t r;
@@ -158,6 +163,10 @@ module tb_ghost;
             end
             if (distance <= cfg.ghost_span && bin_ok && ratio_ok) begin
               ghost[c] = 1;
+              if (q == 0) source_at[0]++;
+              if (q == 7) source_at[1]++;
+              if (q == 8) source_at[2]++;
+              if (q == NUM_PIXELS - 1) source_at[3]++;
               if (distance == cfg.ghost_span) hit_at_span++;
               if (diff == cfg.ghost_tol) hit_at_tol++;
               if (256 * lc == cfg.ghost_ratio * src_lambda[q][s]) hit_at_ratio++;
@@ -456,6 +465,7 @@ module tb_ghost;
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
+    foreach (source_at[i]) source_at[i] = 0;
     rst_n       = 1'b0;
     cand_valid  = '0;
     cand        = '0;
@@ -487,7 +497,7 @@ module tb_ghost;
         row_cfg[0].ghost_tol    = 3'd7;
         clear_row(0);
         put(0, 12, 0, 200, 65535, 1'b1);
-        put(0, 13, 0, 200, 65000);
+        put(0, 13, 0, 200, 65500);
         put(0, 13, 1, 300, 100);
         for (int c = 0; c < NUM_CANDS; c++) put(0, 14, c, 196 + c, 2000 + c);
         rows[0][11].denom = '0;
@@ -529,10 +539,12 @@ module tb_ghost;
           run_row(0, 67);
         end
         if (hit_at_span == 0 || hit_at_tol == 0 || hit_at_ratio == 0 || miss_past_span == 0
-            || miss_past_tol == 0 || miss_past_ratio == 0 || kept_at_cap == 0 || all_ghosts == 0) begin
-          $error("cases not reached: span %0d/%0d tol %0d/%0d ratio %0d/%0d cap %0d all %0d",
+            || miss_past_tol == 0 || miss_past_ratio == 0 || kept_at_cap == 0 || all_ghosts == 0
+            || adjacent_retro == 0 || source_at[0] == 0 || source_at[1] == 0 || source_at[2] == 0
+            || source_at[3] == 0) begin
+          $error("cases not reached: span %0d/%0d tol %0d/%0d ratio %0d/%0d cap %0d all %0d adjacent %0d sources %p",
                  hit_at_span, miss_past_span, hit_at_tol, miss_past_tol, hit_at_ratio,
-                 miss_past_ratio, kept_at_cap, all_ghosts);
+                 miss_past_ratio, kept_at_cap, all_ghosts, adjacent_retro, source_at);
           errors++;
         end
       end
