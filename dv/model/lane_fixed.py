@@ -10,6 +10,8 @@ CBIN_MAX = (1 << 28) - 1
 SIGMA_MAX = (1 << 24) - 1
 RANGE_MAX = (1 << 19) - 1
 MM_K = 613974
+PROB_MAX = 65535
+COUNT_MAX = 4095
 
 FLAG_NO_DENOM = 7
 FLAG_LIVE_CLAMP = 6
@@ -56,6 +58,24 @@ class Template:
         return a * self.w1 + ((cfg['k_thresh'] * isqrt(a * self.w2 * 256)) >> 8)
 
 
+def table_e(e):
+    return int(math.floor(256 * e * math.log(2) + 0.5))
+
+
+def table_f(j):
+    return int(math.floor(-256 * math.log((32768 + 256 * j + 128) / 65536) + 0.5))
+
+
+def photons(prob):
+    """-ln(1 - prob / 65,536) in UQ4.8, through the two tables of the ghost stage."""
+    if prob <= 0:
+        return 0
+    x = 65536 - prob
+    e = 16 - x.bit_length()
+    m = x << e
+    return table_e(e) + table_f((m >> 8) & 127)
+
+
 def power_of(cfg, pixel):
     """Power of the neighbor live fraction, 0 in an unfiltered row."""
     if not cfg.get('coinc_en', 0):
@@ -80,11 +100,12 @@ def reject_term(cfg, density, steps):
 
 
 def correct(h, denom, spads_log2, dead_span, sigma=None, power=0):
-    """Corrected bins, dead-span sums and the live clamp of one block."""
+    """Corrected bins, dead-span sums, the live clamp of one block and the
+    detection probability and cap of every bin."""
     sigma = sigma or [0] * len(h)
     span = min(dead_span, 128)
     total = denom << min(spads_log2, 4)
-    c, dead = [], []
+    c, dead, prob, cap = [], [], [], []
     clamp = False
     e = 0
     for i, count in enumerate(h):
@@ -95,18 +116,24 @@ def correct(h, denom, spads_log2, dead_span, sigma=None, power=0):
         dead.append(e)
         if denom == 0:
             c.append(0)
+            prob.append(0)
+            cap.append(False)
             continue
         live = total - e - sigma[i]
-        if live < 1:
+        bin_clamp = live < 1
+        if bin_clamp:
             live = 1
             clamp = True
         q, shift = recip(live)
+        p = min((count * q) >> (21 - shift), PROB_MAX)
+        prob.append(p)
+        cap.append(count >= COUNT_MAX or bin_clamp or p == PROB_MAX)
         value = min((count * total * q) >> (29 - shift), CBIN_MAX)
         ratio = min((total * q) >> (21 - shift), SIGMA_MAX)
         for _ in range(power):
             value = min((value * ratio) >> 16, CBIN_MAX)
         c.append(value)
-    return c, dead, clamp
+    return c, dead, clamp, prob, cap
 
 
 def coarse(cfg, hist, denom, num_echoes, ctx_flags=0, pixel=1, reject=0):
@@ -117,8 +144,8 @@ def coarse(cfg, hist, denom, num_echoes, ctx_flags=0, pixel=1, reject=0):
     density = reject_density(cfg, reject)
     span = min(cfg['coarse_dead_span'], 128)
     sigma = [reject_term(cfg, density, min(i, span) << (4 + cfg['coarse_width'])) for i in range(count)]
-    c, dead, clamp = correct(h, denom, cfg['coarse_spads_log2'], cfg['coarse_dead_span'], sigma,
-                             power_of(cfg, pixel))
+    c, dead, clamp, prob, cap = correct(h, denom, cfg['coarse_spads_log2'], cfg['coarse_dead_span'],
+                                        sigma, power_of(cfg, pixel))
     y = [tpl.at(c, count, i) for i in range(count)]
 
     held = []
@@ -158,7 +185,7 @@ def coarse(cfg, hist, denom, num_echoes, ctx_flags=0, pixel=1, reject=0):
     for count_k in h:
         prefix.append(prefix[-1] + count_k)
     result = dict(cands=cands, ambient=ambient, threshold=thr, denom=denom, flags=flags, cbin=c, filt=y,
-                  raw=h, prefix=prefix, pixel=pixel, reject=reject)
+                  raw=h, prefix=prefix, pixel=pixel, reject=reject, prob=prob, cap=cap)
     result['windows'] = place(cfg, result, num_echoes)
     return result
 
@@ -230,7 +257,7 @@ def measure(cfg, zoom, window, h, tot_sum, denom, a_f, thr, rho):
     seed = seeds(cfg, zoom, window, count)
     rejects = reject_terms(cfg, zoom, window, count)
     sigma = [min(((e + a) * rho + 32768) >> 16, SIGMA_MAX) for e, a in zip(seed, rejects)]
-    c, _, clamp = correct(h, denom, cfg['fine_spads_log2'], cfg['fine_dead_span'], sigma,
+    c, _, clamp, _, _ = correct(h, denom, cfg['fine_spads_log2'], cfg['fine_dead_span'], sigma,
                           power_of(cfg, zoom.get('pixel', 1)))
     y = [tpl.at(c, count, i) for i in range(-1, count + 1)]
     p = max(range(count), key=lambda i: (y[i + 1], -i))

@@ -52,6 +52,13 @@ package mlh_lane_model_pkg;
     int coinc_min = 1;
     int num_pixels = 128;
 
+    // ghost rejection of the row
+    bit ghost_en = 1'b0;
+    int ghost_thresh = 1024;
+    int ghost_ratio = 64;
+    int ghost_span = 2;
+    int ghost_tol = 1;
+
     function new();
       foreach (walk[i]) walk[i] = 0;
     endfunction
@@ -64,6 +71,8 @@ package mlh_lane_model_pkg;
     bit           cand_valid     [          LM_CANDS];
     int           cand_bin       [          LM_CANDS];
     longint       cand_strength  [          LM_CANDS];
+    int           cand_prob      [          LM_CANDS];
+    bit           cand_cap       [          LM_CANDS];
     int           held;
     longint       ambient;
     longint       threshold;
@@ -72,6 +81,19 @@ package mlh_lane_model_pkg;
 
     bit           win_valid      [        LM_WINDOWS];
     int           win_start      [        LM_WINDOWS];
+    bit           win_retro      [        LM_WINDOWS];
+
+    // ghost decision, all clear in a row without rejection
+    int           cand_lambda    [          LM_CANDS];
+    bit           cand_retro     [          LM_CANDS];
+    bit           cand_source    [          LM_CANDS];
+    bit           cand_ghost     [          LM_CANDS];
+    int           ghosts;
+
+    // candidates handed to window placement
+    bit           use_valid      [        LM_WINDOWS];
+    int           use_bin        [        LM_WINDOWS];
+    bit           use_retro      [        LM_WINDOWS];
 
     int           raw            [    LM_COARSE_BINS];
     longint       prefix         [LM_COARSE_BINS + 1];
@@ -83,6 +105,8 @@ package mlh_lane_model_pkg;
 
     longint       cbin           [    LM_COARSE_BINS];
     longint       filt           [    LM_COARSE_BINS];
+    int           prob           [    LM_COARSE_BINS];
+    bit           cap            [    LM_COARSE_BINS];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -138,6 +162,10 @@ package mlh_lane_model_pkg;
     bit                  no_denom_event;
     bit           [ 7:0] flags;
     mlh_lane_echo        window         [LM_WINDOWS];
+
+    // retroreflector bit of each echo slot and the pixel's ghost count
+    bit                  retro          [LM_WINDOWS];
+    int                  ghosts;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -147,6 +175,8 @@ package mlh_lane_model_pkg;
   localparam longint LM_SIGMA_MAX = (64'd1 << 24) - 1;
   localparam longint LM_RANGE_MAX = (64'd1 << 19) - 1;
   localparam longint LM_MM_K = 613974;
+  localparam longint LM_PROB_MAX = 65535;
+  localparam int LM_COUNT_MAX = 4095;
 
   // reciprocal of a 16-bit x as q x 2^(l - 37), 0 taken as 1
   function automatic void lm_recip(input longint x, output longint q, output int l);
@@ -224,6 +254,32 @@ package mlh_lane_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Photon estimate
+  // ---------------------------------------------------------------------------
+  // Both tables are formed here from their definitions, so they check the
+  // generated constant table of the design rather than copy it.
+  function automatic int lm_table_e(int e);
+    return int'($floor(256.0 * real'(e) * $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic int lm_table_f(int j);
+    return int'($floor(-256.0 * $ln((32768.0 + 256.0 * real'(j) + 128.0) / 65536.0) + 0.5));
+  endfunction
+
+  // -ln(1 - prob / 65,536), UQ4.8
+  function automatic int lm_lambda(int prob);
+    int x;
+    int e;
+    int m;
+    if (prob <= 0) return 0;
+    x = 65536 - prob;
+    e = 0;
+    while (((x << e) & 32'h8000) == 0) e++;
+    m = x << e;
+    return lm_table_e(e) + lm_table_f((m >> 8) & 127);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
   class mlh_lane_model;
@@ -234,6 +290,10 @@ package mlh_lane_model_pkg;
     int     centre;
     longint w1;
     longint w2;
+
+    // detection probability and cap of every bin of the last block corrected
+    int     prob_of [LM_COARSE_BINS];
+    bit     cap_of  [LM_COARSE_BINS];
 
     function new(int echoes);
       num_echoes = echoes;
@@ -292,13 +352,17 @@ package mlh_lane_model_pkg;
       int     l;
       int     span;
       bit     clamp;
+      bit     bin_clamp;
+      longint prob;
       clamp = 1'b0;
       span  = (dead_span > 128) ? 128 : dead_span;
       s     = longint'(denom) << ((spads_log2 > 4) ? 4 : spads_log2);
       e     = 0;
       for (int i = 0; i < LM_COARSE_BINS; i++) begin
-        c[i]    = 0;
-        dead[i] = 0;
+        c[i]       = 0;
+        dead[i]    = 0;
+        prob_of[i] = 0;
+        cap_of[i]  = 1'b0;
       end
       for (int i = 0; i < bin_count; i++) begin
         if (span > 0 && i - span - 1 >= 0) e -= h[i-span-1];
@@ -306,12 +370,18 @@ package mlh_lane_model_pkg;
         dead[i] = e;
         if (denom == 0) continue;
         live = s - e - sigma[i];
-        if (live < 1) begin
+        bin_clamp = live < 1;
+        if (bin_clamp) begin
           live  = 1;
           clamp = 1'b1;
         end
         lm_recip(live, q, l);
         c[i] = lm_min((longint'(h[i]) * s * q) >>> (29 - l), LM_CBIN_MAX);
+
+        // detection probability, without the neighbor fraction
+        prob       = lm_min((longint'(h[i]) * q) >>> (21 - l), LM_PROB_MAX);
+        prob_of[i] = int'(prob);
+        cap_of[i]  = h[i] >= LM_COUNT_MAX || bin_clamp || prob == LM_PROB_MAX;
 
         // neighbor live fraction, taken equal to the pixel's own
         ratio = lm_min((s * q) >>> (21 - l), LM_SIGMA_MAX);
@@ -358,6 +428,8 @@ package mlh_lane_model_pkg;
       sigma[i] = lm_reject_term(cfg, density, lm_min(i, span) << (4 + cfg.coarse_width));
       clamp = correct(bin_count, denom, cfg.coarse_spads_log2, cfg.coarse_dead_span, sigma, h,
                       result.cbin, dead, lm_power(cfg, pixel));
+      result.prob = prob_of;
+      result.cap  = cap_of;
 
       // coarse record for the fine seeds
       result.prefix[0] = 0;
@@ -437,11 +509,21 @@ package mlh_lane_model_pkg;
         result.cand_valid[j]    = 1'b0;
         result.cand_bin[j]      = 0;
         result.cand_strength[j] = 0;
+        result.cand_prob[j]     = 0;
+        result.cand_cap[j]      = 1'b0;
+        result.cand_lambda[j]   = 0;
+        result.cand_retro[j]    = 1'b0;
+        result.cand_source[j]   = 1'b0;
+        result.cand_ghost[j]    = 1'b0;
         if (denom == 0 || j >= count || list_y[j] < result.threshold) continue;
         result.cand_valid[j]    = 1'b1;
         result.cand_bin[j]      = list_bin[j];
         result.cand_strength[j] = list_y[j];
+        result.cand_prob[j]     = result.prob[list_bin[j]];
+        result.cand_cap[j]      = result.cap[list_bin[j]];
+        result.cand_lambda[j]   = lm_lambda(result.cand_prob[j]);
       end
+      result.ghosts = 0;
       result.denom = denom;
       result.flags = ctx_flags & LM_CTX_FLAGS;
       result.no_denom_event = denom == 0;
@@ -466,7 +548,24 @@ package mlh_lane_model_pkg;
       longint span;
       longint half;
       int     windows;
+      int     n;
       longint centre_of[LM_WINDOWS];
+
+      // candidates that are not ghosts, in list order
+      foreach (result.use_valid[w]) begin
+        result.use_valid[w] = 1'b0;
+        result.use_bin[w]   = 0;
+        result.use_retro[w] = 1'b0;
+      end
+      n = 0;
+      for (int j = 0; j < LM_CANDS && n < LM_WINDOWS; j++) begin
+        if (result.cand_ghost[j]) continue;
+        result.use_valid[n] = result.cand_valid[j];
+        result.use_bin[n]   = result.cand_bin[j];
+        result.use_retro[n] = result.cand_retro[j];
+        n++;
+      end
+
       cw      = 16 << cfg.coarse_width;
       range   = longint'(cfg.coarse_bins) << (4 + cfg.coarse_width);
       span    = longint'(cfg.fine_bins) << cfg.fine_width;
@@ -483,9 +582,10 @@ package mlh_lane_model_pkg;
         bit     have_hi;
         result.win_valid[w] = 1'b0;
         result.win_start[w] = 0;
+        result.win_retro[w] = 1'b0;
         centre_of[w]        = 0;
-        if (w >= windows || w >= LM_CANDS || !result.cand_valid[w] || result.denom == 0) continue;
-        c       = result.cand_bin[w] * cw + cw / 2;
+        if (w >= windows || !result.use_valid[w] || result.denom == 0) continue;
+        c       = result.use_bin[w] * cw + cw / 2;
         s       = lm_min(lm_max(c - half, 0), range - span);
         lo      = 0;
         hi      = range;
@@ -510,8 +610,63 @@ package mlh_lane_model_pkg;
         if (!(lo <= c && c < hi && hi - span >= lo)) continue;
         result.win_valid[w] = 1'b1;
         result.win_start[w] = int'(lm_min(lm_max(s, lo), hi - span));
+        result.win_retro[w] = result.use_retro[w];
         centre_of[w]        = c;
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Ghost decision of a row, then placement again from what is left
+    // -------------------------------------------------------------------------
+    function void ghost_row(mlh_lane_cfg cfg, mlh_lane_coarse pix[]);
+      int     sources;
+      longint scaled;
+      foreach (pix[p]) begin
+        pix[p].ghosts = 0;
+        for (int j = 0; j < LM_CANDS; j++) begin
+          pix[p].cand_retro[j]  = 1'b0;
+          pix[p].cand_source[j] = 1'b0;
+          pix[p].cand_ghost[j]  = 1'b0;
+        end
+      end
+      if (cfg.ghost_en) begin
+
+        // retroreflectors and the first two of each pixel as sources
+        foreach (pix[p]) begin
+          sources = 0;
+          for (int j = 0; j < LM_CANDS; j++) begin
+            if (!pix[p].cand_valid[j]) continue;
+            pix[p].cand_retro[j] = pix[p].cand_lambda[j] >= cfg.ghost_thresh
+                || (j == 0 && pix[p].cand_cap[j]);
+            if (pix[p].cand_retro[j] && sources < 2) begin
+              pix[p].cand_source[j] = 1'b1;
+              sources++;
+            end
+          end
+        end
+
+        // ghosts against the sources of the pixels 1 to D away
+        foreach (pix[p]) begin
+          for (int j = 0; j < LM_CANDS; j++) begin
+            if (!pix[p].cand_valid[j] || pix[p].cand_retro[j] || pix[p].cand_cap[j]) continue;
+            scaled = 256 * longint'(pix[p].cand_lambda[j]);
+            for (int d = -cfg.ghost_span; d <= cfg.ghost_span; d++) begin
+              int other;
+              other = p + d;
+              if (d == 0 || other < 0 || other >= pix.size()) continue;
+              for (int k = 0; k < LM_CANDS; k++) begin
+                if (!pix[other].cand_source[k]) continue;
+                if (pix[p].cand_bin[j] - pix[other].cand_bin[k] > cfg.ghost_tol) continue;
+                if (pix[other].cand_bin[k] - pix[p].cand_bin[j] > cfg.ghost_tol) continue;
+                if (scaled > longint'(cfg.ghost_ratio) * pix[other].cand_lambda[k]) continue;
+                pix[p].cand_ghost[j] = 1'b1;
+              end
+            end
+            pix[p].ghosts += pix[p].cand_ghost[j];
+          end
+        end
+      end
+      foreach (pix[p]) place(cfg, pix[p]);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -549,6 +704,8 @@ package mlh_lane_model_pkg;
       clamp = 1'b0;
       found = 0;
       record.echoes = 0;
+      record.ghosts = zoom.ghosts;
+      foreach (record.retro[n]) record.retro[n] = 1'b0;
       record.no_denom_event = denom == 0;
       record.flags = '0;
       record.ambient = int'(lm_min(zoom.ambient >>> 4, 65535));
@@ -565,7 +722,10 @@ package mlh_lane_model_pkg;
         range_of(cfg, echo, zoom.win_start[w], denom);
         record.flags |= echo.flags;
         if (!echo.found) continue;
-        if (found < num_echoes) record.slot[found] = echo.slot();
+        if (found < num_echoes) begin
+          record.slot[found]  = echo.slot();
+          record.retro[found] = zoom.win_retro[w];
+        end
         found++;
       end
       record.echoes = (found > num_echoes) ? num_echoes : found;

@@ -147,6 +147,9 @@ def write(name, seed, coinc):
         cands = zoom['cands'] + [(0, 0)] * (8 - len(zoom['cands']))
         lines.append(f"expect_coarse {zoom['ambient']} {zoom['threshold']} {zoom['flags']} {len(zoom['cands'])} "
                      + ' '.join(f'{b} {s}' for b, s in cands))
+        probe = [(zoom['prob'][b], int(zoom['cap'][b]), lf.photons(zoom['prob'][b])) for b, _ in zoom['cands']]
+        probe += [(0, 0, 0)] * (8 - len(probe))
+        lines.append('expect_prob ' + ' '.join(f'{p} {c} {lam}' for p, c, lam in probe))
         lines.append('expect_windows ' + ' '.join('0 0' if s is None else f'1 {s}' for s in zoom['windows']))
         slots = []
         for m in record['echoes']:

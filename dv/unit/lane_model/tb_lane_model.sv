@@ -85,6 +85,13 @@ module tb_lane_model;
     check("spike ambient", 0, coarse.ambient);
     check("spike threshold", 0, coarse.threshold);
     check("spike flags", 0, coarse.flags);
+    check("spike prob 40", 6553, coarse.prob[40]);
+    check("spike cap 40", 0, coarse.cap[40]);
+    check("spike cand 0 prob", 6553, coarse.cand_prob[0]);
+    check("spike cand 0 cap", 0, coarse.cand_cap[0]);
+    check("spike cand 1 prob", 0, coarse.cand_prob[1]);
+    check("spike cand 2 prob", 0, coarse.cand_prob[2]);
+    check("spike cand 2 cap", 0, coarse.cand_cap[2]);
     check("spike window 0 start", 1264, coarse.win_start[0]);
     check("spike window 1 valid", 1, coarse.win_valid[1]);
     check("spike window 1 start", 0, coarse.win_start[1]);
@@ -124,6 +131,12 @@ module tb_lane_model;
     check("coarse D=0 event", 1, coarse.no_denom_event);
     check("coarse D=0 ambient", 0, coarse.ambient);
     check("coarse D=0 cbin", 0, coarse.cbin[40]);
+    hist[41] = 4095;
+    coarse   = model.coarse(cfg, hist, 0, 8'hFF);
+    check("coarse D=0 prob", 0, coarse.prob[41]);
+    check("coarse D=0 cap of a full bin", 0, coarse.cap[41]);
+    hist[41] = 0;
+    coarse   = model.coarse(cfg, hist, 0, 8'hFF);
     for (int j = 0; j < LM_CANDS; j++)
       check($sformatf("coarse D=0 cand %0d", j), 0, coarse.cand_valid[j]);
     for (int w = 0; w < LM_WINDOWS; w++)
@@ -156,6 +169,32 @@ module tb_lane_model;
     check("clamp cbin 10", 768, coarse.cbin[10]);
     check("clamp cbin 11", 1280, coarse.cbin[11]);
     check("clamp flags", 8'h5E, coarse.flags);
+
+    // a live count of one gives 2^16 x h, capped; a clamped empty bin is at the cap
+    check("clamp prob 9", 0, coarse.prob[9]);
+    check("clamp cap 9", 0, coarse.cap[9]);
+    check("clamp prob 10", 65535, coarse.prob[10]);
+    check("clamp cap 10", 1, coarse.cap[10]);
+    check("clamp prob 11", 65535, coarse.prob[11]);
+    check("clamp cap 11", 1, coarse.cap[11]);
+    check("clamp prob 12", 0, coarse.prob[12]);
+    check("clamp cap 12", 1, coarse.cap[12]);
+    check("clamp cand 0 bin", 11, coarse.cand_bin[0]);
+    check("clamp cand 0 cap", 1, coarse.cand_cap[0]);
+    check("clamp cand 0 lambda", 2838, coarse.cand_lambda[0]);
+
+    // a full bin is at the cap with a small probability, and one count short is not
+    cfg.coarse_spads_log2 = 4;
+    cfg.coarse_dead_span  = 1;
+    hist                  = '{default: 0};
+    hist[30]              = 4095;
+    hist[60]              = 4094;
+    coarse                = model.coarse(cfg, hist, 1000, 8'h00);
+    check("full bin prob", 16773, coarse.prob[30]);
+    check("full bin cap", 1, coarse.cap[30]);
+    check("full bin cand 0 cap", 1, coarse.cand_cap[0]);
+    check("full bin less one prob", 16769, coarse.prob[60]);
+    check("full bin less one cap", 0, coarse.cap[60]);
   endtask
 
   // Three equal corrected bins. At bin 0 the padding makes the parabola
@@ -392,14 +431,18 @@ module tb_lane_model;
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("filtered c_20, power 1", 31250, coarse.cbin[20]);
     check("filtered c_5, power 1", 22754, coarse.cbin[5]);
+    check("filtered prob 20, live 640", 5120, coarse.prob[20]);
+    check("filtered prob 5, live 750", 4369, coarse.prob[5]);
     cfg.coinc_min = 2;
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("filtered c_20, power 2", 48828, coarse.cbin[20]);
+    check("filtered prob 20 without the neighbor fraction", 5120, coarse.prob[20]);
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 127, 3000);
     check("filtered c_20, row end", 31250, coarse.cbin[20]);
     cfg.coinc_en = 1'b0;
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("unfiltered c_20", 16000, coarse.cbin[20]);
+    check("unfiltered prob 20, live 800", 4096, coarse.prob[20]);
   endtask
 
   // ===========================================================================
@@ -505,6 +548,20 @@ module tb_lane_model;
         check($sformatf("case %0d cand %0d bin", id, j), value, coarse.cand_bin[j]);
         void'($fscanf(fd, "%d", wide));
         check($sformatf("case %0d cand %0d strength", id, j), wide, coarse.cand_strength[j]);
+      end
+      void'($fscanf(fd, "%s", word));
+      if (word != "expect_prob") begin
+        errors++;
+        $error("%s: case %0d has no detection probabilities", path, id);
+        break;
+      end
+      for (int j = 0; j < LM_CANDS; j++) begin
+        void'($fscanf(fd, "%d", value));
+        check($sformatf("case %0d cand %0d prob", id, j), value, coarse.cand_prob[j]);
+        void'($fscanf(fd, "%d", value));
+        check($sformatf("case %0d cand %0d cap", id, j), value, coarse.cand_cap[j]);
+        void'($fscanf(fd, "%d", value));
+        check($sformatf("case %0d cand %0d lambda", id, j), value, coarse.cand_lambda[j]);
       end
       void'($fscanf(fd, "%s", word));
       for (int w = 0; w < LM_WINDOWS; w++) begin
