@@ -94,6 +94,7 @@ package mlh_model_pkg;
   localparam int STAT_ECHOES = 77;
   localparam int STAT_PASS_WAIT = 78;
   localparam int STAT_COINC_REJECTS = 79;
+  localparam int STAT_GHOSTS = 80;
 
   localparam int IRQ_ROW_DONE = 0;
   localparam int IRQ_RUN_DONE = 1;
@@ -136,6 +137,11 @@ package mlh_model_pkg;
   localparam int COINC_HOLD_RESET = 472;
   localparam logic [31:0] ROW_COINC_RESET = 32'h0000_1010;
   localparam int ERR_QUEUE_DEPTH = 16;
+
+  // ghost rejection settings
+  localparam logic [31:0] ROW_GHOST_RESET = 32'h4004_0210;
+  localparam int ROW_GHOST_SPAN_MAX = 8;
+  localparam int RULE_GHOST = 14;
 
   // Pipeline offsets from the pins, in cycles. The spec gives the lookup two
   // cycles after the lower half and the router two cycles after the lookup;
@@ -391,6 +397,7 @@ package mlh_model_pkg;
       if (coinc_en && (coinc_min == 0 || coinc_min == 3 || coarse_dead_span == 0
           || fine_dead_span == 0))
         r |= 1 << 13;
+      if (ghost_en && (ghost_span == 0 || ghost_span > ROW_GHOST_SPAN_MAX)) r |= 1 << RULE_GHOST;
       return r;
     endfunction
 
@@ -422,6 +429,11 @@ package mlh_model_pkg;
       l.walk              = walk;
       l.coinc_en          = coinc_en;
       l.coinc_min         = coinc_min;
+      l.ghost_en          = ghost_en;
+      l.ghost_thresh      = ghost_thresh;
+      l.ghost_ratio       = ghost_ratio;
+      l.ghost_span        = ghost_span;
+      l.ghost_tol         = ghost_tol;
       return l;
     endfunction
   endclass
@@ -739,7 +751,7 @@ package mlh_model_pkg;
     function bit mapped(logic [11:0] a);
       if (a[1:0] != 0) return 1'b0;
       if (a <= REG_GLB_COINC) return 1'b1;
-      if (a >= REG_ROW_COARSE && a <= REG_ROW_COINC) return 1'b1;
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_GHOST) return 1'b1;
       if (a >= REG_WALK && a < REG_WALK + 12'h100) return 1'b1;
       if (a >= REG_STATS && a < REG_STATS + 12'(4 * NUM_STAT_SLOTS)) return 1'b1;
       if (a >= REG_CAL && int'(a) < int'(REG_CAL) + 4 * num_pixels) return 1'b1;
@@ -752,7 +764,7 @@ package mlh_model_pkg;
     endfunction
 
     function bit shadow_reg(logic [11:0] a);
-      return (a >= REG_ROW_COARSE && a <= REG_ROW_COINC)
+      return (a >= REG_ROW_COARSE && a <= REG_ROW_GHOST)
           || (a >= REG_WALK && a < REG_WALK + 12'h100) || (a >= REG_CAL);
     endfunction
 
@@ -831,7 +843,7 @@ package mlh_model_pkg;
       end
       if (!t.write || refuse) return;
 
-      if (a >= REG_ROW_COARSE && a <= REG_ROW_COINC) begin
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_GHOST) begin
         shadow.set_word(a, merge(shadow.word(a), t.wdata, t.strb));
       end else if (a >= REG_WALK && a < REG_WALK + 12'h100) begin
         logic [15:0] old;
@@ -892,7 +904,7 @@ package mlh_model_pkg;
       known = 1'b1;
       v     = '0;
       entry = (int'(a) & 12'h1ff) / 4;
-      if (a >= REG_ROW_COARSE && a <= REG_ROW_COINC) v = shadow.word(a);
+      if (a >= REG_ROW_COARSE && a <= REG_ROW_GHOST) v = shadow.word(a);
       else if (a >= REG_WALK && a < REG_WALK + 12'h100) begin
         value = shadow.walk[entry];
         v     = value;
@@ -1265,7 +1277,7 @@ package mlh_model_pkg;
     endfunction
 
     function int beats_per_pixel();
-      return cfg.totals_beat ? 3 : 2;
+      return (cfg.totals_beat || cfg.ghost_en) ? 3 : 2;
     endfunction
 
     function void add_reject(int pass, int p);
@@ -1312,12 +1324,31 @@ package mlh_model_pkg;
     logic [127:0] b;
     b          = '0;
     b[127:121] = 7'(p);
+    for (int n = 0; n < LM_WINDOWS; n++) b[68+n] = row.record[p].retro[n];
+    b[67:64]   = 4'(row.record[p].ghosts);
     b[63:48]   = 16'(row.reject[0][p]);
     b[47:32]   = 16'(row.reject[1][p]);
     b[31:16]   = 16'(row.oow[0][p]);
     b[15:0]    = 16'(row.oow[1][p]);
     return b;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ghost decision of one coarse candidate
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int row;
+    int parity;
+    int pixel;
+    int cand;
+    int bin;
+    int prob;
+    bit cap;
+    int lambda;
+    bit retro;
+    bit source;
+    bit ghost;
+  } ghost_note_t;
 
   // ---------------------------------------------------------------------------
   // Histogram dump burst
@@ -1364,6 +1395,7 @@ package mlh_model_pkg;
     longint        stats        [NUM_STAT_SLOTS];
     longint        notes_count;
     string         notes        [$             ];
+    ghost_note_t   ghost_notes  [$             ];
     bit            port_down_end[];
 
     // run mode and pass schedule
@@ -1652,6 +1684,7 @@ package mlh_model_pkg;
       errs.delete();
       bursts.delete();
       notes.delete();
+      ghost_notes.delete();
       passes.delete();
       schedule_misses.delete();
       regs.reset(log.apb);
@@ -2537,6 +2570,8 @@ package mlh_model_pkg;
           row.zoom[p] = lanes.coarse(lcfg, row.hist[p], row.denom[0][p], row.ctx_flags(0, p), p,
                                      row.reject[0][p]);
         end
+        lanes.ghost_row(lcfg, row.zoom);
+        ghost_pass(row);
       end
 
       // fine events into the predicted windows
@@ -2625,6 +2660,32 @@ package mlh_model_pkg;
       end
     endfunction
 
+    // ghost statistic and one note a valid candidate of a ghost row
+    function void ghost_pass(mlh_row row);
+      for (int p = 0; p < num_pixels; p++) begin
+        mlh_lane_coarse z;
+        z = row.zoom[p];
+        stats[STAT_GHOSTS] += z.ghosts;
+        if (!row.cfg.ghost_en) continue;
+        for (int j = 0; j < LM_CANDS; j++) begin
+          if (!z.cand_valid[j]) continue;
+          ghost_notes.push_back('{
+              row: row.number,
+              parity: row.parity,
+              pixel: p,
+              cand: j,
+              bin: z.cand_bin[j],
+              prob: z.cand_prob[j],
+              cap: z.cand_cap[j],
+              lambda: z.cand_lambda[j],
+              retro: z.cand_retro[j],
+              source: z.cand_source[j],
+              ghost: z.cand_ghost[j]
+          });
+        end
+      end
+    endfunction
+
     // --------------------------------------------------------------------------
     // Dump bursts, in readout order
     // --------------------------------------------------------------------------
@@ -2700,7 +2761,14 @@ package mlh_model_pkg;
     h[51]      = row.cfg.coinc_en;
     h[50:49]   = row.cfg.coinc_en ? 2'(row.cfg.coinc_min) : 2'd0;
     h[48:41]   = row.cfg.coinc_en ? 8'(row.cfg.coinc_window) : 8'd0;
-    h[40]      = row.cfg.totals_beat;
+    h[40]      = row.cfg.totals_beat || row.cfg.ghost_en;
+    if (row.cfg.ghost_en) begin
+      h[39]    = 1'b1;
+      h[38:35] = 4'(row.cfg.ghost_span);
+      h[34:32] = 3'(row.cfg.ghost_tol);
+      h[31:24] = 8'(row.cfg.ghost_ratio);
+      h[23:12] = 12'(row.cfg.ghost_thresh);
+    end
     return h;
   endfunction
 
@@ -2815,8 +2883,13 @@ package mlh_model_pkg;
       field(r, -1, "header coinc_en", expected[51], h[51]);
       field(r, -1, "header coinc_min", expected[50:49], h[50:49]);
       field(r, -1, "header coinc_window", expected[48:41], h[48:41]);
-      field(r, -1, "header totals_beat", expected[40], h[40]);
-      field(r, -1, "header reserved", 0, h[39:0]);
+      field(r, -1, "header three beats", expected[40], h[40]);
+      field(r, -1, "header ghost_en", expected[39], h[39]);
+      field(r, -1, "header ghost_span", expected[38:35], h[38:35]);
+      field(r, -1, "header ghost_tol", expected[34:32], h[34:32]);
+      field(r, -1, "header ghost_ratio", expected[31:24], h[31:24]);
+      field(r, -1, "header ghost_thresh", expected[23:12], h[23:12]);
+      field(r, -1, "header reserved", 0, h[11:0]);
       if (lasts[first]) miss(r, -1, "TLAST in the header", 0, 1);
 
       // pixel records
@@ -2853,7 +2926,10 @@ package mlh_model_pkg;
           b2 = beats[first+3+per*p];
           e2 = row.rec2[p];
           field(r, p, "totals pixel", e2[127:121], b2[127:121]);
-          field(r, p, "totals reserved", 0, b2[120:64]);
+          field(r, p, "totals reserved", 0, b2[120:72]);
+          for (int n = 0; n < 4; n++)
+          field(r, p, $sformatf("slot %0d retroreflector", n), e2[68+n], b2[68+n]);
+          field(r, p, "ghost count", e2[67:64], b2[67:64]);
           field(r, p, "coarse reject total", e2[63:48], b2[63:48]);
           field(r, p, "fine reject total", e2[47:32], b2[47:32]);
           field(r, p, "coarse out-of-window total", e2[31:16], b2[31:16]);

@@ -8,6 +8,7 @@ module tb_env_model;
 
   import mlh_tb_pkg::*;
   import mlh_model_pkg::*;
+  import mlh_lane_model_pkg::*;
 
   localparam int NUM_PIXELS = 32;
   localparam int NUM_ECHOES = 2;
@@ -322,6 +323,414 @@ module tb_env_model;
           "%0d mismatches on a corrupted packet, 3 expected", board.mismatches));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Ghost settings, rule 14 and the ROW_GHOST register
+  // ---------------------------------------------------------------------------
+  task automatic check_ghost_words();
+    mlh_row_cfg   c;
+    mlh_reg_model regs;
+    mlh_row_cfg   set;
+    pin_apb_t     apb  [$];
+    c = new(128, 4);
+    check(c.word(REG_ROW_GHOST) == ROW_GHOST_RESET, $sformatf(
+          "ROW_GHOST default word 0x%08h", c.word(REG_ROW_GHOST)));
+    c.set_word(REG_ROW_GHOST, 32'hABC7_F871);
+    check(c.ghost_en && c.ghost_tol == 7 && c.ghost_span == 8 && c.ghost_ratio == 127
+          && c.ghost_thresh == 12'hABC, "ROW_GHOST fields of a written word");
+    check(c.word(REG_ROW_GHOST) == 32'hABC7_F871, "ROW_GHOST word read back");
+    check(c.rules(4) == 0, $sformatf("ghost row with a span of 8 refused 0x%04h", c.rules(4)));
+    c.ghost_span = 1;
+    check(c.rules(4) == 0, "ghost row with a span of 1 refused");
+    c.ghost_span = 0;
+    check(c.rules(4) == (1 << 14), "ghost row with a span of 0 accepted");
+    c.ghost_span = 9;
+    check(c.rules(4) == (1 << 14), "ghost row with a span of 9 accepted");
+    c.ghost_span = 15;
+    check(c.rules(4) == (1 << 14), "ghost row with a span of 15 accepted");
+    c.ghost_en = 1'b0;
+    check(c.rules(4) == 0, "row without rejection refused for its span");
+
+    // Reads, a refused span, writes refused while the commit checks and while
+    // it is pending, and the committed set at the next row start. A commit
+    // checks for NUM_PIXELS + 4 cycles.
+    apb.push_back('{10, 1'b0, REG_ROW_GHOST, 32'd0, 4'h0, 1'b0, ROW_GHOST_RESET});
+    apb.push_back('{12, 1'b1, REG_ROW_GHOST, 32'h4004_0901, 4'hf, 1'b0, 32'd0});
+    apb.push_back('{14, 1'b0, REG_ROW_GHOST, 32'd0, 4'h0, 1'b0, 32'h4004_0901});
+    apb.push_back('{16, 1'b0, 12'h074, 32'd0, 4'h0, 1'b1, 32'd0});
+    apb.push_back('{17, 1'b1, 12'h074, 32'd1, 4'hf, 1'b1, 32'd0});
+    apb.push_back('{18, 1'b1, REG_CTRL, 32'(1 << CTRL_COMMIT), 4'hf, 1'b0, 32'd0});
+    apb.push_back('{20, 1'b1, REG_ROW_GHOST, 32'h4004_0201, 4'hf, 1'b1, 32'd0});
+    apb.push_back('{22, 1'b0, REG_ROW_GHOST, 32'd0, 4'h0, 1'b0, 32'h4004_0901});
+    apb.push_back('{60, 1'b1, REG_ROW_GHOST, 32'h1234_5871, 4'hf, 1'b0, 32'd0});
+    apb.push_back('{61, 1'b1, REG_ROW_GHOST, 32'h0000_0700, 4'h2, 1'b0, 32'd0});
+    apb.push_back('{62, 1'b1, REG_CTRL, 32'(1 << CTRL_COMMIT), 4'hf, 1'b0, 32'd0});
+    apb.push_back('{120, 1'b1, REG_ROW_GHOST, 32'd0, 4'hf, 1'b1, 32'd0});
+    apb.push_back('{121, 1'b0, REG_ROW_GHOST, 32'd0, 4'h0, 1'b0, 32'h1234_0771});
+    regs = new(NUM_PIXELS, 2, NUM_ECHOES);
+    regs.reset(apb);
+    regs.advance(60);
+    check(regs.commit_refused && regs.commit_rules == (1 << 14), $sformatf(
+          "commit with a span of 9: refused %0d, rules 0x%04h", regs.commit_refused,
+          regs.commit_rules));
+    set = regs.row_start(0, 200);
+    check(regs.commit_row == 0 && set.ghost_en && set.ghost_span == 7 && set.ghost_tol == 7
+          && set.ghost_ratio == 8'h40 && set.ghost_thresh == 12'h123, $sformatf(
+          "committed ghost set 0x%08h", set.word(REG_ROW_GHOST)));
+    check(regs.slverr_errors == 0, $sformatf("%0d register answers differ from the map",
+                                             regs.slverr_errors));
+    foreach (regs.slverr_notes[i]) $display("  %s", regs.slverr_notes[i]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Photon estimate
+  // ---------------------------------------------------------------------------
+  // The table error is one unit plus half the mantissa interval, 256 / 32,768
+  // of a photon at most, so no estimate is more than two units off.
+  task automatic check_lambda();
+    int  last;
+    real worst;
+    check(lm_table_e(15) == 2662 && lm_table_f(0) == 176 && lm_table_f(127) == 1, $sformatf(
+          "E[15] %0d, F[0] %0d, F[127] %0d", lm_table_e(15), lm_table_f(0), lm_table_f(127)));
+    check(lm_lambda(0) == 0, "estimate at prob 0");
+    check(lm_lambda(1) == 1, $sformatf("estimate at prob 1 is %0d", lm_lambda(1)));
+    check(lm_lambda(32768) == 176, $sformatf("estimate at prob 32768 is %0d", lm_lambda(32768)));
+    check(lm_lambda(49152) == 353, $sformatf("estimate at prob 49152 is %0d", lm_lambda(49152)));
+    check(lm_lambda(65535) == 2838, $sformatf("estimate at prob 65535 is %0d", lm_lambda(65535)));
+    last  = 0;
+    worst = 0.0;
+    for (int p = 1; p < 65536; p++) begin
+      int  l;
+      real error;
+      l     = lm_lambda(p);
+      error = real'(l) + 256.0 * $ln(1.0 - real'(p) / 65536.0);
+      if (error < 0.0) error = -error;
+      if (error > worst) worst = error;
+      if (l < last || l > 2838) begin
+        check(1'b0, $sformatf("estimate %0d at prob %0d after %0d", l, p, last));
+        break;
+      end
+      last = l;
+    end
+    check(worst <= 2.0, $sformatf("estimate off by %0.3f units", worst));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ghost decision of a hand-made row
+  // ---------------------------------------------------------------------------
+  localparam int GHOST_PIXELS = 16;
+
+  // probabilities of exact estimates, worked from the tables
+  localparam int PROB_1500 = 65349;
+  localparam int PROB_1096 = 64629;
+  localparam int PROB_1028 = 64353;
+  localparam int PROB_1023 = 64329;
+  localparam int PROB_275 = 43137;
+  localparam int PROB_274 = 43009;
+  localparam int PROB_258 = 41601;
+  localparam int PROB_257 = 41473;
+  localparam int PROB_100 = 20993;
+  localparam int PROB_26 = 6145;
+  localparam int PROB_25 = 5889;
+  localparam int PROB_10 = 2305;
+  localparam int PROB_5 = 1025;
+
+  function automatic void cand(mlh_lane_coarse z, int j, int bin, int prob, bit cap = 1'b0);
+    z.cand_valid[j]  = 1'b1;
+    z.cand_bin[j]    = bin;
+    z.cand_prob[j]   = prob;
+    z.cand_cap[j]    = cap;
+    z.cand_lambda[j] = lm_lambda(prob);
+  endfunction
+
+  function automatic string bits_of(mlh_lane_coarse z, string what);
+    string s;
+    s = "";
+    for (int j = 0; j < LM_CANDS; j++) begin
+      bit b;
+      case (what)
+        "retro":  b = z.cand_retro[j];
+        "source": b = z.cand_source[j];
+        default:  b = z.cand_ghost[j];
+      endcase
+      s = {s, b ? "1" : (z.cand_valid[j] ? "0" : ".")};
+    end
+    return s;
+  endfunction
+
+  // T = 1028, q = 64, D = 2 and B = 1. Pixel 3 holds two sources (estimates
+  // 1096 and 1028) and a third retroreflector at bin 20 that is not a source.
+  // Pixel 12 is a source only because its strongest candidate is at the cap.
+  function automatic void ghost_scene(ref mlh_lane_coarse pix[]);
+    foreach (pix[p]) begin
+      pix[p]       = new();
+      pix[p].denom = 100;
+    end
+    cand(pix[0], 0, 100, PROB_5);
+    cand(pix[1], 0, 99, PROB_275);
+    cand(pix[1], 1, 48, PROB_100);
+    cand(pix[1], 2, 49, PROB_257);
+    cand(pix[2], 0, 100, PROB_100);
+    cand(pix[2], 1, 50, PROB_100);
+    cand(pix[2], 2, 101, PROB_5);
+    cand(pix[3], 0, 100, PROB_1096);
+    cand(pix[3], 1, 50, PROB_1028);
+    cand(pix[3], 2, 20, PROB_1500);
+    cand(pix[3], 3, 200, PROB_1023);
+    cand(pix[4], 0, 20, PROB_10);
+    cand(pix[4], 1, 51, PROB_100);
+    cand(pix[4], 2, 102, PROB_100);
+    cand(pix[4], 3, 100, PROB_100, 1'b1);
+    cand(pix[4], 4, 99, PROB_5);
+    cand(pix[4], 5, 230, PROB_5);
+    cand(pix[4], 6, 101, PROB_10);
+    cand(pix[4], 7, 49, PROB_258);
+    cand(pix[5], 0, 101, PROB_274);
+    cand(pix[5], 1, 150, PROB_100);
+    cand(pix[6], 0, 100, PROB_100);
+    cand(pix[7], 0, 50, PROB_5);
+    cand(pix[10], 0, 300, PROB_5);
+    cand(pix[12], 0, 300, PROB_100, 1'b1);
+    cand(pix[13], 0, 301, PROB_25);
+    cand(pix[13], 1, 299, PROB_26);
+    cand(pix[13], 2, 300, PROB_10, 1'b1);
+    cand(pix[14], 0, 300, PROB_10);
+    cand(pix[15], 0, 300, PROB_10);
+  endfunction
+
+  task automatic check_ghost_row();
+    mlh_row_cfg     rc;
+    mlh_lane_cfg    lcfg;
+    mlh_lane_model  lanes;
+    mlh_lane_coarse pix      [];
+    mlh_row         row;
+    mlh_model       m;
+    string          ghosts   [GHOST_PIXELS];
+    string          retros   [GHOST_PIXELS];
+    int             count    [GHOST_PIXELS];
+    int             valid;
+
+    rc                = new(GHOST_PIXELS, 4);
+    rc.coarse_bins    = 512;
+    rc.coarse_width   = 0;
+    rc.ghost_en       = 1'b1;
+    rc.ghost_thresh   = 1028;
+    rc.ghost_ratio    = 64;
+    rc.ghost_span     = 2;
+    rc.ghost_tol      = 1;
+    lcfg              = rc.lane();
+    lcfg.num_pixels   = GHOST_PIXELS;
+    lanes             = new(4);
+    pix               = new[GHOST_PIXELS];
+    ghost_scene(pix);
+    check(pix[3].cand_lambda[0] == 1096 && pix[3].cand_lambda[1] == 1028
+          && pix[5].cand_lambda[0] == 274 && pix[1].cand_lambda[0] == 275
+          && pix[1].cand_lambda[2] == 257 && pix[4].cand_lambda[7] == 258
+          && pix[13].cand_lambda[0] == 25 && pix[13].cand_lambda[1] == 26,
+          "estimates of the hand-made row");
+    lanes.ghost_row(lcfg, pix);
+
+    // expected ghost bits in list order, '.' for a candidate that is not valid
+    foreach (ghosts[p]) begin
+      ghosts[p] = "........";
+      retros[p] = "........";
+      count[p]  = 0;
+    end
+    ghosts[0]  = "0.......";
+    ghosts[1]  = "001.....";
+    ghosts[2]  = "111.....";
+    ghosts[3]  = "0000....";
+    ghosts[4]  = "01001010";
+    ghosts[5]  = "10......";
+    ghosts[6]  = "0.......";
+    ghosts[7]  = "0.......";
+    ghosts[10] = "1.......";
+    ghosts[12] = "0.......";
+    ghosts[13] = "100.....";
+    ghosts[14] = "1.......";
+    ghosts[15] = "0.......";
+    count[1]   = 1;
+    count[2]   = 3;
+    count[4]   = 3;
+    count[5]   = 1;
+    count[10]  = 1;
+    count[13]  = 1;
+    count[14]  = 1;
+    foreach (retros[p])
+    for (int j = 0; j < LM_CANDS; j++) if (pix[p].cand_valid[j]) retros[p][j] = "0";
+    retros[3]  = "1110....";
+    retros[12] = "1.......";
+    for (int p = 0; p < GHOST_PIXELS; p++) begin
+      check(bits_of(pix[p], "ghost") == ghosts[p], $sformatf(
+            "pixel %0d ghosts %s, %s expected", p, bits_of(pix[p], "ghost"), ghosts[p]));
+      check(bits_of(pix[p], "retro") == retros[p], $sformatf(
+            "pixel %0d retroreflectors %s, %s expected", p, bits_of(pix[p], "retro"), retros[p]));
+      check(pix[p].ghosts == count[p], $sformatf(
+            "pixel %0d ghost count %0d, %0d expected", p, pix[p].ghosts, count[p]));
+    end
+    check(bits_of(pix[3], "source") == "1100....", $sformatf(
+          "pixel 3 sources %s", bits_of(pix[3], "source")));
+    check(bits_of(pix[12], "source") == "1.......", "capped strongest candidate not a source");
+
+    // placement from the candidates left, in order, with their retroreflector bits
+    check(pix[4].use_bin[0] == 20 && pix[4].use_bin[1] == 102 && pix[4].use_bin[2] == 100
+          && pix[4].use_bin[3] == 230 && pix[4].use_valid.sum() with (int'(item)) == 4,
+          $sformatf("pixel 4 placed from bins %0d %0d %0d %0d", pix[4].use_bin[0],
+                    pix[4].use_bin[1], pix[4].use_bin[2], pix[4].use_bin[3]));
+    check(pix[2].win_valid.sum() with (int'(item)) == 0, "pixel 2 of ghosts only has a window");
+    check(pix[5].win_valid[0] && !pix[5].win_valid[1] && pix[5].use_bin[0] == 150,
+          "pixel 5 window not moved to its second candidate");
+    check(pix[3].win_valid.sum() with (int'(item)) == 4 && pix[3].win_retro[0]
+          && pix[3].win_retro[1] && pix[3].win_retro[2] && !pix[3].win_retro[3],
+          "retroreflector bits of the windows of pixel 3");
+    check(pix[12].win_valid[0] && pix[12].win_retro[0], "window of the capped source");
+
+    // statistic and notes
+    m   = new(GHOST_PIXELS, 2, 4);
+    row = new(4, rc, GHOST_PIXELS, 0);
+    foreach (pix[p]) row.zoom[p] = pix[p];
+    m.ghost_pass(row);
+    valid = 0;
+    foreach (pix[p]) valid += pix[p].cand_valid.sum() with (int'(item));
+    check(m.stats[STAT_GHOSTS] == 11, $sformatf("GHOSTS %0d, 11 expected", m.stats[STAT_GHOSTS]));
+    check(m.ghost_notes.size() == valid, $sformatf(
+          "%0d ghost notes for %0d valid candidates", m.ghost_notes.size(), valid));
+    foreach (m.ghost_notes[i]) begin
+      ghost_note_t n;
+      n = m.ghost_notes[i];
+      if (n.pixel != 3 || n.cand != 1) continue;
+      check(n.row == 4 && n.parity == 0 && n.bin == 50 && n.prob == PROB_1028 && !n.cap
+            && n.lambda == 1028 && n.retro && n.source && !n.ghost, "note of pixel 3 candidate 1");
+    end
+
+    // the same candidates in a row without rejection
+    rc.ghost_en   = 1'b0;
+    lcfg.ghost_en = 1'b0;
+    ghost_scene(pix);
+    lanes.ghost_row(lcfg, pix);
+    foreach (pix[p]) begin
+      check(pix[p].ghosts == 0 && bits_of(pix[p], "ghost") == bits_of(pix[p], "retro"),
+            $sformatf("pixel %0d has ghosts or retroreflectors without rejection", p));
+      for (int w = 0; w < 4; w++)
+      check(pix[p].use_valid[w] == pix[p].cand_valid[w] && pix[p].use_bin[w] == pix[p].cand_bin[w]
+            && !pix[p].win_retro[w], $sformatf("pixel %0d window %0d without rejection", p, w));
+    end
+    m.ghost_notes.delete();
+    m.stats[STAT_GHOSTS] = 0;
+    foreach (pix[p]) row.zoom[p] = pix[p];
+    m.ghost_pass(row);
+    check(m.stats[STAT_GHOSTS] == 0 && m.ghost_notes.size() == 0,
+          "statistic or notes of a row without rejection");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Third beat and header of a ghost row
+  // ---------------------------------------------------------------------------
+  // Pixel 3 of the row above has windows from retroreflectors 0 to 2. Only
+  // windows 1 and 3 find an echo, so slot 0 takes the bit of window 1 and
+  // slot 1 that of window 3.
+  task automatic check_ghost_record();
+    mlh_row_cfg     rc;
+    mlh_lane_cfg    lcfg;
+    mlh_lane_model  lanes;
+    mlh_lane_coarse pix       [];
+    mlh_lane_record rec;
+    mlh_row         row;
+    mlh_scoreboard  board;
+    int             fine_hist [LM_WINDOWS] [LM_FINE_BINS];
+    int             tot       [LM_WINDOWS];
+    logic   [127:0] b;
+    logic   [127:0] h;
+    logic   [127:0] beats     [$];
+    bit             lasts     [$];
+    mlh_err_rec     errs      [$];
+
+    rc              = new(GHOST_PIXELS, 4);
+    rc.coarse_bins  = 512;
+    rc.coarse_width = 0;
+    rc.ghost_en     = 1'b1;
+    rc.ghost_thresh = 1028;
+    lcfg            = rc.lane();
+    lanes           = new(4);
+    pix             = new[GHOST_PIXELS];
+    ghost_scene(pix);
+    lanes.ghost_row(lcfg, pix);
+    row = new(6, rc, GHOST_PIXELS, 0);
+    tot = '{0, 0, 0, 0};
+    for (int p = 0; p < GHOST_PIXELS; p++) begin
+      fine_hist = '{default: 0};
+      if (p == 3) begin
+        fine_hist[1][10] = 50;
+        fine_hist[3][12] = 50;
+      end
+      row.zoom[p]   = pix[p];
+      row.record[p] = lanes.fine(lcfg, pix[p], fine_hist, tot, 100, 8'h00);
+      row.rec0[p]   = {7'(p), 121'd0};
+      row.rec1[p]   = '0;
+      row.rec2[p]   = totals_beat(row, p);
+    end
+    rec = row.record[3];
+    check(rec.echoes == 2 && rec.retro[0] && !rec.retro[1] && !rec.retro[2] && !rec.retro[3],
+          $sformatf("pixel 3: %0d echoes, slot bits %0d%0d%0d%0d", rec.echoes, rec.retro[3],
+                    rec.retro[2], rec.retro[1], rec.retro[0]));
+    b = row.rec2[3];
+    check(b[71:64] == 8'b0001_0000, $sformatf("third beat of pixel 3 bits 71:64 0x%02h", b[71:64]));
+    b = row.rec2[4];
+    check(b[71:64] == 8'h03 && b[127:121] == 7'd4, $sformatf(
+          "third beat of pixel 4 bits 71:64 0x%02h", b[71:64]));
+    row.record[9].retro  = '{1'b0, 1'b1, 1'b0, 1'b1};
+    row.record[9].ghosts = 8;
+    row.reject[0][9]     = 7;
+    b                    = totals_beat(row, 9);
+    check(b == {7'd9, 49'd0, 4'b1010, 4'd8, 16'd7, 48'd0}, $sformatf(
+          "third beat of slots 1 and 3 with 8 ghosts 0x%032h", b));
+    row.record[9].retro  = '{1'b0, 1'b0, 1'b0, 1'b0};
+    row.record[9].ghosts = 0;
+    row.reject[0][9]     = 0;
+
+    // header, with and without rejection
+    row.cfg.ghost_span   = 8;
+    row.cfg.ghost_tol    = 7;
+    row.cfg.ghost_ratio  = 255;
+    row.cfg.ghost_thresh = 12'hABC;
+    h = header_beat(row, GHOST_PIXELS, 4);
+    check(h[40:0] == {1'b1, 1'b1, 4'd8, 3'd7, 8'd255, 12'hABC, 12'd0}, $sformatf(
+          "header bits 40:0 of a ghost row 0x%011h", h[40:0]));
+    check(row.beats_per_pixel() == 3, "ghost row with two-beat records");
+    row.cfg.ghost_en = 1'b0;
+    h = header_beat(row, GHOST_PIXELS, 4);
+    check(h[40:0] == 0 && row.beats_per_pixel() == 2, $sformatf(
+          "header bits 40:0 without rejection 0x%011h", h[40:0]));
+    row.cfg.totals_beat = 1'b1;
+    h = header_beat(row, GHOST_PIXELS, 4);
+    check(h[40:0] == {1'b1, 40'd0} && row.beats_per_pixel() == 3, $sformatf(
+          "header bits 40:0 with the totals beat only 0x%011h", h[40:0]));
+    row.cfg.totals_beat = 1'b0;
+    row.cfg.ghost_en    = 1'b1;
+
+    // scoreboard on the packet of the row, then with a wrong retroreflector bit and count
+    board = new(GHOST_PIXELS, 4);
+    beats.push_back(header_beat(row, GHOST_PIXELS, 4));
+    lasts.push_back(1'b0);
+    for (int p = 0; p < GHOST_PIXELS; p++) begin
+      beats.push_back(row.rec0[p]);
+      beats.push_back(row.rec1[p]);
+      beats.push_back(row.rec2[p]);
+      repeat (3) lasts.push_back(1'b0);
+    end
+    beats.push_back({4'hF, 16'd6, 16'd0, 16'd0, 76'd0});
+    lasts.push_back(1'b1);
+    board.check_packet(row, beats, lasts, 0, beats.size(), errs, 0);
+    check(board.mismatches == 0, $sformatf("%0d mismatches on a ghost row packet",
+                                           board.mismatches));
+    board.quiet = 1'b1;
+    beats[1+3*3+2][68] = 1'b0;
+    beats[1+3*4+2][67:64] = 4'd2;
+    beats[0][11] = 1'b1;
+    board.check_packet(row, beats, lasts, 0, beats.size(), errs, 0);
+    check(board.mismatches == 3, $sformatf(
+          "%0d mismatches on a corrupted ghost row packet, 3 expected", board.mismatches));
+  endtask
+
   initial begin
     int code;
     check_words();
@@ -330,6 +739,10 @@ module tb_env_model;
     check_event_path();
     check_overrun();
     check_scoreboard();
+    check_ghost_words();
+    check_lambda();
+    check_ghost_row();
+    check_ghost_record();
     void'($system("mkdir -p build/dv_dumps"));
     code = $system("python3 dv/model/accuracy.py --selftest build/dv_dumps");
     check(code == 0, $sformatf("floating-point model self-test exit code %0d", code));
