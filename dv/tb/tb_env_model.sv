@@ -731,6 +731,64 @@ module tb_env_model;
           "%0d mismatches on a corrupted ghost row packet, 3 expected", board.mismatches));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Ghost row from hand-made pin records
+  // ---------------------------------------------------------------------------
+  // One shot on 16 SPADs, so a bin of h events has prob h x 4,096. Pixel 3
+  // holds 15 events in coarse bin 31 (estimate 708, T = 700), pixels 1, 2, 4,
+  // 5 and 6 hold 13, 2, 1, 1 and 1 in the same bin (estimates 428, 34, 16, 16,
+  // 16). With q = 64 the bound is 177, so pixels 2, 4 and 5 are ghosts, pixel
+  // 1 is above the ratio and pixel 6 is beyond D = 2.
+  task automatic check_ghost_pins();
+    int events[int];
+    int cycle;
+    log   = new();
+    model = new(NUM_PIXELS, 2, NUM_ECHOES);
+    apb_write(10, REG_ROW_PILEUP, 32'h0000_0004);
+    apb_write(12, REG_ROW_GHOST, 32'h2BC4_0211);
+    apb_write(16, REG_CTRL, 32'(1 << CTRL_COMMIT));
+    apb_write(60, REG_CTRL, 32'(1 << CTRL_RUN_START));
+    log.fires.push_back('{100, 10, 0});
+    log.strobes.push_back('{105, 40});
+    events[1] = 13;
+    events[2] = 2;
+    events[3] = 15;
+    events[4] = 1;
+    events[5] = 1;
+    events[6] = 1;
+    cycle     = 120;
+    foreach (events[p])
+    for (int k = 0; k < events[p]; k++) begin
+      send(0, cycle, event_word(p, 1050, 20, 0, k == 0));
+      cycle += 2;
+    end
+    model.run(log);
+
+    check(model.rows.size() == 1 && model.rows[0].cfg.ghost_en, "the row does not reject ghosts");
+    if (model.rows.size() != 1) return;
+    for (int p = 1; p <= 6; p++) begin
+      mlh_lane_coarse z;
+      int             j;
+      bit             ghost;
+      z = model.rows[0].zoom[p];
+      j = 0;
+      while (j < LM_CANDS - 1 && !(z.cand_valid[j] && z.cand_bin[j] == 31)) j++;
+      ghost = p == 2 || p == 4 || p == 5;
+      check(z.cand_valid[j] && z.cand_bin[j] == 31 && z.cand_prob[j] == 4096 * events[p]
+            && z.cand_ghost[j] == ghost && z.cand_retro[j] == (p == 3), $sformatf(
+            "pixel %0d bin 31: valid %0d prob %0d estimate %0d retro %0d ghost %0d", p,
+            z.cand_valid[j], z.cand_prob[j], z.cand_lambda[j], z.cand_retro[j], z.cand_ghost[j]));
+      check(model.rows[0].rec2[p][67:64] == 4'(ghost), $sformatf(
+            "third beat ghost count of pixel %0d", p));
+    end
+    check(model.rows[0].zoom[3].cand_lambda[0] == 708 && model.rows[0].zoom[1].cand_lambda[0] == 428,
+          "estimates of pixels 3 and 1");
+    check(model.stats[STAT_GHOSTS] == 3, $sformatf("GHOSTS %0d, 3 expected",
+                                                 model.stats[STAT_GHOSTS]));
+    check(model.ghost_notes.size() > 0 && model.ghost_notes[0].row == 0, "no ghost notes");
+    check(model.rows[0].beats_per_pixel() == 3, "ghost row with two-beat records");
+  endtask
+
   initial begin
     int code;
     check_words();
@@ -743,6 +801,7 @@ module tb_env_model;
     check_lambda();
     check_ghost_row();
     check_ghost_record();
+    check_ghost_pins();
     void'($system("mkdir -p build/dv_dumps"));
     code = $system("python3 dv/model/accuracy.py --selftest build/dv_dumps");
     check(code == 0, $sformatf("floating-point model self-test exit code %0d", code));
