@@ -217,6 +217,43 @@ def place(cfg, result, num_echoes):
     return windows
 
 
+def ghost_row(cfg, pixels):
+    """Ghost decision of one row. pixels holds, per pixel, 'denom' and
+    'cands', a list of eight (valid, bin, prob, cap). Adds 'lambda', 'retro',
+    'source', 'ghost', 'ghosts', 'use' (bin and retro bit of the candidates
+    handed to placement) and 'windows' with their 'win_retro' bits."""
+    on = cfg.get('ghost_en', 0)
+    for pix in pixels:
+        pix['lambda'] = [photons(prob) if valid else 0 for valid, _, prob, _ in pix['cands']]
+        pix['retro'] = [bool(on and valid and (lam >= cfg['ghost_thresh'] or (j == 0 and cap)))
+                        for j, ((valid, _, _, cap), lam) in enumerate(zip(pix['cands'], pix['lambda']))]
+        firsts = [j for j, r in enumerate(pix['retro']) if r][:2]
+        pix['source'] = [j in firsts for j in range(8)]
+    span, tol, ratio = cfg['ghost_span'], cfg['ghost_tol'], cfg['ghost_ratio']
+    for p, pix in enumerate(pixels):
+        pix['ghost'] = []
+        for j, (valid, b, _, cap) in enumerate(pix['cands']):
+            ghost = False
+            if on and valid and not pix['retro'][j] and not cap:
+                for other in range(max(p - span, 0), min(p + span + 1, len(pixels))):
+                    if other == p:
+                        continue
+                    near = pixels[other]
+                    for k, (_, rb, _, _) in enumerate(near['cands']):
+                        if (near['source'][k] and abs(b - rb) <= tol
+                                and 256 * pix['lambda'][j] <= ratio * near['lambda'][k]):
+                            ghost = True
+            pix['ghost'].append(ghost)
+        pix['ghosts'] = sum(pix['ghost'])
+        kept = [(b, pix['retro'][j]) for j, (valid, b, _, _) in enumerate(pix['cands'])
+                if valid and not pix['ghost'][j]]
+        pix['use'] = kept[:4]
+        result = dict(cands=[(b, 0) for b, _ in kept], denom=pix['denom'])
+        pix['windows'] = place(cfg, result, cfg['num_echoes'])
+        pix['win_retro'] = [bool(start is not None and pix['use'][w][1]) for w, start in enumerate(pix['windows'])]
+    return pixels
+
+
 def coarse_before(zoom, t, coarse_width):
     """Coarse count before step t, linear inside a coarse bin."""
     shift = 4 + coarse_width

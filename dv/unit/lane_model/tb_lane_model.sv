@@ -8,6 +8,7 @@ module tb_lane_model;
 
   localparam string CASE_FILE = "dv/tests/cases/lane_model_cases.txt";
   localparam string COINC_FILE = "dv/tests/cases/lane_model_coinc_cases.txt";
+  localparam string GHOST_FILE = "dv/tests/cases/lane_model_ghost_cases.txt";
 
   int            errors;
   int            checks;
@@ -620,6 +621,136 @@ module tb_lane_model;
   endtask
 
   // ===========================================================================
+  // Ghost decisions of the generated rows
+  // ===========================================================================
+  task automatic run_ghost_file(string path);
+    int             fd;
+    int             cases;
+    int             done;
+    int             ghosts;
+    string          word;
+    string          line;
+    mlh_lane_cfg    cfg;
+    mlh_lane_coarse pix            [];
+    int             id;
+    int             pixels;
+    int             echoes;
+    int             value;
+    int             expected_ghosts[];
+    string          expected_bits  [];
+    int             expected_lambda[] [  LM_CANDS];
+    int             expected_valid [] [LM_WINDOWS];
+    int             expected_start [] [LM_WINDOWS];
+    int             expected_retro [] [LM_WINDOWS];
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      errors++;
+      $error("cannot open %s", path);
+      return;
+    end
+    void'($fgets(line, fd));
+    void'($fscanf(fd, "%s %d", word, cases));
+    if (word != "cases" || cases <= 0) begin
+      errors++;
+      $error("%s: no case count", path);
+      return;
+    end
+    done   = 0;
+    ghosts = 0;
+    for (int n = 0; n < cases; n++) begin
+      cfg = new();
+      if ($fscanf(fd, "%s %d %d", word, id, pixels) != 3 || word != "case") break;
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d",
+          cfg.coarse_bins,
+          cfg.coarse_width,
+          cfg.fine_bins,
+          cfg.fine_width,
+          cfg.num_windows,
+          echoes
+      ));
+      void'($fscanf(fd, "%d", value));
+      cfg.ghost_en = value[0];
+      void'($fscanf(fd, "%d %d %d %d", cfg.ghost_thresh, cfg.ghost_ratio, cfg.ghost_span,
+                    cfg.ghost_tol));
+      cfg.num_pixels  = pixels;
+      model           = new(echoes);
+      pix             = new[pixels];
+      expected_ghosts = new[pixels];
+      expected_bits   = new[pixels];
+      expected_lambda = new[pixels];
+      expected_valid  = new[pixels];
+      expected_start  = new[pixels];
+      expected_retro  = new[pixels];
+      for (int p = 0; p < pixels; p++) begin
+        pix[p] = new();
+        void'($fscanf(fd, "%s %d %d", word, value, pix[p].denom));
+        for (int j = 0; j < LM_CANDS; j++) begin
+          void'($fscanf(fd, "%d", value));
+          pix[p].cand_valid[j] = value[0];
+          void'($fscanf(fd, "%d %d %d", pix[p].cand_bin[j], pix[p].cand_prob[j], value));
+          pix[p].cand_cap[j]    = value[0];
+          pix[p].cand_lambda[j] = pix[p].cand_valid[j] ? lm_lambda(pix[p].cand_prob[j]) : 0;
+        end
+        void'($fscanf(fd, "%s %d %s", word, expected_ghosts[p], expected_bits[p]));
+        if (word != "expect") break;
+        for (int j = 0; j < LM_CANDS; j++) void'($fscanf(fd, "%d", expected_lambda[p][j]));
+        for (int w = 0; w < LM_WINDOWS; w++)
+        void'($fscanf(
+            fd, "%d %d %d", expected_valid[p][w], expected_start[p][w], expected_retro[p][w]
+        ));
+      end
+      if (word != "expect") begin
+        errors++;
+        $error("%s: row %0d has no expected decision", path, id);
+        break;
+      end
+
+      model.ghost_row(cfg, pix);
+      foreach (pix[p]) begin
+        string seen;
+        seen = "";
+        for (int j = 0; j < LM_CANDS; j++) begin
+          seen = {seen, pix[p].cand_retro[j] ? "1" : "0", pix[p].cand_source[j] ? "1" : "0",
+                  pix[p].cand_ghost[j] ? "1" : "0"};
+          check($sformatf("row %0d pixel %0d cand %0d lambda", id, p, j), expected_lambda[p][j],
+                pix[p].cand_lambda[j]);
+        end
+        checks++;
+        if (seen != expected_bits[p]) begin
+          errors++;
+          if (errors <= 40)
+            $error("row %0d pixel %0d retro, source and ghost bits %s, %s expected", id, p, seen,
+                   expected_bits[p]);
+        end
+        check($sformatf("row %0d pixel %0d ghost count", id, p), expected_ghosts[p], pix[p].ghosts);
+        for (int w = 0; w < LM_WINDOWS; w++) begin
+          check($sformatf("row %0d pixel %0d window %0d valid", id, p, w), expected_valid[p][w],
+                pix[p].win_valid[w]);
+          check($sformatf("row %0d pixel %0d window %0d start", id, p, w), expected_start[p][w],
+                pix[p].win_start[w]);
+          check($sformatf("row %0d pixel %0d window %0d retro", id, p, w), expected_retro[p][w],
+                pix[p].win_retro[w]);
+        end
+        ghosts += pix[p].ghosts;
+      end
+      void'($fscanf(fd, "%s", word));
+      if (word != "end") begin
+        errors++;
+        $error("%s: row %0d does not end where expected", path, id);
+        break;
+      end
+      done++;
+    end
+    $fclose(fd);
+    check("rows read", cases, done);
+    $display("lane model: %0d generated ghost rows of %s, %0d ghosts, %0d checks", done, path,
+             ghosts, checks);
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
   initial begin
@@ -632,6 +763,9 @@ module tb_lane_model;
       end
       "coinc_cases": begin
         run_file(COINC_FILE, 1'b1);
+      end
+      "ghost_cases": begin
+        run_ghost_file(GHOST_FILE);
       end
       "directed": begin
         model = new(4);
