@@ -392,7 +392,7 @@ one of the two totals. Both totals saturate at 65,535,
 are cleared at a pass start of their half and never touch SRAM.
 
 The totals reach software in the totals beat of each pixel record when the
-row's ``totals_beat`` is set (section Output Stream). The coarse totals are
+row's ``totals_beat`` or ``ghost_en`` is set (section Output Stream). The coarse totals are
 taken at the coarse readout and kept with the coarse record of the row's
 parity in the zoom table, the fine totals at the fine readout. The statistic
 ``COINC_REJECTS`` counts every event added to a reject total, of every port,
