@@ -912,19 +912,23 @@ coarse bins of 1 ns and 16 shots a pass unless stated. They are listed below.
                        4,095, a 5% bloom saturates and is kept at the cap behind a wider
                        real target on pixel 13, the one on pixel 11 is its pixel's first
                        candidate at the cap and a retroreflector, 0.5% blooms are rejected
+                       at ``q`` 255 (a bin saturated at 4,095 gives ``lambda`` 73 only, the
+                       lower bound, against about 32 for the blooms)
    ``denom``           a source beside a pixel with every pixel-shot discarded (no           zero and part
                        candidate) and one with every second one discarded                    denominators
    ``coinc``           the ``gr1`` scene and walls in a filtered row with the totals beat    filter and
                                                                                              ghosts
-   ``il``              four interleaved rows with scenes of their own: ``D`` 2, then ``D``   interleaved,
-                       8, ``B`` 3, ``q`` 200 and ``T`` 512, then no rejection, then the      settings a row
-                       first set, each committed three fires into the row before
+   ``il``              four interleaved rows with scenes of their own (a source at the cap,  interleaved,
+                       a weak one of 3.0 with 5% blooms): ``D`` 2 and ``T`` 2.0, then        settings a row
+                       ``D`` 8, ``B`` 3, ``q`` 200 and ``T`` 1.0, then no rejection, then
+                       the first set, each committed three fires into the row before
    ``commit``          three rows: no rejection, a ghost set committed in mid-row 0, a       row boundary,
                        ``ROW_GHOST`` write without commit in mid-row 1 that row 1 must not   shadow write
                        see, and its commit after row 1's last fire, which row 2 takes        mid-row
    ``reset``           reset half way through the readout of a ghost row's coarse pass       reset in the
                        (before its zoom-done), an ID read in the first cycle after it and    zoom decision
-                       ``ROW_GHOST`` read at its reset value, then a ghost row at ``D`` 8
+                       ``ROW_GHOST`` read at its reset value, then a ghost row at ``D`` 4
+                       and ``B`` 2
    ``rule14``          ``ghost_span`` 0, 9 and 15 with rejection on refused with only rule   rule 14
                        14 in ``COMMIT_RULES``, ``D`` 1 taken; in mid-row 0 a refused set
                        and a taken one without rejection and with ``ghost_span`` 0

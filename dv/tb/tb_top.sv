@@ -2241,6 +2241,10 @@ module tb_top;
     random_apb_probes();
     check_rows();
     if (coinc_rng != null || ghost_rng != null) coinc_check_admissions();
+    if (ghost_rng != null) begin
+      foreach (model.rows[r]) ghost_check_row_notes(r);
+      ghost_check_stream();
+    end
   endtask
 
 `ifndef MLH_GLS

@@ -176,6 +176,24 @@ function automatic int ghost_note_count(int row, int pixel, bit ghosts_only);
   return n;
 endfunction
 
+function automatic void ghost_print_notes(int row, int pixel);
+  foreach (model.ghost_notes[i]) begin
+    ghost_note_t g;
+    g = model.ghost_notes[i];
+    if (g.row == row && g.pixel == pixel)
+      $display("%s: row %0d pixel %0d candidate %0d bin %0d prob %0d cap %0d lambda %0d retro %0d source %0d ghost %0d",
+               test_name, g.row, g.pixel, g.cand, g.bin, g.prob, g.cap, g.lambda, g.retro,
+               g.source, g.ghost);
+  end
+endfunction
+
+// A reset that also hands the model the admission decisions at the router,
+// because a strong source fills its bank queue in a few cycles.
+task automatic ghost_apply_reset();
+  apply_reset(8);
+  coinc_admissions();
+endtask
+
 // Each expectation against the model's decisions. A ghost expectation needs
 // every candidate in its bin and the bins beside it to be a ghost, a kept or
 // retroreflector one needs the strongest candidate there to be kept.
@@ -208,6 +226,9 @@ function automatic void ghost_check_expects();
                                x.pixel, x.bin, (x.kind == EXPECT_GHOST) ? "bloom" : "target"));
     if (found == 0) continue;
     checked++;
+    if (x.kind == EXPECT_GHOST && ghost_note_count(x.row, x.pixel, 1'b1) == 0
+        || x.kind != EXPECT_GHOST && model.ghost_notes[best].ghost)
+      ghost_print_notes(x.row, x.pixel);
     if (x.kind != EXPECT_GHOST)
       check(!model.ghost_notes[best].ghost, $sformatf(
             "row %0d pixel %0d bin %0d: real target rejected as a ghost (lambda %0d)", x.row,
@@ -281,6 +302,7 @@ function automatic void ghost_check_stream();
 endfunction
 
 function automatic void ghost_check_all();
+  coinc_check_admissions();
   foreach (model.rows[r]) ghost_check_row_notes(r);
   ghost_check_stream();
   ghost_check_expects();
@@ -326,12 +348,14 @@ endfunction
 // weak one of 1.5 photons a SPAD with 5% blooms (0.075) and real targets of
 // 0.5 beside it, above its limit of about 0.23
 function automatic void ghost_gr1_block(int base);
-  u_sensor.scene.add_retro(base + 6, ghost_at(40), 400.0, 3, 0.02);
-  u_sensor.scene.add_target(base + 4, ghost_at(40), 32.0);
-  u_sensor.scene.add_target(base + 8, ghost_at(90), 8.0);
-  u_sensor.scene.add_retro(base + 22, ghost_at(70), 24.0, 2, 0.05);
-  u_sensor.scene.add_target(base + 25, ghost_at(70), 8.0);
-  u_sensor.scene.add_target(base + 21, ghost_at(70), 8.0);
+  int shift;
+  shift = 5 * (base / 32);
+  u_sensor.scene.add_retro(base + 6, ghost_at(40 + shift), 400.0, 3, 0.02);
+  u_sensor.scene.add_target(base + 4, ghost_at(40 + shift), 32.0);
+  u_sensor.scene.add_target(base + 8, ghost_at(90 + shift), 8.0);
+  u_sensor.scene.add_retro(base + 22, ghost_at(70 + shift), 24.0, 2, 0.05);
+  u_sensor.scene.add_target(base + 25, ghost_at(70 + shift), 8.0);
+  u_sensor.scene.add_target(base + 21, ghost_at(70 + shift), 8.0);
 endfunction
 
 task automatic ghost_gr1();
@@ -340,7 +364,7 @@ task automatic ghost_gr1();
   ghost_set(cfg, 1'b1, 3, 1, 40, 256);
   ghost_scene(0.0002);
   for (int base = 0; base < NUM_PIXELS; base += 32) ghost_gr1_block(base);
-  apply_reset(8);
+  ghost_apply_reset();
   ghost_run(1, 4.0);
 endtask
 
@@ -358,7 +382,7 @@ task automatic ghost_gr1_long();
   u_sensor.scene.add_target(25, ghost_at(70), 0.5);
   u_sensor.scene.add_target(21, ghost_at(70), 0.5);
   u_watchdog.limit = 2 * 1024 * longint'(cfg.shot_period) + 400_000;
-  apply_reset(8);
+  ghost_apply_reset();
   ghost_run(1, 0.5);
 endtask
 
@@ -377,7 +401,7 @@ task automatic ghost_gr2();
   u_sensor.strip(17, 1, 3);
   expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
-  apply_reset(8);
+  ghost_apply_reset();
   num_rows = 1;
   start_run(1);
   while (u_laser.shots.size() < 5) @(posedge clk);
@@ -428,7 +452,7 @@ task automatic ghost_gr3();
   distances = '{1, 2, 8};
   ghost_group_scene(distances, 4, 1.0, 0.012, bin_count - 16);
   u_watchdog.limit = 2 * (2 * 16 * longint'(cfg.shot_period) + 40_000) + 60_000;
-  apply_reset(8);
+  ghost_apply_reset();
   run_rows(2);
   ghost_finish(0.8);
   for (int r = 0; r < 2 && r < model.rows.size(); r++) begin
@@ -467,7 +491,7 @@ task automatic ghost_gr4();
   ghost_group_scene(distances, 7, 0.8, 0.012, 100);
   for (int p = 0; p < NUM_PIXELS; p++)
     for (int k = 0; k < 3; k++) u_sensor.scene.add_target(p, ghost_at(114 + 5 * k), 0.3);
-  apply_reset(8);
+  ghost_apply_reset();
   ghost_run(1, 0.7);
   for (int p = 0; p < NUM_PIXELS && model.rows.size() > 0; p++)
     check(ghost_note_count(model.rows[0].number, p, 1'b0) == 8, $sformatf(
@@ -488,7 +512,7 @@ task automatic ghost_gr5();
                                 (k < p % (NUM_ECHOES + 1)) ? 8.0 : 2.0);
   for (int p = 0; p < NUM_PIXELS; p += 8)
     if (p % (NUM_ECHOES + 1) > 0) u_sensor.scene.add_bloom(p + 1, p, ghost_at(10 + 4 * (p % 3)), 0.4);
-  apply_reset(8);
+  ghost_apply_reset();
   ghost_run(1, 1.5);
   begin
     bit slot_retro[4];
@@ -531,7 +555,7 @@ task automatic ghost_span();
       u_sensor.scene.add_bloom(base + 10 + d, base + 10, ghost_at(40), 8.0);
     end
   end
-  apply_reset(8);
+  ghost_apply_reset();
   num_rows = 2;
   start_run(2);
   while (u_laser.shots.size() < 3) @(posedge clk);
@@ -559,7 +583,7 @@ task automatic ghost_tol();
     u_sensor.scene.add_bloom(12 + d, 12, ghost_at(40 + d - 1), 8.0);
     u_sensor.scene.add_bloom(12 - d, 12, ghost_at(40 - d), 8.0);
   end
-  apply_reset(8);
+  ghost_apply_reset();
   num_rows = 2;
   start_run(2);
   while (u_laser.shots.size() < 3) @(posedge clk);
@@ -595,7 +619,7 @@ task automatic ghost_ratio();
   u_sensor.scene.burst_start  = 40 * cfg.coarse_step() + 4;
   u_sensor.scene.burst_events = 4;
   u_sensor.scene.burst_every  = 1;
-  apply_reset(8);
+  ghost_apply_reset();
   num_rows = 4;
   start_run(4);
   for (int r = 1; r < 4; r++) begin
@@ -642,22 +666,24 @@ task automatic ghost_ends();
   u_sensor.scene.add_retro(8, ghost_at(90), 400.0, 2, 0.02);
   u_sensor.scene.add_retro(20, ghost_at(110), 400.0, 2, 0.02);
   u_sensor.scene.add_retro(21, ghost_at(110), 400.0, 2, 0.02);
-  apply_reset(8);
+  ghost_apply_reset();
   ghost_run(1, 4.0);
 endtask
 
 // Pixel 4 sees only blooms of pixels 3 and 5 in two bins, and pixel 2 only
 // one of pixel 3, so every candidate of both is a ghost and they get no
-// window. There is no ambient light, so no other candidate can appear.
+// window. A k of 40 keeps ambient counts below the threshold. Without
+// ambient light the threshold would be 0 and a bin of no counts a candidate.
 task automatic ghost_all();
   test_name = "tg_ghost_all";
   ghost_cfg(128, 0, 16, 4);
   ghost_set(cfg, 1'b1, 2, 1, 64, 1024);
-  ghost_scene(0.0);
+  cfg.k_thresh = 40 << 8;
+  ghost_scene(0.001);
   u_sensor.scene.add_retro(3, ghost_at(30), 400.0, 1, 0.02);
   u_sensor.scene.add_retro(5, ghost_at(70), 400.0, 1, 0.02);
   u_sensor.scene.add_target(12, ghost_at(50), 8.0);
-  apply_reset(8);
+  ghost_apply_reset();
   ghost_run(1, 4.0);
   if (model.rows.size() == 0 || u_sink.packets == 0) return;
   for (int i = 2; i <= 4; i += 2) begin
@@ -667,6 +693,7 @@ task automatic ghost_all();
     all    = ghost_note_count(model.rows[0].number, i, 1'b0);
     check(all == ghosts && all >= ((i == 4) ? 2 : 1), $sformatf(
           "pixel %0d: %0d of %0d candidates are ghosts", i, ghosts, all));
+    if (all != ghosts) ghost_print_notes(model.rows[0].number, i);
     check(record_beat(0, i, 0) [120:118] == 0, $sformatf("pixel %0d reports an echo", i));
     check(record_beat(0, i, 2) [67:64] == 4'(all), $sformatf("pixel %0d ghost count %0d", i,
                                                              record_beat(0, i, 2) [67:64]));
@@ -676,12 +703,14 @@ endtask
 // 1,024 shots and 16 SPADs: the source saturates at 4,095, the 5% bloom on
 // pixel 13 saturates too and is kept at the cap behind a wider real target,
 // the one on pixel 11 is its pixel's first candidate at the cap and so a
-// retroreflector, and the 0.5% blooms two pixels away are ghosts
+// retroreflector, and the 0.5% blooms two pixels away are ghosts. A bin
+// saturated at 4,095 of 16,384 gives prob 16,380 and lambda 73 only, the
+// lower bound, so the 0.5% blooms (lambda about 32) need q of 255.
 task automatic ghost_cap();
   int distances[$];
   test_name = "tg_ghost_cap_s1024";
   ghost_cfg(128, 0, 1024, 4);
-  ghost_set(cfg, 1'b1, 2, 1, 64, 1024);
+  ghost_set(cfg, 1'b1, 2, 1, 255, 1024);
   ghost_scene(0.0001);
   distances = '{1};
   u_sensor.scene.add_retro_at(12, ghost_at(40), 400.0, distances, 0.05);
@@ -690,7 +719,7 @@ task automatic ghost_cap();
   u_sensor.scene.add_target(13, ghost_at(70), 100.0);
   u_sensor.scene.add_target(13, ghost_at(71), 100.0);
   u_watchdog.limit = 2 * 1024 * longint'(cfg.shot_period) + 400_000;
-  apply_reset(8);
+  ghost_apply_reset();
   run_rows(1);
   ghost_expect(0, 12, 40, EXPECT_RETRO);
   ghost_expect(0, 11, 40, EXPECT_RETRO);
@@ -723,7 +752,7 @@ task automatic ghost_denom();
   u_sensor.strip(9, 1, 2);
   expect_clean             = 1'b0;
   u_monitor.check_contract = 1'b0;
-  apply_reset(8);
+  ghost_apply_reset();
   run_rows(1);
   ghost_expect_scene(0, 4.0);
   ghost_drop_pixel(11);
@@ -752,8 +781,7 @@ task automatic ghost_coinc();
     ghost_gr1_block(base);
     u_sensor.scene.add_span(base + 10, base + 17, ghost_at(110), 0.0, 4.0);
   end
-  apply_reset(8);
-  coinc_admissions();
+  ghost_apply_reset();
   coinc_hold(COINC_HOLD_MAX);
   run_rows(1);
   coinc_check_admissions();
@@ -766,18 +794,20 @@ task automatic ghost_coinc();
   check(model.stats[STAT_COINC_REJECTS] > 0, "no event of the filtered row was rejected");
 endtask
 
-// four interleaved rows: D 2 and q 64, D 8, B 3, q 200 and T 512, no
-// rejection, then the first set again, each with a scene of its own
+// four interleaved rows: D 2, q 64 and T 512, then D 8, B 3, q 200 and T
+// 256, no rejection, then the first set again, each with a scene of its own:
+// a source at the cap, a weak one of 3 photons a SPAD with 5% blooms and a
+// real target in another bin
 task automatic ghost_il();
   mlh_row_cfg sets[4];
   test_name = "tg_ghost_il";
   ghost_cfg(128, 0, 16, 4);
   cfg.dump_coarse = 1'b0;
   for (int r = 0; r < 4; r++) sets[r] = cfg.copy();
-  ghost_set(sets[0], 1'b1, 2, 1, 64, 1024);
-  ghost_set(sets[1], 1'b1, 8, 3, 200, 512);
+  ghost_set(sets[0], 1'b1, 2, 1, 64, 512);
+  ghost_set(sets[1], 1'b1, 8, 3, 200, 256);
   ghost_set(sets[2], 1'b0, 2, 1, 64, 1024);
-  ghost_set(sets[3], 1'b1, 2, 1, 64, 1024);
+  ghost_set(sets[3], 1'b1, 2, 1, 64, 512);
   cfg = sets[0];
   ghost_scene(0.0002);
   for (int r = 0; r < 4; r++) begin
@@ -785,13 +815,13 @@ task automatic ghost_il();
     s = u_sensor.scene.copy();
     s.clear_targets();
     s.add_retro(4 + 3 * r, ghost_at(30 + 20 * r), 400.0, (r == 1) ? 8 : 2, 0.02);
-    s.add_retro(24 - r, ghost_at(100 - 10 * r), 24.0, 2, 0.05);
-    s.add_target(26, ghost_at(100 - 10 * r), 8.0);
+    s.add_retro(24 - r, ghost_at(100 - 10 * r), 48.0, 2, 0.05);
+    s.add_target(28, ghost_at(120), 8.0);
     u_sensor.row_scene[r] = s;
     ghost_scenes[r]       = s;
   end
   interleave_mode = 1'b1;
-  apply_reset(8);
+  ghost_apply_reset();
   u_watchdog.limit = u_watchdog.cycle + 600_000;
   num_rows = 4;
   start_run(4);
@@ -816,8 +846,8 @@ task automatic ghost_il();
         "the ghost rows did not pair");
 endtask
 
-// Three rows: row 0 without rejection takes a ghost set by a commit in mid-row
-// for row 1; in row 1 ROW_GHOST is written without a commit, which row 1 must
+// Three rows with a source at the cap and a weak one of 3 photons a SPAD:
+// row 0 without rejection takes a ghost set by a commit in mid-row for row 1; in row 1 ROW_GHOST is written without a commit, which row 1 must
 // not see; after row 1's last fire that word is committed at the row boundary
 task automatic ghost_commit();
   mlh_row_cfg second;
@@ -826,13 +856,13 @@ task automatic ghost_commit();
   ghost_cfg(128, 0, 16, 4);
   ghost_set(cfg, 1'b0, 2, 1, 64, 1024);
   second = cfg.copy();
-  ghost_set(second, 1'b1, 2, 1, 64, 1024);
+  ghost_set(second, 1'b1, 2, 1, 64, 512);
   third = cfg.copy();
   ghost_set(third, 1'b1, 8, 7, 255, 512);
   ghost_scene(0.0002);
   u_sensor.scene.add_retro(10, ghost_at(40), 400.0, 8, 0.02);
-  u_sensor.scene.add_retro(24, ghost_at(80), 24.0, 2, 0.05);
-  apply_reset(8);
+  u_sensor.scene.add_retro(24, ghost_at(80), 48.0, 2, 0.05);
+  ghost_apply_reset();
   num_rows = 3;
   start_run(3);
   il_wait_fires(0, 4);
@@ -853,14 +883,14 @@ task automatic ghost_commit();
 endtask
 
 // reset while the zoom decision of a ghost row is under way, a read in the
-// first cycle after it, then a ghost row with other settings
+// first cycle after it, then a ghost row at D 4 and B 2
 task automatic ghost_reset();
   test_name = "tg_ghost_reset";
   ghost_cfg(128, 0, 16, 4);
   ghost_set(cfg, 1'b1, 3, 1, 40, 256);
   ghost_scene(0.0002);
   for (int base = 0; base < NUM_PIXELS; base += 32) ghost_gr1_block(base);
-  apply_reset(8);
+  ghost_apply_reset();
   start_run(1);
   il_wait_fires(0, cfg.coarse_shots);
   repeat (cfg.retire_time + (NUM_PIXELS / 8) * 32) @(posedge clk);
@@ -872,7 +902,7 @@ task automatic ghost_reset();
   u_laser.shots.delete();
   u_sensor.sent.delete();
   fire_cycles.delete();
-  ghost_set(cfg, 1'b1, 8, 2, 64, 1024);
+  ghost_set(cfg, 1'b1, 4, 2, 40, 256);
   ghost_run(1, 4.0);
 endtask
 
@@ -889,7 +919,7 @@ task automatic ghost_rule14();
   ghost_set(cfg, 1'b1, 1, 7, 0, 4095);
   ghost_scene(0.0002);
   u_sensor.scene.add_retro(10, ghost_at(40), 400.0, 2, 0.02);
-  apply_reset(8);
+  ghost_apply_reset();
   bad = cfg.copy();
   foreach (spans[i]) begin
     bad.ghost_span = spans[i];
