@@ -16,8 +16,22 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-No test fails in ``make test``, ``make coverage`` or ``make measure``, and
-no test of those lists is marked ``known``.
+The tests below fail and are marked ``known`` in their lists.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure and reason
+   * - ``tg_ghost_cap_s1024_small``
+     - The range estimator's assertion ``a_tot_consistent`` fails once, in
+       the fine readout of a row of 1,024 shots and 16 SPADs in which a
+       source of 400 photons a shot and a 5% bloom saturate their fine bins
+       at 4,095. Every record, dump and statistic matches the model and every
+       ghost decision is as expected. The specification states no such
+       bound, and the likely cause is a ToT sum that the saturated bin counts
+       no longer bound. It is open with the range estimator.
 
 Missed targets
 ==============

@@ -877,14 +877,15 @@ coarse bins of 1 ns and 16 shots a pass unless stated. They are listed below.
                        source on pixel 16 with a real target on pixel 15, port 1 down for
                        three shot periods of the coarse pass, and pixel-shots of pixels 14
                        and 17 discarded as orphans; the denominators must differ
-   ``gr3_*``           large build, two rows of 512 bins of 1 and of 2 ns and of 128 bins    GR-3
-                       at 1 MHz, 16 shots, no dumps, a source in every group with blooms at
-                       1, 2 and 8 pixels and four targets a pixel, in release and
-                       interleaved runs (``gr3_il_*``); the zoom decision, from the last
-                       coarse fire to the sequencer's zoom-done input, must come within
-                       12 us and within the budget of section Budgets (retire time,
-                       readout, 114 cycles of pipeline and 32 of the ghost stage) plus 16
-                       cycles
+   ``gr3_*``           large build, 512 bins of 1 and of 2 ns and 128 bins at 1 MHz, 16      GR-3
+                       shots, no dumps, a source in every group with blooms at 1, 2 and 8
+                       pixels and four targets a pixel, a row without rejection and then
+                       a ghost row on the same scene, in release and interleaved runs
+                       (``gr3_il_*``); the zoom decision, from the last coarse fire to
+                       the sequencer's zoom-done input, must come within 12 us and within
+                       the budget of section Budgets (retire time, readout, 114 cycles
+                       of pipeline and 32 of the ghost stage in the ghost row) plus 16
+                       cycles, and the ghost row's at most 32 cycles after the other's
    ``gr4``             1 MHz, a source in every group on pixel ``8k + k mod 8`` with its     GR-4
                        blooms only at ``D`` = 8 in the groups on both sides, seven targets
                        and three weak ones a pixel; every pixel must have eight

@@ -233,11 +233,21 @@ function automatic void ghost_check_expects();
       check(!model.ghost_notes[best].ghost, $sformatf(
             "row %0d pixel %0d bin %0d: real target rejected as a ghost (lambda %0d)", x.row,
             x.pixel, model.ghost_notes[best].bin, model.ghost_notes[best].lambda));
-    if (x.kind == EXPECT_RETRO)
-      check(model.ghost_notes[best].retro && model.ghost_notes[best].source, $sformatf(
-            "row %0d pixel %0d bin %0d: source not taken as a retroreflector (lambda %0d, cap %0d)",
-            x.row, x.pixel, model.ghost_notes[best].bin, model.ghost_notes[best].lambda,
-            model.ghost_notes[best].cap));
+    // only the first two retroreflectors of a pixel are sources
+    if (x.kind == EXPECT_RETRO) begin
+      int ahead;
+      ahead = 0;
+      foreach (model.ghost_notes[n])
+        if (model.ghost_notes[n].row == x.row && model.ghost_notes[n].pixel == x.pixel
+            && model.ghost_notes[n].retro && model.ghost_notes[n].cand < model.ghost_notes[best].cand)
+          ahead++;
+      check(model.ghost_notes[best].retro && model.ghost_notes[best].source == (ahead < 2),
+            $sformatf(
+            "row %0d pixel %0d bin %0d: retro %0d source %0d, retroreflector expected (lambda %0d, cap %0d, %0d ahead of it)",
+            x.row, x.pixel, model.ghost_notes[best].bin, model.ghost_notes[best].retro,
+            model.ghost_notes[best].source, model.ghost_notes[best].lambda,
+            model.ghost_notes[best].cap, ahead));
+    end
   end
   $display("%s: %0d scene expectations checked, %0d ghost notes", test_name, checked,
            model.ghost_notes.size());
@@ -430,51 +440,72 @@ function automatic void ghost_group_scene(int distances[$], int targets, real ta
                                 distances, bloom_fraction);
 endfunction
 
-// GR-3: zoom latency of ghost rows, from the last coarse fire to the
-// sequencer's zoom-done input, against the budget terms of the
-// specification plus the stage's 32 cycles
+// GR-3: zoom latency, from the last coarse fire to the sequencer's zoom-done
+// input, of a row without rejection and then a ghost row on the same scene.
+// Readout is one word a cycle whatever the counts, so the two differ by the
+// stage's cycles only. The budget is that of the specification: retire time,
+// readout with its padding, 114 cycles of pipeline and 32 of the stage.
 task automatic ghost_gr3();
-  int bin_count;
-  int width;
-  int period;
-  int distances[$];
+  int         bin_count;
+  int         width;
+  int         period;
+  int         distances[$];
+  longint     taken     [2];
+  mlh_row_cfg ghost_row;
   if (!$value$plusargs("ghost_bins=%d", bin_count)) bin_count = 512;
   if (!$value$plusargs("ghost_width=%d", width)) width = 0;
   if (!$value$plusargs("ghost_period=%d", period)) period = -1;
-  test_name = $sformatf("tg_ghost_gr3_%sb%0d_w%0d%s", interleave_mode ? "il_" : "", bin_count, width,
-                        (period > 0) ? $sformatf("_p%0d", period) : "");
+  test_name = $sformatf("tg_ghost_gr3_%sb%0d_w%0d%s", interleave_mode ? "il_" : "", bin_count,
+                        width, (period > 0) ? $sformatf("_p%0d", period) : "");
   ghost_cfg(bin_count, width, 16, 4);
-  ghost_set(cfg, 1'b1, 8, 1, 64, 1024);
   cfg.dump_coarse = 1'b0;
   cfg.dump_fine   = 1'b0;
   if (period > 0) cfg.shot_period = period;
+  ghost_row = cfg.copy();
+  ghost_set(ghost_row, 1'b1, 8, 1, 64, 1024);
+  ghost_set(cfg, 1'b0, 8, 1, 64, 1024);
   ghost_scene(0.0002);
   distances = '{1, 2, 8};
   ghost_group_scene(distances, 4, 1.0, 0.012, bin_count - 16);
   u_watchdog.limit = 2 * (2 * 16 * longint'(cfg.shot_period) + 40_000) + 60_000;
   ghost_apply_reset();
-  run_rows(2);
+  num_rows = 2;
+  start_run(2);
+  while (u_laser.shots.size() < 1) @(posedge clk);
+  program_set(ghost_row);
+  commit();
+  wait_packets(2);
+  check_rows();
   ghost_finish(0.8);
+  check(model.rows.size() == 2 && !model.rows[0].cfg.ghost_en && model.rows[1].cfg.ghost_en,
+        "the rows did not run without rejection and then with it");
   for (int r = 0; r < 2 && r < model.rows.size(); r++) begin
     longint last_coarse;
     longint budget;
-    longint taken;
-    last_coarse = u_fire.last_fire(r, 1'b0);
-    budget = longint'(cfg.retire_time) + (NUM_PIXELS / 8) * (bin_count / 2) + (NUM_PIXELS / 8 - 1) * 3
-           + 114 + 32;
+    last_coarse = model.rows[r].last_fire[0];
+    budget = longint'(cfg.retire_time) + (NUM_PIXELS / 8) * (bin_count / 2)
+           + (NUM_PIXELS / 8 - 1) * 3 + 114 + (r == 1 ? 32 : 0);
+    taken[r] = -1;
     check(r < zoom_done_cycles.size() && last_coarse >= 0, $sformatf(
           "row %0d: no zoom decision or no coarse fire to measure from", r));
     if (r >= zoom_done_cycles.size() || last_coarse < 0) continue;
-    taken = zoom_done_cycles[r] - last_coarse;
-    $display("%s row %0d: zoom decision %0d cycles after the last coarse fire, budget %0d", test_name,
-             r, taken, budget);
-    measure($sformatf("%s_zoom_latency_row%0d", test_name, r),
-            real'(taken) * CLK_PERIOD_NS / 1000.0, "us", 12.0, 1'b1);
-    check(real'(taken) * CLK_PERIOD_NS / 1000.0 <= 12.0, $sformatf(
-          "row %0d: zoom latency %0.2f us", r, real'(taken) * CLK_PERIOD_NS / 1000.0));
-    check(taken <= budget + 16, $sformatf(
+    taken[r] = zoom_done_cycles[r] - last_coarse;
+    $display("%s row %0d: zoom decision %0d cycles after the last coarse fire, budget %0d",
+             test_name, r, taken[r], budget);
+    if (r == 1)
+      measure($sformatf("%s_zoom_latency", test_name), real'(taken[r]) * CLK_PERIOD_NS / 1000.0,
+              "us", 12.0, 1'b1);
+    check(real'(taken[r]) * CLK_PERIOD_NS / 1000.0 <= 12.0, $sformatf(
+          "row %0d: zoom latency %0.2f us", r, real'(taken[r]) * CLK_PERIOD_NS / 1000.0));
+    check(taken[r] <= budget + 16, $sformatf(
           "row %0d: zoom decision %0d cycles after the last coarse fire, over the budget of %0d",
-          r, taken, budget));
+          r, taken[r], budget));
+  end
+  if (taken[0] >= 0 && taken[1] >= 0) begin
+    $display("%s: the ghost row's decision came %0d cycles after that of the row without", test_name,
+             taken[1] - taken[0]);
+    check(taken[1] - taken[0] <= 32, $sformatf("the ghost stage added %0d cycles",
+                                               taken[1] - taken[0]));
   end
 endtask
 
