@@ -2342,6 +2342,19 @@ module tb_top;
         cfg.coarse_dead_span = (64 + (16 << bin_width) - 1) / (16 << bin_width);
         cfg.fine_dead_span   = 64 >> fine_bin_width;
       end
+      if ($test$plusargs("meas_ghost")) begin
+        // ghost row, dead spans that cover the scene's 64-step dead time; T
+        // lies between the blooms and the resolved sources, and q rejects a
+        // 2% bloom of a saturated source at 1,024 shots
+        test_name            = {"top_meas_gr_", test_name.substr(9, test_name.len() - 1)};
+        cfg.ghost_en         = 1'b1;
+        cfg.ghost_thresh     = 256;
+        cfg.ghost_ratio      = 64;
+        cfg.ghost_span       = 2;
+        cfg.ghost_tol        = 1;
+        cfg.coarse_dead_span = (64 + (16 << bin_width) - 1) / (16 << bin_width);
+        cfg.fine_dead_span   = 64 >> fine_bin_width;
+      end
       if ($test$plusargs("meas_coarse_dump")) begin
         test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
         cfg.dump_coarse = 1'b1;
@@ -2371,6 +2384,18 @@ module tb_top;
           // pixels share each target time
           if (cfg.coinc_en) offset = ((p / 4) * 977) % (slot / 4) - slot / 8;
           u_sensor.scene.add_target(p, real'(slot * k + slot / 2 + offset), 6.0 / real'(targets));
+        end
+      end
+      if (cfg.ghost_en) begin
+        // a retroreflector of 2 photons a SPAD every 16 pixels, centred in a
+        // bin between the targets, with 2% blooms on two pixels each side
+        for (int p = 9; p < NUM_PIXELS; p += 16) begin
+          int  width;
+          real at;
+          width = 16 << bin_width;
+          at    = real'(range / 4 * ((p / 16) % 2 == 0 ? 1 : 3));
+          at    = ($floor(at / real'(width)) + 0.5) * real'(width);
+          u_sensor.scene.add_retro(p, at, 2.0 * real'(u_sensor.scene.spads), 2, 0.02);
         end
       end
       for (int p = 0; p < NUM_PIXELS; p++)
@@ -2476,6 +2501,12 @@ module tb_top;
       // slot 78, PASS_WAIT
       read_stat(78, value);
       u_fire.check_pass_wait(longint'(unsigned'(value)));
+      if ($test$plusargs("meas_ghost")) begin
+        // slot 80, GHOSTS, so that the blooms were there to reject
+        read_stat(80, value);
+        $display("%s: %0d ghosts rejected", test_name, value);
+        check(value > 0, "ghost row measured with no ghost rejected");
+      end
       $display("%s: %0d events sent in %0d shots", test_name, received, u_laser.shots.size());
     end
   endtask
