@@ -559,7 +559,7 @@ def gr1_scene(shots, pixels=32):
     here and per pixel in the scene."""
     scene = Scene(pixels=pixels, coarse_bins=128, coarse_width=0, dead_span=4)
     spads = scene.spads
-    scene.ambient = np.full(pixels, 0.5 * spads / scene.range_steps)
+    scene.ambient = np.full(pixels, 0.05 * spads / scene.range_steps)
     scene.denom = np.full(pixels, shots)
     scene.add_retro(5, 40.5 * 16, 100.0 * spads, 2, 0.02)
     scene.add_retro(13, 70.5 * 16, 5.0 * spads, 2, 0.01)
