@@ -24,6 +24,7 @@ import os
 import sys
 
 import numpy as np
+from scipy import stats
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import coinc_physics  # noqa: E402
@@ -319,7 +320,25 @@ class Board:
         print(f'{self.name}: {text} {"ok" if ok else "MISSED"}')
 
 
-def check_estimates(board, model, note):
+def count_chance(model, i, prob, looks):
+    """Chance of a count as far from the physics as the one behind prob, from
+    the exact binomial law of the bin's live SPADs, over the given number of
+    bins looked at. A candidate of ambient light alone is the largest of its
+    pixel's bins, so its chance counts every bin."""
+    live = max(int(round(model.live[i])), 1)
+    seen = prob * live
+    mean = model.prob[i] * live
+    # the quantization moves the count toward the physics
+    count = math.floor(seen + PROB_BOUND * live / 65536.0) if seen < mean else \
+        math.ceil(seen - PROB_BOUND * live / 65536.0)
+    if count >= mean:
+        tail = stats.binom.sf(count - 1, live, model.prob[i])
+    else:
+        tail = stats.binom.cdf(count, live, model.prob[i])
+    return min(1.0, tail * looks)
+
+
+def check_estimates(board, model, note, looks):
     """prob and lambda of one note against the physics."""
     i = note['bin']
     where = f'pixel {note["pixel"]} cand {note["cand"]} bin {i}'
@@ -336,20 +355,23 @@ def check_estimates(board, model, note):
         return
     board.result(chance < 1.0 - CAP_CHANCE,
                  f'{where}: not at the cap, physics gives the cap a chance of {chance:.3g}')
+
+    # within the normal bound, or a count that the exact law still allows
     seen = note['prob'] / 65536.0
+    exact = count_chance(model, i, seen, looks)
     bound = Z_LIMIT * model.prob_sd[i] + PROB_BOUND / 65536.0
-    board.result(abs(seen - model.prob[i]) <= bound,
+    board.result(abs(seen - model.prob[i]) <= bound or exact >= CAP_CHANCE,
                  f'{where}: prob {seen:.5f}, physics {model.prob[i]:.5f} +- {model.prob_sd[i]:.2g} '
                  f'(true detection probability {model.p[i]:.5f}), z '
-                 f'{(seen - model.prob[i]) / max(model.prob_sd[i], 1e-12):+.2f}')
+                 f'{(seen - model.prob[i]) / max(model.prob_sd[i], 1e-12):+.2f}, chance {exact:.2g}')
     seen = note['lam'] / 256.0
     # the prob quantization, carried through the logarithm
     slope = 1.0 / max(1.0 - model.prob[i] - bound, 1.0 / 65536.0)
     bound = Z_LIMIT * model.lam_sd[i] + TABLE_BOUND / 256.0 + slope * PROB_BOUND / 65536.0
-    board.result(abs(seen - model.lam[i]) <= bound,
+    board.result(abs(seen - model.lam[i]) <= bound or exact >= CAP_CHANCE,
                  f'{where}: lambda {seen:.4f}, physics {model.lam[i]:.4f} +- {model.lam_sd[i]:.2g} '
                  f'(photons in the bin {model.mu[i]:.4f}), z '
-                 f'{(seen - model.lam[i]) / max(model.lam_sd[i], 1e-12):+.2f}')
+                 f'{(seen - model.lam[i]) / max(model.lam_sd[i], 1e-12):+.2f}, chance {exact:.2g}')
 
 
 def check_row(row, name):
@@ -371,7 +393,8 @@ def check_row(row, name):
 
     for note in row.notes:
         model = model_of(note['pixel'])
-        check_estimates(board, model, note)
+        ambient = kind_at(scene, note['pixel'], note['bin'])[0] == 'ambient'
+        check_estimates(board, model, note, scene.coarse_bins if ambient else 1)
 
     # a retroreflector that the physics makes one surely
     for note in row.notes:
