@@ -361,6 +361,31 @@ others), and the corrected ambient of each quarter of the range, taken by
 the integer lane model from the dump as the lanes take it, with the model
 and with the ideal flat value within 10% and the statistical bound.
 
+``dv/model/ghost_physics.py`` checks the photon estimates of ghost rows
+against the physics, not against the ghost rule. From the scene (Gaussian
+pulse, ambient light, SPAD count and a non-paralyzable dead time stepped one
+TDC step at a time) it predicts for every coarse bin the detection
+probability per SPAD and shot that the lane estimates as ``h / live``, with
+saturation at 4,095 and the dead-span sum of the row, the photons behind it,
+their binomial spread and the chance that the bin is at the cap. The top-level
+test ``ghost_phys`` dumps the scene and the transaction model's ghost notes
+of the row, and the model checks every note: ``lambda`` equal to the table
+of its ``prob``, the cap bit possible under the physics, and ``prob`` and
+``lambda`` of a bin not at the cap within four standard deviations plus the
+quantization bound (1.04 units of ``prob`` and 2 units of ``lambda``). A count
+outside that bound still passes when the exact binomial law of the bin's live
+SPADs gives it a chance of at least 3.2e-5, which is the normal tail at four
+standard deviations. A candidate of ambient light alone is the largest count
+of its pixel, so its chance is taken over all the pixel's coarse bins. It then
+names each candidate a bloom or a real target from the scene and checks that
+every bloom that lies inside the rejection range (section Ghost Rejection)
+is rejected, every real target inside it is kept and every source that is
+surely a retroreflector is one. Candidates outside the range are printed with
+their decision and are not checked. ``--selftest`` draws the design review's
+rows photon by photon at 16 and 1,024 shots and checks that they pass and
+that the same rows with their estimates raised by 15% fail, and the test runs
+it before the check. ``--range`` prints the table of the specification.
+
 Tests
 =====
 
@@ -1136,6 +1161,21 @@ echoes find their partners. The late points (``top_meas_cf_*_late``, with
 coarse bins of 1 and 2 ns, 16 and 1,024 shots, with the 64-event burst at
 the end of the window in every shot, so that the last shot's events reach
 the ports at the end of the retire time.
+
+The twenty points run once more with ghost rows (``top_meas_gr_*`` and
+``top_meas_gr_il_*``, with ``+meas_ghost``): ``T`` of one photon, ``q`` of
+64, ``D`` of 2 and ``B`` of 1, and dead spans that cover the scene's 64-step
+dead time. Every 16th pixel from pixel 9 holds a retroreflector of 2 photons
+a SPAD and shot, centred in a coarse bin a quarter or three quarters into the
+range, between the targets, with 2% blooms on the two pixels to each side.
+The source is resolved at 16 shots and saturates at 1,024, and its blooms lie
+inside the rejection range at both. The test also reads the ``GHOSTS``
+statistic and fails when no ghost was rejected. The floating-point model
+places the fine windows by the integer lane rule without the ghost stage, so
+an echo in a window that a rejected ghost freed counts as outside every
+placed window and is left out of the accuracy share. The blooms are weaker
+than the four targets of their pixels, so at these points a rejected ghost
+seldom holds a window that a target needs.
 
 Gate-level runs
 ---------------

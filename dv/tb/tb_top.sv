@@ -1454,6 +1454,7 @@ module tb_top;
   `include "dv/tb/tb_top_coinc_cf_tests.svh"
   `include "dv/tb/tb_top_coinc_pace_tests.svh"
   `include "dv/tb/tb_top_coinc_physics.svh"
+  `include "dv/tb/tb_top_ghost_physics.svh"
   `include "dv/tb/tb_top_coinc_tests.svh"
 
   // ===========================================================================
@@ -2566,6 +2567,7 @@ module tb_top;
       "il":            interleave_test();
       "coinc_cf":      coinc_cf_test();
       "coinc_phys":    coinc_physics_test();
+      "ghost_phys":    ghost_physics_test();
       "coinc":         coinc_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
