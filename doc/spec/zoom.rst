@@ -46,13 +46,13 @@ disturbed. The fields written are listed below.
    ====================  ======================================================
 
 A window that is not placed is written with ``valid``, ``start`` and
-``retro`` all zero. Windows ``NUM_ECHOES`` and above are always written as zero. The table
-is not reset. An entry is defined once its pixel has been written.
+``retro`` all zero. Windows ``NUM_ECHOES`` and above are always written as
+zero. The table is not reset. An entry is defined once its pixel has been written.
 
-The entry is written ``3 x NUM_ECHOES + 1`` clock edges after the edge at
-which ``i_valid`` is high (for a row without ghost rejection, the edge at
-which the lane's result was taken) (13 in the large build, 7 in the small). The controller
-counts the writes of each parity. When the count of a parity reaches
+The entry is written ``3 x NUM_ECHOES + 1`` clock edges (13 in the large
+build, 7 in the small) after the edge at which ``i_valid`` is high. For a row
+without ghost rejection that is the edge at which the lane's result was
+taken. The controller counts the writes of each parity. When the count of a parity reaches
 ``NUM_PIXELS`` it is cleared and ``o_zoom_done`` is high for one cycle, in the
 cycle after the last write, when the table already holds every entry of the
 row. The counts are reset by ``i_rst_n``. Every pixel must therefore be
@@ -70,8 +70,7 @@ Reset
 
 The controller is reset with the ghost stage, whose ready is low while
 ``i_rst_n`` is low, so no result arrives. The reset empties the placement
-pipeline and clears the
-write counts of both parities and ``o_zoom_done``. A result that was taken and
+pipeline and clears the write counts of both parities and ``o_zoom_done``. A result that was taken and
 not yet written is lost, and its entry is not written. The table itself is not
 reset and keeps every entry written before. After a reset in the middle of a
 row, every pixel of that row must be delivered again for ``o_zoom_done`` to
