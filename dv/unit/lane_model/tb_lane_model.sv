@@ -8,6 +8,7 @@ module tb_lane_model;
 
   localparam string CASE_FILE = "dv/tests/cases/lane_model_cases.txt";
   localparam string COINC_FILE = "dv/tests/cases/lane_model_coinc_cases.txt";
+  localparam string GHOST_FILE = "dv/tests/cases/lane_model_ghost_cases.txt";
 
   int            errors;
   int            checks;
@@ -85,6 +86,13 @@ module tb_lane_model;
     check("spike ambient", 0, coarse.ambient);
     check("spike threshold", 0, coarse.threshold);
     check("spike flags", 0, coarse.flags);
+    check("spike prob 40", 6553, coarse.prob[40]);
+    check("spike cap 40", 0, coarse.cap[40]);
+    check("spike cand 0 prob", 6553, coarse.cand_prob[0]);
+    check("spike cand 0 cap", 0, coarse.cand_cap[0]);
+    check("spike cand 1 prob", 0, coarse.cand_prob[1]);
+    check("spike cand 2 prob", 0, coarse.cand_prob[2]);
+    check("spike cand 2 cap", 0, coarse.cand_cap[2]);
     check("spike window 0 start", 1264, coarse.win_start[0]);
     check("spike window 1 valid", 1, coarse.win_valid[1]);
     check("spike window 1 start", 0, coarse.win_start[1]);
@@ -124,6 +132,12 @@ module tb_lane_model;
     check("coarse D=0 event", 1, coarse.no_denom_event);
     check("coarse D=0 ambient", 0, coarse.ambient);
     check("coarse D=0 cbin", 0, coarse.cbin[40]);
+    hist[41] = 4095;
+    coarse   = model.coarse(cfg, hist, 0, 8'hFF);
+    check("coarse D=0 prob", 0, coarse.prob[41]);
+    check("coarse D=0 cap of a full bin", 0, coarse.cap[41]);
+    hist[41] = 0;
+    coarse   = model.coarse(cfg, hist, 0, 8'hFF);
     for (int j = 0; j < LM_CANDS; j++)
       check($sformatf("coarse D=0 cand %0d", j), 0, coarse.cand_valid[j]);
     for (int w = 0; w < LM_WINDOWS; w++)
@@ -156,6 +170,32 @@ module tb_lane_model;
     check("clamp cbin 10", 768, coarse.cbin[10]);
     check("clamp cbin 11", 1280, coarse.cbin[11]);
     check("clamp flags", 8'h5E, coarse.flags);
+
+    // a live count of one gives 2^16 x h, capped; a clamped empty bin is at the cap
+    check("clamp prob 9", 0, coarse.prob[9]);
+    check("clamp cap 9", 0, coarse.cap[9]);
+    check("clamp prob 10", 65535, coarse.prob[10]);
+    check("clamp cap 10", 1, coarse.cap[10]);
+    check("clamp prob 11", 65535, coarse.prob[11]);
+    check("clamp cap 11", 1, coarse.cap[11]);
+    check("clamp prob 12", 0, coarse.prob[12]);
+    check("clamp cap 12", 1, coarse.cap[12]);
+    check("clamp cand 0 bin", 11, coarse.cand_bin[0]);
+    check("clamp cand 0 cap", 1, coarse.cand_cap[0]);
+    check("clamp cand 0 lambda", 2838, coarse.cand_lambda[0]);
+
+    // a full bin is at the cap with a small probability, and one count short is not
+    cfg.coarse_spads_log2 = 4;
+    cfg.coarse_dead_span  = 1;
+    hist                  = '{default: 0};
+    hist[30]              = 4095;
+    hist[60]              = 4094;
+    coarse                = model.coarse(cfg, hist, 1000, 8'h00);
+    check("full bin prob", 16773, coarse.prob[30]);
+    check("full bin cap", 1, coarse.cap[30]);
+    check("full bin cand 0 cap", 1, coarse.cand_cap[0]);
+    check("full bin less one prob", 16769, coarse.prob[60]);
+    check("full bin less one cap", 0, coarse.cap[60]);
   endtask
 
   // Three equal corrected bins. At bin 0 the padding makes the parabola
@@ -392,14 +432,18 @@ module tb_lane_model;
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("filtered c_20, power 1", 31250, coarse.cbin[20]);
     check("filtered c_5, power 1", 22754, coarse.cbin[5]);
+    check("filtered prob 20, live 640", 5120, coarse.prob[20]);
+    check("filtered prob 5, live 750", 4369, coarse.prob[5]);
     cfg.coinc_min = 2;
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("filtered c_20, power 2", 48828, coarse.cbin[20]);
+    check("filtered prob 20 without the neighbor fraction", 5120, coarse.prob[20]);
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 127, 3000);
     check("filtered c_20, row end", 31250, coarse.cbin[20]);
     cfg.coinc_en = 1'b0;
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("unfiltered c_20", 16000, coarse.cbin[20]);
+    check("unfiltered prob 20, live 800", 4096, coarse.prob[20]);
   endtask
 
   // ===========================================================================
@@ -507,6 +551,20 @@ module tb_lane_model;
         check($sformatf("case %0d cand %0d strength", id, j), wide, coarse.cand_strength[j]);
       end
       void'($fscanf(fd, "%s", word));
+      if (word != "expect_prob") begin
+        errors++;
+        $error("%s: case %0d has no detection probabilities", path, id);
+        break;
+      end
+      for (int j = 0; j < LM_CANDS; j++) begin
+        void'($fscanf(fd, "%d", value));
+        check($sformatf("case %0d cand %0d prob", id, j), value, coarse.cand_prob[j]);
+        void'($fscanf(fd, "%d", value));
+        check($sformatf("case %0d cand %0d cap", id, j), value, coarse.cand_cap[j]);
+        void'($fscanf(fd, "%d", value));
+        check($sformatf("case %0d cand %0d lambda", id, j), value, coarse.cand_lambda[j]);
+      end
+      void'($fscanf(fd, "%s", word));
       for (int w = 0; w < LM_WINDOWS; w++) begin
         void'($fscanf(fd, "%d", value));
         check($sformatf("case %0d window %0d valid", id, w), value, coarse.win_valid[w]);
@@ -563,6 +621,136 @@ module tb_lane_model;
   endtask
 
   // ===========================================================================
+  // Ghost decisions of the generated rows
+  // ===========================================================================
+  task automatic run_ghost_file(string path);
+    int             fd;
+    int             cases;
+    int             done;
+    int             ghosts;
+    string          word;
+    string          line;
+    mlh_lane_cfg    cfg;
+    mlh_lane_coarse pix            [];
+    int             id;
+    int             pixels;
+    int             echoes;
+    int             value;
+    int             expected_ghosts[];
+    string          expected_bits  [];
+    int             expected_lambda[] [  LM_CANDS];
+    int             expected_valid [] [LM_WINDOWS];
+    int             expected_start [] [LM_WINDOWS];
+    int             expected_retro [] [LM_WINDOWS];
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      errors++;
+      $error("cannot open %s", path);
+      return;
+    end
+    void'($fgets(line, fd));
+    void'($fscanf(fd, "%s %d", word, cases));
+    if (word != "cases" || cases <= 0) begin
+      errors++;
+      $error("%s: no case count", path);
+      return;
+    end
+    done   = 0;
+    ghosts = 0;
+    for (int n = 0; n < cases; n++) begin
+      cfg = new();
+      if ($fscanf(fd, "%s %d %d", word, id, pixels) != 3 || word != "case") break;
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d",
+          cfg.coarse_bins,
+          cfg.coarse_width,
+          cfg.fine_bins,
+          cfg.fine_width,
+          cfg.num_windows,
+          echoes
+      ));
+      void'($fscanf(fd, "%d", value));
+      cfg.ghost_en = value[0];
+      void'($fscanf(fd, "%d %d %d %d", cfg.ghost_thresh, cfg.ghost_ratio, cfg.ghost_span,
+                    cfg.ghost_tol));
+      cfg.num_pixels  = pixels;
+      model           = new(echoes);
+      pix             = new[pixels];
+      expected_ghosts = new[pixels];
+      expected_bits   = new[pixels];
+      expected_lambda = new[pixels];
+      expected_valid  = new[pixels];
+      expected_start  = new[pixels];
+      expected_retro  = new[pixels];
+      for (int p = 0; p < pixels; p++) begin
+        pix[p] = new();
+        void'($fscanf(fd, "%s %d %d", word, value, pix[p].denom));
+        for (int j = 0; j < LM_CANDS; j++) begin
+          void'($fscanf(fd, "%d", value));
+          pix[p].cand_valid[j] = value[0];
+          void'($fscanf(fd, "%d %d %d", pix[p].cand_bin[j], pix[p].cand_prob[j], value));
+          pix[p].cand_cap[j]    = value[0];
+          pix[p].cand_lambda[j] = pix[p].cand_valid[j] ? lm_lambda(pix[p].cand_prob[j]) : 0;
+        end
+        void'($fscanf(fd, "%s %d %s", word, expected_ghosts[p], expected_bits[p]));
+        if (word != "expect") break;
+        for (int j = 0; j < LM_CANDS; j++) void'($fscanf(fd, "%d", expected_lambda[p][j]));
+        for (int w = 0; w < LM_WINDOWS; w++)
+        void'($fscanf(
+            fd, "%d %d %d", expected_valid[p][w], expected_start[p][w], expected_retro[p][w]
+        ));
+      end
+      if (word != "expect") begin
+        errors++;
+        $error("%s: row %0d has no expected decision", path, id);
+        break;
+      end
+
+      model.ghost_row(cfg, pix);
+      foreach (pix[p]) begin
+        string seen;
+        seen = "";
+        for (int j = 0; j < LM_CANDS; j++) begin
+          seen = {seen, pix[p].cand_retro[j] ? "1" : "0", pix[p].cand_source[j] ? "1" : "0",
+                  pix[p].cand_ghost[j] ? "1" : "0"};
+          check($sformatf("row %0d pixel %0d cand %0d lambda", id, p, j), expected_lambda[p][j],
+                pix[p].cand_lambda[j]);
+        end
+        checks++;
+        if (seen != expected_bits[p]) begin
+          errors++;
+          if (errors <= 40)
+            $error("row %0d pixel %0d retro, source and ghost bits %s, %s expected", id, p, seen,
+                   expected_bits[p]);
+        end
+        check($sformatf("row %0d pixel %0d ghost count", id, p), expected_ghosts[p], pix[p].ghosts);
+        for (int w = 0; w < LM_WINDOWS; w++) begin
+          check($sformatf("row %0d pixel %0d window %0d valid", id, p, w), expected_valid[p][w],
+                pix[p].win_valid[w]);
+          check($sformatf("row %0d pixel %0d window %0d start", id, p, w), expected_start[p][w],
+                pix[p].win_start[w]);
+          check($sformatf("row %0d pixel %0d window %0d retro", id, p, w), expected_retro[p][w],
+                pix[p].win_retro[w]);
+        end
+        ghosts += pix[p].ghosts;
+      end
+      void'($fscanf(fd, "%s", word));
+      if (word != "end") begin
+        errors++;
+        $error("%s: row %0d does not end where expected", path, id);
+        break;
+      end
+      done++;
+    end
+    $fclose(fd);
+    check("rows read", cases, done);
+    $display("lane model: %0d generated ghost rows of %s, %0d ghosts, %0d checks", done, path,
+             ghosts, checks);
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
   initial begin
@@ -575,6 +763,9 @@ module tb_lane_model;
       end
       "coinc_cases": begin
         run_file(COINC_FILE, 1'b1);
+      end
+      "ghost_cases": begin
+        run_ghost_file(GHOST_FILE);
       end
       "directed": begin
         model = new(4);
