@@ -433,27 +433,34 @@ module mlh_ghost
     run_r && run_job_r.has_prev |-> busy_r[run_job_r.prev] && parity_r[run_job_r.prev] == parity_r[run_job_r.slot]);
 
   // exactly once: a held result leaves once, and only after it was taken
+  localparam int LPIX_USE = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
+
   logic [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] inside_r;
+  logic [LPIX_USE-1:0]                         taken_lpix;
+  logic [LPIX_USE-1:0]                         out_lpix;
+
+  assign taken_lpix = taken.lpix[LPIX_USE-1:0];
+  assign out_lpix   = out_head.lpix[LPIX_USE-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inside_r <= '0;
     end else begin
       if (take_ghost) begin
-        inside_r[taken.parity][slot_r][taken.lpix] <= 1'b1;
+        inside_r[taken.parity][slot_r][taken_lpix] <= 1'b1;
       end
       if (out_pop) begin
-        inside_r[out_head.parity][out_head.bank][out_head.lpix] <= 1'b0;
+        inside_r[out_head.parity][out_head.bank][out_lpix] <= 1'b0;
       end
     end
   end
 
   a_taken_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_ghost |-> !inside_r[taken.parity][slot_r][taken.lpix]);
+    take_ghost |-> !inside_r[taken.parity][slot_r][taken_lpix]);
   a_left_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_pop |-> inside_r[out_head.parity][out_head.bank][out_head.lpix]);
+    out_pop |-> inside_r[out_head.parity][out_head.bank][out_lpix]);
 
   // order: a row's held results leave in pixel order
   logic [1:0][PIXEL_W:0]   left_pixel_r;
