@@ -96,38 +96,38 @@ module mlh_ghost
   ghost_pixel_t entry_pixel;
 
   mlh_ghost_entry u_entry (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_valid  (take_ghost),
-    .i_result (taken),
-    .i_bank   (slot_r),
-    .i_thresh (i_row_cfg[taken.parity].ghost_thresh),
-    .i_ratio  (i_row_cfg[taken.parity].ghost_ratio),
-    .o_valid  (entry_valid),
-    .o_pixel  (entry_pixel)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (take_ghost),
+      .i_result(taken),
+      .i_bank  (slot_r),
+      .i_thresh(i_row_cfg[taken.parity].ghost_thresh),
+      .i_ratio (i_row_cfg[taken.parity].ghost_ratio),
+      .o_valid (entry_valid),
+      .o_pixel (entry_pixel)
   );
 
   // ---------------------------------------------------------------------------
   // Group slots
   // ---------------------------------------------------------------------------
-  logic         [NUM_SLOTS-1:0]                                    busy_r;
-  logic         [NUM_SLOTS-1:0]                                    complete_r;
-  logic         [NUM_SLOTS-1:0]                                    parity_r;
-  logic         [NUM_SLOTS-1:0][LPIX_W-1:0]                        lpix_r;
-  logic         [NUM_SLOTS-1:0][NUM_BANKS-1:0]                     arrived_r;
-  ghost_pixel_t [NUM_SLOTS-1:0][NUM_BANKS-1:0]                     pixels_r;
-  logic         [NUM_SLOTS-1:0][NUM_BANKS-1:0][NUM_CANDS-1:0]      marks_r;
+  logic         [NUM_SLOTS-1:0]                               busy_r;
+  logic         [NUM_SLOTS-1:0]                               complete_r;
+  logic         [NUM_SLOTS-1:0]                               parity_r;
+  logic         [NUM_SLOTS-1:0][   LPIX_W-1:0]                lpix_r;
+  logic         [NUM_SLOTS-1:0][NUM_BANKS-1:0]                arrived_r;
+  ghost_pixel_t [NUM_SLOTS-1:0][NUM_BANKS-1:0]                pixels_r;
+  logic         [NUM_SLOTS-1:0][NUM_BANKS-1:0][NUM_CANDS-1:0] marks_r;
 
   // slot of the arriving pixel: its open group, else the lowest free slot
-  logic [SLOT_W-1:0] fill_slot;
-  logic              fill_found;
-  logic [SLOT_W-1:0] free_slot;
-  logic              free_found;
-  logic [SLOT_W-1:0] prev_slot;
-  logic              prev_found;
-  logic [SLOT_W-1:0] write_slot;
-  logic              write_ok;
-  logic              group_done;
+  logic         [   SLOT_W-1:0]                               fill_slot;
+  logic                                                       fill_found;
+  logic         [   SLOT_W-1:0]                               free_slot;
+  logic                                                       free_found;
+  logic         [   SLOT_W-1:0]                               prev_slot;
+  logic                                                       prev_found;
+  logic         [   SLOT_W-1:0]                               write_slot;
+  logic                                                       write_ok;
+  logic                                                       group_done;
 
   always_comb begin
     fill_slot  = '0;
@@ -156,11 +156,11 @@ module mlh_ghost
 
   logic [NUM_BANKS-1:0] arrived_now;
 
-  assign write_slot  = fill_found ? fill_slot : free_slot;
-  assign write_ok    = entry_valid && (fill_found || free_found);
+  assign write_slot = fill_found ? fill_slot : free_slot;
+  assign write_ok = entry_valid && (fill_found || free_found);
   assign arrived_now = (fill_found ? arrived_r[write_slot] : '0)
                      | (NUM_BANKS'(1) << entry_pixel.info.bank);
-  assign group_done  = write_ok && arrived_now == '1;
+  assign group_done = write_ok && arrived_now == '1;
 
   // groups come complete in row order, so the previous group is the one of
   // lpix - 1 that is still held
@@ -174,25 +174,25 @@ module mlh_ghost
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
-  logic                            job_full;
-  logic                            job_empty;
-  logic [$clog2(JOB_DEPTH+1)-1:0]  job_level;
-  logic job_pop;
-  job_t job_head;
+  logic                           job_full;
+  logic                           job_empty;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_level;
+  logic                           job_pop;
+  job_t                           job_head;
 
   mlh_fifo #(
-    .WIDTH ($bits(job_t)),
-    .DEPTH (JOB_DEPTH)
+      .WIDTH($bits(job_t)),
+      .DEPTH(JOB_DEPTH)
   ) u_jobs (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_push  (group_done),
-    .i_data  (new_job),
-    .o_full  (job_full),
-    .i_pop   (job_pop),
-    .o_data  (job_head),
-    .o_empty (job_empty),
-    .o_level (job_level)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (group_done),
+      .i_data (new_job),
+      .o_full (job_full),
+      .i_pop  (job_pop),
+      .o_data (job_head),
+      .o_empty(job_empty),
+      .o_level(job_level)
   );
 
   // ---------------------------------------------------------------------------
@@ -234,9 +234,9 @@ module mlh_ghost
   end
 
   // issue one pixel a cycle
-  logic              [SLOT_W-1:0]                               issue_slot;
-  logic                                                         issue_final;
-  ghost_source_t     [2*NUM_BANKS-1:0][GHOST_SOURCES-1:0]       issue_sources;
+  logic          [     SLOT_W-1:0]                    issue_slot;
+  logic                                               issue_final;
+  ghost_source_t [2*NUM_BANKS-1:0][GHOST_SOURCES-1:0] issue_sources;
 
   assign issue_slot  = run_next_r ? run_job_r.prev : run_job_r.slot;
   assign issue_final = run_next_r || run_job_r.last;
@@ -256,33 +256,33 @@ module mlh_ghost
   end
 
   logic                         mark_valid;
-  logic         [SLOT_W-1:0]    mark_slot;
-  logic         [BANK_W-1:0]    mark_bank;
+  logic         [   SLOT_W-1:0] mark_slot;
+  logic         [   BANK_W-1:0] mark_bank;
   logic         [NUM_CANDS-1:0] mark;
   logic                         decided_valid;
   zoom_result_t                 decided;
 
   mlh_ghost_decide #(
-    .SLOT_W (SLOT_W)
+      .SLOT_W(SLOT_W)
   ) u_decide (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_valid      (run_r),
-    .i_next       (run_next_r),
-    .i_final      (issue_final),
-    .i_slot       (issue_slot),
-    .i_info       (pixels_r[issue_slot][run_bank_r].info),
-    .i_cands      (pixels_r[issue_slot][run_bank_r].cands),
-    .i_ghosts     (marks_r[issue_slot][run_bank_r]),
-    .i_sources    (issue_sources),
-    .i_span       (i_row_cfg[parity_r[run_job_r.slot]].ghost_span),
-    .i_tol        (i_row_cfg[parity_r[run_job_r.slot]].ghost_tol),
-    .o_mark_valid (mark_valid),
-    .o_mark_slot  (mark_slot),
-    .o_mark_bank  (mark_bank),
-    .o_mark       (mark),
-    .o_valid      (decided_valid),
-    .o_result     (decided)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (run_r),
+      .i_next      (run_next_r),
+      .i_final     (issue_final),
+      .i_slot      (issue_slot),
+      .i_info      (pixels_r[issue_slot][run_bank_r].info),
+      .i_cands     (pixels_r[issue_slot][run_bank_r].cands),
+      .i_ghosts    (marks_r[issue_slot][run_bank_r]),
+      .i_sources   (issue_sources),
+      .i_span      (i_row_cfg[parity_r[run_job_r.slot]].ghost_span),
+      .i_tol       (i_row_cfg[parity_r[run_job_r.slot]].ghost_tol),
+      .o_mark_valid(mark_valid),
+      .o_mark_slot (mark_slot),
+      .o_mark_bank (mark_bank),
+      .o_mark      (mark),
+      .o_valid     (decided_valid),
+      .o_result    (decided)
   );
 
   // ---------------------------------------------------------------------------
@@ -344,27 +344,27 @@ module mlh_ghost
   // Output queue
   // ---------------------------------------------------------------------------
   // Decided results leave only in cycles with no bypass result.
-  logic                            out_full;
-  logic                            out_empty;
-  logic [$clog2(OUT_DEPTH+1)-1:0]  out_level;
-  logic         out_pop;
-  zoom_result_t out_head;
+  logic                                   out_full;
+  logic                                   out_empty;
+  logic         [$clog2(OUT_DEPTH+1)-1:0] out_level;
+  logic                                   out_pop;
+  zoom_result_t                           out_head;
 
   assign out_pop = !bypass && !out_empty;
 
   mlh_fifo #(
-    .WIDTH ($bits(zoom_result_t)),
-    .DEPTH (OUT_DEPTH)
+      .WIDTH($bits(zoom_result_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_out (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_push  (decided_valid),
-    .i_data  (decided),
-    .o_full  (out_full),
-    .i_pop   (out_pop),
-    .o_data  (out_head),
-    .o_empty (out_empty),
-    .o_level (out_level)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (decided_valid),
+      .i_data (decided),
+      .o_full (out_full),
+      .i_pop  (out_pop),
+      .o_data (out_head),
+      .o_empty(out_empty),
+      .o_level(out_level)
   );
 
   assign o_valid  = bypass || out_pop;
@@ -374,14 +374,14 @@ module mlh_ghost
   // Statistic
   // ---------------------------------------------------------------------------
   mlh_sat_counter #(
-    .WIDTH (STATS_W),
-    .INC_W (GHOST_CNT_W)
+      .WIDTH(STATS_W),
+      .INC_W(GHOST_CNT_W)
   ) u_stat_ghosts (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_clear (i_stats_clear),
-    .i_inc   (out_pop ? out_head.ghosts : '0),
-    .o_count (o_stat_ghosts)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_stats_clear),
+      .i_inc  (out_pop ? out_head.ghosts : '0),
+      .o_count(o_stat_ghosts)
   );
 
   // ---------------------------------------------------------------------------
@@ -393,8 +393,7 @@ module mlh_ghost
   a_no_take_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_cand_ready == '0);
   a_lpix_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> 32'(taken.lpix) < PIX_PER_BANK);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> 32'(taken.lpix) < PIX_PER_BANK);
 
   // a lane holds its result until it is taken
   for (genvar lane = 0; lane < NUM_BANKS; lane++) begin : g_lane_check
@@ -435,9 +434,9 @@ module mlh_ghost
   // exactly once: a held result leaves once, and only after it was taken
   localparam int LPIX_USE = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;
 
-  logic [1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] inside_r;
-  logic [LPIX_USE-1:0]                         taken_lpix;
-  logic [LPIX_USE-1:0]                         out_lpix;
+  logic [         1:0][NUM_BANKS-1:0][PIX_PER_BANK-1:0] inside_r;
+  logic [LPIX_USE-1:0]                                  taken_lpix;
+  logic [LPIX_USE-1:0]                                  out_lpix;
 
   assign taken_lpix = taken.lpix[LPIX_USE-1:0];
   assign out_lpix   = out_head.lpix[LPIX_USE-1:0];
@@ -463,8 +462,8 @@ module mlh_ghost
     out_pop |-> inside_r[out_head.parity][out_head.bank][out_lpix]);
 
   // order: a row's held results leave in pixel order
-  logic [1:0][PIXEL_W:0]   left_pixel_r;
-  logic [PIXEL_W:0]        out_pixel;
+  logic [      1:0][PIXEL_W:0] left_pixel_r;
+  logic [PIXEL_W:0]            out_pixel;
 
   assign out_pixel = {1'b0, out_head.lpix[PIXEL_W-BANK_W-1:0], out_head.bank};
 

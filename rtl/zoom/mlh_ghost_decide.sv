@@ -11,16 +11,16 @@ module mlh_ghost_decide
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                             i_valid,
-    input logic                                             i_next,     // sources of the next group
-    input logic                                             i_final,    // last compares of the pixel
-    input logic          [SLOT_W-1:0]                       i_slot,
-    input ghost_info_t                                      i_info,
-    input ghost_cand_t   [NUM_CANDS-1:0]                    i_cands,
-    input logic          [NUM_CANDS-1:0]                    i_ghosts,   // found by earlier compares
+    input logic i_valid,
+    input logic i_next,  // sources of the next group
+    input logic i_final,  // last compares of the pixel
+    input logic [SLOT_W-1:0] i_slot,
+    input ghost_info_t i_info,
+    input ghost_cand_t [NUM_CANDS-1:0] i_cands,
+    input logic [NUM_CANDS-1:0] i_ghosts,  // found by earlier compares
     input ghost_source_t [2*NUM_BANKS-1:0][GHOST_SOURCES-1:0] i_sources,
-    input logic          [GHOST_SPAN_W-1:0]                 i_span,
-    input logic          [GHOST_TOL_W-1:0]                  i_tol,
+    input logic [GHOST_SPAN_W-1:0] i_span,
+    input logic [GHOST_TOL_W-1:0] i_tol,
 
     output logic                 o_mark_valid,
     output logic [   SLOT_W-1:0] o_mark_slot,
@@ -38,16 +38,16 @@ module mlh_ghost_decide
   // ---------------------------------------------------------------------------
   // Issue register
   // ---------------------------------------------------------------------------
-  logic                                                 in_valid_r;
-  logic                                                 in_next_r;
-  logic                                                 in_final_r;
-  logic          [SLOT_W-1:0]                           in_slot_r;
-  ghost_info_t                                          in_info_r;
-  ghost_cand_t   [NUM_CANDS-1:0]                        in_cands_r;
-  logic          [NUM_CANDS-1:0]                        in_ghosts_r;
-  ghost_source_t [POSITIONS-1:0][GHOST_SOURCES-1:0]     in_sources_r;
-  logic          [GHOST_SPAN_W-1:0]                     in_span_r;
-  logic          [GHOST_TOL_W-1:0]                      in_tol_r;
+  logic                                                in_valid_r;
+  logic                                                in_next_r;
+  logic                                                in_final_r;
+  logic          [      SLOT_W-1:0]                    in_slot_r;
+  ghost_info_t                                         in_info_r;
+  ghost_cand_t   [   NUM_CANDS-1:0]                    in_cands_r;
+  logic          [   NUM_CANDS-1:0]                    in_ghosts_r;
+  ghost_source_t [   POSITIONS-1:0][GHOST_SOURCES-1:0] in_sources_r;
+  logic          [GHOST_SPAN_W-1:0]                    in_span_r;
+  logic          [ GHOST_TOL_W-1:0]                    in_tol_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,18 +100,21 @@ module mlh_ghost_decide
   logic [NUM_CANDS-1:0] hit;
 
   always_comb begin
-    logic signed [DIFF_W-1:0]   diff;
+    logic signed [  DIFF_W-1:0] diff;
     logic        [SCALED_W-1:0] scaled_cand;
     for (int cand = 0; cand < NUM_CANDS; cand++) begin
       hit[cand]   = 1'b0;
       scaled_cand = {in_cands_r[cand].lambda, GHOST_RATIO_W'(0)};
       for (int pos = 0; pos < POSITIONS; pos++) begin
         for (int source = 0; source < GHOST_SOURCES; source++) begin
-          diff = $signed({1'b0, in_cands_r[cand].bin})
-               - $signed({1'b0, in_sources_r[pos][source].bin});
+          diff = $signed({1'b0, in_cands_r[cand].bin}) -
+              $signed({1'b0, in_sources_r[pos][source].bin});
           if (in_cands_r[cand].open && in_sources_r[pos][source].valid && near[pos]
-              && diff <= $signed(DIFF_W'(in_tol_r)) && diff >= -$signed(DIFF_W'(in_tol_r))
-              && scaled_cand <= in_sources_r[pos][source].scaled) begin
+              && diff <= $signed(
+                  DIFF_W'(in_tol_r)
+              ) && diff >= -$signed(
+                  DIFF_W'(in_tol_r)
+              ) && scaled_cand <= in_sources_r[pos][source].scaled) begin
             hit[cand] = 1'b1;
           end
         end
@@ -119,12 +122,12 @@ module mlh_ghost_decide
     end
   end
 
-  logic                         cmp_valid_r;
-  logic                         cmp_final_r;
-  logic         [SLOT_W-1:0]    cmp_slot_r;
-  ghost_info_t                  cmp_info_r;
-  ghost_cand_t  [NUM_CANDS-1:0] cmp_cands_r;
-  logic         [NUM_CANDS-1:0] cmp_ghosts_r;
+  logic                        cmp_valid_r;
+  logic                        cmp_final_r;
+  logic        [   SLOT_W-1:0] cmp_slot_r;
+  ghost_info_t                 cmp_info_r;
+  ghost_cand_t [NUM_CANDS-1:0] cmp_cands_r;
+  logic        [NUM_CANDS-1:0] cmp_ghosts_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

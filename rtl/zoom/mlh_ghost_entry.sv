@@ -9,11 +9,11 @@ module mlh_ghost_entry
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                     i_valid,
-    input coarse_result_t           i_result,
-    input logic [BANK_W-1:0]        i_bank,
-    input logic [PHOTON_W-1:0]      i_thresh,
-    input logic [GHOST_RATIO_W-1:0] i_ratio,
+    input logic                               i_valid,
+    input coarse_result_t                     i_result,
+    input logic           [       BANK_W-1:0] i_bank,
+    input logic           [     PHOTON_W-1:0] i_thresh,
+    input logic           [GHOST_RATIO_W-1:0] i_ratio,
 
     output logic         o_valid,
     output ghost_pixel_t o_pixel
@@ -36,10 +36,10 @@ module mlh_ghost_entry
   // ---------------------------------------------------------------------------
   // Taken result
   // ---------------------------------------------------------------------------
-  logic                           take_valid_r;
-  coarse_result_t                 take_r;
-  logic           [   BANK_W-1:0] take_bank_r;
-  logic           [ PHOTON_W-1:0] take_thresh_r;
+  logic                               take_valid_r;
+  coarse_result_t                     take_r;
+  logic           [       BANK_W-1:0] take_bank_r;
+  logic           [     PHOTON_W-1:0] take_thresh_r;
   logic           [GHOST_RATIO_W-1:0] take_ratio_r;
 
   always_ff @(posedge i_clk) begin
@@ -60,14 +60,14 @@ module mlh_ghost_entry
   // ---------------------------------------------------------------------------
   // Normalize 65,536 - prob
   // ---------------------------------------------------------------------------
-  logic                                    norm_valid_r;
-  coarse_result_t                          norm_r;
-  logic           [        BANK_W-1:0]     norm_bank_r;
-  logic           [      PHOTON_W-1:0]     norm_thresh_r;
-  logic           [ GHOST_RATIO_W-1:0]     norm_ratio_r;
-  logic           [     NUM_CANDS-1:0][EXP_W-1:0]  norm_exp_r;
-  logic           [     NUM_CANDS-1:0][MANT_W-1:0] norm_mant_r;
-  logic           [     NUM_CANDS-1:0]     norm_zero_r;
+  logic                                           norm_valid_r;
+  coarse_result_t                                 norm_r;
+  logic           [       BANK_W-1:0]             norm_bank_r;
+  logic           [     PHOTON_W-1:0]             norm_thresh_r;
+  logic           [GHOST_RATIO_W-1:0]             norm_ratio_r;
+  logic           [    NUM_CANDS-1:0][ EXP_W-1:0] norm_exp_r;
+  logic           [    NUM_CANDS-1:0][MANT_W-1:0] norm_mant_r;
+  logic           [    NUM_CANDS-1:0]             norm_zero_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -79,7 +79,7 @@ module mlh_ghost_entry
 
   always_ff @(posedge i_clk) begin
     logic [PROB_W-1:0] rest;
-    logic [EXP_W-1:0]  zeros;
+    logic [ EXP_W-1:0] zeros;
     logic [PROB_W-1:0] mantissa;
 
     norm_r        <= take_r;
@@ -104,18 +104,18 @@ module mlh_ghost_entry
 
   for (genvar cand = 0; cand < NUM_CANDS; cand++) begin : g_log
     mlh_ghost_log u_log (
-      .i_exp       (norm_exp_r[cand]),
-      .i_mant      (norm_mant_r[cand]),
-      .o_exp_term  (exp_term[cand]),
-      .o_mant_term (mant_term[cand])
+        .i_exp      (norm_exp_r[cand]),
+        .i_mant     (norm_mant_r[cand]),
+        .o_exp_term (exp_term[cand]),
+        .o_mant_term(mant_term[cand])
     );
   end
 
-  logic                                     est_valid_r;
-  coarse_result_t                           est_r;
-  logic           [       BANK_W-1:0]       est_bank_r;
-  logic           [     PHOTON_W-1:0]       est_thresh_r;
-  logic           [GHOST_RATIO_W-1:0]       est_ratio_r;
+  logic                                             est_valid_r;
+  coarse_result_t                                   est_r;
+  logic           [       BANK_W-1:0]               est_bank_r;
+  logic           [     PHOTON_W-1:0]               est_thresh_r;
+  logic           [GHOST_RATIO_W-1:0]               est_ratio_r;
   logic           [    NUM_CANDS-1:0][PHOTON_W-1:0] est_lambda_r;
 
   always_ff @(posedge i_clk) begin
@@ -148,9 +148,9 @@ module mlh_ghost_entry
     end
   end
 
-  logic                                         pick_valid_r;
-  ghost_pixel_t                                 pick_r;
-  logic         [GHOST_RATIO_W-1:0]             pick_ratio_r;
+  logic                                           pick_valid_r;
+  ghost_pixel_t                                   pick_r;
+  logic         [GHOST_RATIO_W-1:0]               pick_ratio_r;
   logic         [GHOST_SOURCES-1:0][PHOTON_W-1:0] pick_lambda_r;
 
   always_ff @(posedge i_clk) begin
@@ -162,9 +162,9 @@ module mlh_ghost_entry
   end
 
   always_ff @(posedge i_clk) begin
-    ghost_pixel_t                     pixel;
-    logic [PHOTON_W-1:0]              lambda [GHOST_SOURCES];
-    int                               found;
+    ghost_pixel_t                pixel;
+    logic         [PHOTON_W-1:0] lambda[GHOST_SOURCES];
+    int                          found;
 
     pixel              = '0;
     pixel.info.lpix    = est_r.lpix;

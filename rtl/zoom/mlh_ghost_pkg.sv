@@ -39,9 +39,9 @@ package mlh_ghost_pkg;
 
   // one pixel held in a group slot
   typedef struct packed {
-    ghost_info_t                         info;
-    ghost_cand_t [NUM_CANDS-1:0]         cands;
-    ghost_source_t [GHOST_SOURCES-1:0]   sources;
+    ghost_info_t                       info;
+    ghost_cand_t [NUM_CANDS-1:0]       cands;
+    ghost_source_t [GHOST_SOURCES-1:0] sources;
   } ghost_pixel_t;
 
 endpackage
