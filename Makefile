@@ -98,7 +98,7 @@ measure:
 SYNTH_DIR  := $(BUILD)/synth
 SYNTH_KEEP := mlh_regs mlh_shot_seq mlh_event_rx mlh_time_corr mlh_router mlh_event_stats \
               mlh_bin_map mlh_hist_bank mlh_bank_stats mlh_readout_seq mlh_pileup mlh_peak \
-              mlh_zoom mlh_range mlh_out_fmt mlh_hist_dma mlh_lane_err
+              mlh_ghost mlh_zoom mlh_range mlh_out_fmt mlh_hist_dma mlh_lane_err
 LARGE_BUILD := NUM_PIXELS=128 NUM_PORTS=8 NUM_ECHOES=4
 SMALL_BUILD := NUM_PIXELS=32 NUM_PORTS=2 NUM_ECHOES=2
 
