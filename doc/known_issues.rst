@@ -16,8 +16,25 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-No test fails in ``make test``, ``make coverage`` or ``make measure``, and
-no test of those lists is marked ``known``.
+No test fails in ``make test`` or ``make coverage``. One test of ``make
+measure`` fails and is marked ``known``, as listed below.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure and reason
+   * - ``top_meas_gr_b128_w0_p450_s16``, seed 1
+     - At 1 MHz the router discards one pixel-shot of pixel 113, so one
+       event drop is counted and 9 fields differ from the transaction model,
+       which in the measurement test does not replay the router's admission
+       and predicts no discard. Every retroreflector of the ghost scene (every
+       16th pixel from pixel 9) lies in bank 1, and four of them arrive
+       together, 64 events on one bank beside the 64-event burst of pixel 17
+       in the same bank. The scene has about 9 events a pixel-shot on
+       average, above the 8 of the throughput target. Seed 2 and the
+       interleaved point pass.
 
 Missed targets
 ==============
