@@ -384,8 +384,8 @@ module tb_env_model;
   // ---------------------------------------------------------------------------
   // Photon estimate
   // ---------------------------------------------------------------------------
-  // The table error is one unit plus half the mantissa interval, 256 / 32,768
-  // of a photon at most, so no estimate is more than two units off.
+  // The table error is one unit plus half the mantissa interval, which is at
+  // most one unit (1/256 photon), so no estimate is more than two units off.
   task automatic check_lambda();
     int  last;
     real worst;
