@@ -2348,6 +2348,7 @@ module tb_top;
         // lies between the blooms and the resolved sources, and q rejects a
         // 2% bloom of a saturated source at 1,024 shots
         test_name            = {"top_meas_gr_", test_name.substr(9, test_name.len() - 1)};
+        if ($test$plusargs("meas_ghost_spread")) test_name = {test_name, "_spread"};
         cfg.ghost_en         = 1'b1;
         cfg.ghost_thresh     = 256;
         cfg.ghost_ratio      = 64;
@@ -2389,8 +2390,11 @@ module tb_top;
       end
       if (cfg.ghost_en) begin
         // a retroreflector of 2 photons a SPAD every 16 pixels, centred in a
-        // bin between the targets, with 2% blooms on two pixels each side
-        for (int p = 9; p < NUM_PIXELS; p += 16) begin
+        // bin between the targets, with 2% blooms on two pixels each side;
+        // every 17 pixels puts each in a bank of its own
+        int step;
+        step = $test$plusargs("meas_ghost_spread") ? 17 : 16;
+        for (int p = 9; p < NUM_PIXELS; p += step) begin
           int  width;
           real at;
           width = 16 << bin_width;
