@@ -16,7 +16,8 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-The tests below fail and are marked ``known`` in their lists.
+One test of ``make test`` and one of ``make measure`` fail and are marked
+``known``, as listed below. No test of ``make coverage`` fails.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -32,6 +33,16 @@ The tests below fail and are marked ``known`` in their lists.
        ghost decision is as expected. The specification states no such
        bound, and the likely cause is a ToT sum that the saturated bin counts
        no longer bound. It is open with the range estimator.
+   * - ``top_meas_gr_b128_w0_p450_s16``, seed 1
+     - At 1 MHz the router discards one pixel-shot of pixel 113, so one
+       event drop is counted and 9 fields differ from the transaction model,
+       which in the measurement test does not replay the router's admission
+       and predicts no discard. Every retroreflector of the ghost scene (every
+       16th pixel from pixel 9) lies in bank 1, and four of them arrive
+       together, 64 events on one bank beside the 64-event burst of pixel 17
+       in the same bank. The scene has about 9 events a pixel-shot on
+       average, above the 8 of the throughput target. Seed 2 and the
+       interleaved point pass.
 
 Missed targets
 ==============
