@@ -17,7 +17,7 @@ Failing tests
 =============
 
 One test of ``make test`` and one of ``make measure`` fail and are marked
-``known``, as listed below. No test of ``make coverage`` fails.
+``known``, as listed below.
 
 .. list-table:: Failing tests
    :header-rows: 1
