@@ -865,3 +865,148 @@ transaction model.
      - The specification's minimum hold adds ``D``, and states what a hold
        below it loses. The term is left to software as the ``W`` term is.
      - ``tc_coinc_hold_ends_*``, ``tc_coinc_hold_exact_*``
+
+Retroreflector ghost rejection
+==============================
+
+Ghost rejection was reviewed before its design by a reviewer who had the
+requirements, the plan and the block's specification, and no RTL. The
+faults shown are given in the table below with the fix that the plan and
+the specification now hold, and the tests and runs that cover each.
+
+.. list-table:: Ghost rejection review
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - GR-1
+     - high
+     - The ratio compared corrected strengths, which estimate the
+       detection probability and cap near one detection a SPAD and shot. A
+       2% bloom of a 100-photon return reads 0.86 of its source, and a real
+       target at 10% beside a 5-photon source reads 0.39, so no ratio
+       rejects the ghost and keeps the target. At 1,024 shots and 16 SPADs
+       the bloom's bin also clips at 4,095.
+     - The stage compares photon estimates, ``-ln(1 - p)`` of each
+       candidate's bin from a table, with ``p = h / live`` from the pile-up
+       lane. A saturated or live-clamped bin is at the cap, a ghost at the
+       cap is kept, and the specification states the range of shots, SPADs
+       and bloom fractions in which every ghost is rejected (section Ghost
+       Rejection, Rejection range). The review's own example lies partly
+       outside that range (see GRI-2).
+     - ``tg_ghost_gr1_*`` (a source at the cap and a weak source, blooms
+       below and real targets above the ratio, 16 shots),
+       ``tg_ghost_gr1_s1024_small`` (1,024 shots and four SPADs),
+       ``top_ghost_physics_s16`` and ``_s1024`` (estimates against the
+       photon physics model), ``pu_prob``, ``pk_prob``, ``lm_ghost_cases``
+   * - GR-2
+     - medium
+     - Strengths count the shots of their own pixel. With port 0 down for
+       600 of 1,024 shots, a 5% ghost on pixel 16 of a source on pixel 15
+       is kept and a 10% real target on pixel 15 beside a source on pixel
+       16 is rejected.
+     - The photon estimate is per SPAD and shot, so pixels with different
+       denominators compare directly, and ``T`` is given per shot.
+     - ``tg_ghost_gr2_*`` (a source and its blooms across a port boundary
+       with the port down for part of the pass, discarded pixel-shots on
+       one side), ``tg_ghost_denom_*``
+   * - GR-3
+     - medium
+     - Holding group ``k`` until group ``k+1`` arrived and deciding one
+       group in 64 cycles left about 136 cycles after the row's last
+       result, and 512 coarse bins of 2 ns then came to 12.06 us.
+     - Group ``k`` is compared with ``k-1`` and ``k`` once complete and
+       with ``k+1`` when that is complete, one pixel a cycle. The row's
+       last result leaves at most 26 cycles after the last result was
+       taken (limit 32), and the zoom budget includes them (section
+       Budgets).
+     - ``tg_ghost_gr3_*`` and ``tg_ghost_gr3_il_*`` (512 bins of 1 and 2 ns
+       and 128 bins at 1 MHz, release and interleaved), the ghost points
+       of ``make measure``, ``gh_period``, assertion
+       ``a_last_group_bound``
+   * - GR-4
+     - medium
+     - At 128 coarse bins a group comes every 67 cycles, so a 64-cycle
+       decision and its hand-off overran the next group, a result was lost
+       at full buffers, the zoom write count stopped at 127 and the row
+       hung.
+     - The stage decides a group, one pixel a cycle, in 17 cycles and
+       hands it on before the next arrives. Four group slots, a job queue
+       of four and an output queue of 16 are asserted never to overflow.
+     - ``tg_ghost_gr4_*`` (1 MHz, eight candidates in every pixel, sources
+       in every group and blooms at ``D`` = 8 across group boundaries),
+       ``gh_period``, the ``dv/formal/ghost`` proof, assertions
+       ``a_slot_free``, ``a_job_room``, ``a_out_room``
+   * - GR-5
+     - low
+     - The two-beat pixel record had 6 spare bits, while four
+       retroreflector bits and a ghost count of 0 to 8 need 8, and each
+       bit must follow its echo slot.
+     - A ghost row sends the third record beat, with the ghost count in
+       bits 67:64 and the retroreflector bit of echo slot ``n`` in bit
+       ``68 + n``, taken from the window whose echo fills the slot.
+     - ``tg_ghost_gr5_*`` (echoes in every slot), ``of_ghost``,
+       ``of_il_ghost``, the framing proofs of ``dv/formal/framing``
+
+Ghost rejection integration
+===========================
+
+Building and integrating ghost rejection found the faults and limits below.
+Each is fixed as given, or listed in the known issues.
+
+.. list-table:: Ghost rejection integration
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - GRI-1
+     - medium
+     - A row of 1,024 shots and 16 SPADs whose source and 5% bloom
+       saturate their fine bins: the range estimator's assertion that a
+       mean ToT past 63 needs a zero count fired, because saturated bins
+       count fewer events than the ToT sum holds. The records were right.
+     - The assertion now checks what the specification gives, that such a
+       mean takes walk entry 63.
+     - ``tg_ghost_cap_s1024_small``
+   * - GRI-2
+     - medium
+     - The review's GR-1 example with 16 SPADs: at 1,024 shots every bin
+       above about 0.29 photons saturates at 4,095, so the 2% bloom of the
+       100-photon source is at the cap and kept, and at 16 shots the
+       5-photon source reaches the cap in about one row in five and then
+       reads 11.09 photons, so no ratio both rejects the bloom and keeps
+       the 10% target beside it.
+     - None in the rule. The specification states the range in which
+       every ghost is rejected and every real target kept, and the tests
+       place their scenes inside it. The limit is listed in the known
+       issues.
+     - ``top_ghost_physics_s16``, ``top_ghost_physics_s1024`` (the review's
+       example, each candidate judged against the range)
+   * - GRI-3
+     - low
+     - The ghost measurement scene put every retroreflector in bank 1. At
+       1 MHz, and at 400 kHz with 1,024 shots and 512 bins of 1 ns, four of
+       them met the 64-event burst of pixel 17 in that bank, above the
+       8 events a pixel-shot of the throughput target, the router
+       discarded pixel-shots as specified, and the measurement test's
+       model, which does not replay admission, predicted none.
+     - The failing points stay in the list as known. New points place one
+       retroreflector in each bank (``top_meas_gr_*_spread``).
+     - ``make measure`` (the ``_spread`` points)
+   * - GRI-4
+     - low
+     - A bin just after a saturated retroreflector can have its live
+       count clamped, so a weak candidate there reads at the cap with the
+       largest estimate and becomes a source of its pixel. It can reject a
+       real target within ``B`` bins of it on a neighbour pixel.
+     - None. The rule follows the specification, and the case is listed in
+       the known issues.
+     - not covered by a test
