@@ -319,7 +319,8 @@ module mlh_range
     .o_data (walk_start)
   );
 
-  // a mean above 63 can only come from inconsistent sums and takes entry 63
+  // a mean above 63 takes entry 63; saturated bins undercount the events
+  // behind the ToT sum, so it occurs in real rows
   assign walk_index = tot_zero ? '0 : tot_mean;
 
   always_ff @(posedge i_clk) begin
@@ -762,8 +763,9 @@ module mlh_range
     o_valid && !i_ready |=> o_valid && $stable(
     o_echo
   ));
-  a_tot_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tot_valid && tot_sat |-> tot_zero);
+  a_tot_capped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tot_valid && tot_sat && !tot_zero |-> walk_index == '1);
   a_conf_sat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     conf_valid && conf_sat |-> conf_quo == '1);
