@@ -256,6 +256,7 @@ gls: | $(BUILD)
 	$(call gls_test,top_row_small,top_row_small,)
 	$(call gls_test,tc_coinc_smoke_small,tc_coinc_smoke_small_random,$(GLS_RANDOM_START))
 	$(call gls_test,tc_coinc_smoke_small,tc_coinc_smoke_small,)
+	$(call gls_test,tg_ghost_gr1_small,tg_ghost_gr1_small,)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
