@@ -413,6 +413,10 @@ module mlh_pileup
   logic       [     NB-1:0]             clamp_out_r;
   logic       [     NB-1:0][CBIN_W-1:0] frac_cbin;
   logic       [     NB-1:0]             frac_clamp;
+  logic       [     NB-1:0][PROB_W-1:0] prob_r;
+  logic       [     NB-1:0]             cap_r;
+  logic       [     NB-1:0][PROB_W-1:0] frac_prob;
+  logic       [     NB-1:0]             frac_cap;
   pixel_rec_t                           rho_pixel;
   pixel_rec_t                           reject_pixel;
   logic       [SHOTS_W-1:0]             rho_denom;
@@ -449,13 +453,18 @@ module mlh_pileup
       .i_live_spads   (pixel_r[carry_r[ST_LIVE-1].slot].spads),
       .i_product_spads(pixel_r[carry_r[ST_PQ_P-3].slot].spads),
       .i_product_raw  (carry_r[ST_PQ_P-2].raw),
+      .i_prob_raw     (carry_r[ST_PQ_P-1].raw),
       .i_out_bin_ok   (carry_r[ST_OUT-1].bin_ok),
       .i_out_no_denom (pixel_r[carry_r[ST_OUT-1].slot].no_denom),
       .i_out_power    (carry_r[ST_OUT].power),
       .o_cbins        (cbin_r),
       .o_clamp        (clamp_out_r),
+      .o_prob         (prob_r),
+      .o_cap          (cap_r),
       .o_frac_cbins   (frac_cbin),
-      .o_frac_clamp   (frac_clamp)
+      .o_frac_clamp   (frac_clamp),
+      .o_frac_prob    (frac_prob),
+      .o_frac_cap     (frac_cap)
   );
 
   // ---------------------------------------------------------------------------
@@ -481,6 +490,8 @@ module mlh_pileup
     o_item.pix_last   = at_out.pix_last;
     o_item.no_denom   = out_pixel.no_denom;
     o_item.live_clamp = out_long ? |frac_clamp : |clamp_out_r;
+    o_item.prob       = out_long ? frac_prob : prob_r;
+    o_item.cap        = out_long ? frac_cap : cap_r;
     o_item.ctx        = out_pixel.pass;
     o_ctx             = out_pixel.ctx;
   end
@@ -562,6 +573,15 @@ module mlh_pileup
   a_one_exit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(out_short && out_long))
     else $error("unfiltered and filtered items reached the output together");
+  a_prob_unused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> ((~o_item.bin_ok | {NB{o_item.no_denom}}) & o_item.cap) == '0
+                && (o_item.bin_ok[0] && !o_item.no_denom || o_item.prob[0] == '0)
+                && (o_item.bin_ok[1] && !o_item.no_denom || o_item.prob[1] == '0))
+    else $error("probability or cap on an unused bin or a pixel of no denominator");
+  a_prob_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (o_item.prob[0] != PROB_W'(PROB_MAX) || o_item.cap[0])
+                && (o_item.prob[1] != PROB_W'(PROB_MAX) || o_item.cap[1]))
+    else $error("saturated probability without the cap");
   a_long_filtered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[ST_END] |-> filtered_r[ST_END] && carry_r[ST_END].power != 2'd0)
     else $error("unfiltered item in the neighbor fraction stages");
