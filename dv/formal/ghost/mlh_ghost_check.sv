@@ -289,13 +289,17 @@ module mlh_ghost_check
   // list order with some left out as ghosts, a candidate at the cap is never
   // left out, candidate 0 at the cap is a retroreflector, and the ghost count
   // is the number left out, of all eight.
+  // Counts are four bits wide, enough for eight candidates, to keep the
+  // unrolled model of the prover small.
+  typedef logic [3:0] count_t;
+
   function automatic logic cands_ok(copy_t copy, zoom_result_t result);
-    int   next;
-    int   placed;
-    int   skipped;
-    int   valid_in;
-    logic ok;
-    logic ended;
+    logic [NUM_CANDS-1:0] passed;
+    count_t               placed;
+    count_t               skipped;
+    count_t               valid_in;
+    logic                 ok;
+    logic                 ended;
     ok = 1'b1;
     if (!copy.ghost_en) begin
       for (int window = 0; window < MAX_WINDOWS; window++) begin
@@ -306,14 +310,13 @@ module mlh_ghost_check
       if (result.ghosts != '0) ok = 1'b0;
       return ok;
     end
-    next     = 0;
-    placed   = 0;
-    skipped  = 0;
-    valid_in = 0;
+
+    // passed marks the candidates at or before the last one matched
+    passed   = '0;
+    placed   = '0;
+    skipped  = '0;
+    valid_in = count_t'($countones(copy.valid));
     ended    = 1'b0;
-    for (int cand = 0; cand < NUM_CANDS; cand++) begin
-      if (copy.valid[cand]) valid_in++;
-    end
     for (int window = 0; window < MAX_WINDOWS; window++) begin
       if (!result.cands[window].valid) begin
         ended = 1'b1;
@@ -323,29 +326,30 @@ module mlh_ghost_check
         logic found;
         found = 1'b0;
         for (int cand = 0; cand < NUM_CANDS; cand++) begin
-          if (!found && (cand >= next) && copy.valid[cand]) begin
-            if (copy.bin[cand] == result.cands[window].bin) begin
-              found = 1'b1;
-              next  = cand + 1;
-              if ((cand == 0) && copy.cap[0] && !result.cands[window].retro) ok = 1'b0;
-            end else begin
-              skipped++;
-              if (copy.cap[cand]) ok = 1'b0;
+          if (!found && !passed[cand]) begin
+            passed[cand] = 1'b1;
+            if (copy.valid[cand]) begin
+              if (copy.bin[cand] == result.cands[window].bin) begin
+                found = 1'b1;
+                if ((cand == 0) && copy.cap[0] && !result.cands[window].retro) ok = 1'b0;
+              end else begin
+                skipped = skipped + 1'b1;
+                if (copy.cap[cand]) ok = 1'b0;
+              end
             end
           end
         end
         if (!found) ok = 1'b0;
-        placed++;
+        placed = placed + 1'b1;
       end
     end
 
     // with fewer than MAX_WINDOWS out, every valid candidate left is a ghost
-    if (placed < MAX_WINDOWS) begin
-      for (int cand = 0; cand < NUM_CANDS; cand++) begin
-        if ((cand >= next) && copy.valid[cand] && copy.cap[cand]) ok = 1'b0;
-      end
-      if (int'(result.ghosts) != valid_in - placed) ok = 1'b0;
-    end else if ((int'(result.ghosts) < skipped) || (int'(result.ghosts) > valid_in - placed)) begin
+    if (placed < count_t'(MAX_WINDOWS)) begin
+      if ((copy.valid & copy.cap & ~passed) != '0) ok = 1'b0;
+      if (count_t'(result.ghosts) != valid_in - placed) ok = 1'b0;
+    end else if ((count_t'(result.ghosts) < skipped)
+                 || (count_t'(result.ghosts) > valid_in - placed)) begin
       ok = 1'b0;
     end
     return ok;
@@ -455,11 +459,13 @@ module mlh_ghost_check
   //             groups of ghost rows are complete GROUP_GAP cycles apart
   // cfg_ok    : the row settings of a parity hold while it has a row in the
   //             stage
+  // bins_ok   : the valid candidates of a result have distinct bins
   logic [NUM_BANKS-1:0][LPIX_W-1:0] next_lpix;
   logic                          lpix_ok;
   logic                          row_ok;
   logic                          group_ok;
   logic                          cfg_ok;
+  logic                          bins_ok;
   logic [1:0]                    busy_r;
   row_cfg_t [1:0]                cfg_last_r;
 
@@ -481,6 +487,18 @@ module mlh_ghost_check
                     || (((int'(take_result.lpix) < 2)
                          || group_full(taken_r[take_parity], int'(take_result.lpix) - 2))
                         && !(group_done && take_ghost_en && (gap_r != GAP_W'(GROUP_GAP))));
+
+  always_comb begin
+    bins_ok = 1'b1;
+    for (int first = 0; first < NUM_CANDS; first++) begin
+      for (int second = first + 1; second < NUM_CANDS; second++) begin
+        if (take && take_result.cands[first].valid && take_result.cands[second].valid
+            && (take_result.cands[first].bin == take_result.cands[second].bin)) begin
+          bins_ok = 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     cfg_last_r <= i_row_cfg;
@@ -533,6 +551,7 @@ module mlh_ghost_check
       assume (lpix_ok);
       assume (row_ok);
       assume (group_ok);
+      assume (bins_ok);
     end
     if (past_valid_r) assume (cfg_ok);
   end
@@ -565,6 +584,9 @@ module mlh_ghost_check
   a_env_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) group_ok)
   else $error("group started before the last was complete or within the group gap");
+  a_env_bins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bins_ok)
+  else $error("result with two candidates on one bin");
   a_env_cfg :
   assert property (@(posedge i_clk) cfg_ok)
   else $error("row settings changed with the row in the stage");
