@@ -11,6 +11,8 @@ module mlh_ghost_check
     parameter  int LEAVE_GROUP  = 18,
     parameter  int LEAVE_LAST   = 26,
     parameter  bit TRACK_ALL    = 1'b1,
+    parameter  int REACH        = 0,
+    parameter  int CHECKS       = 7,
     localparam int PIX_W        = $clog2(NUM_PIXELS),
     localparam int GROUPS       = PIX_PER_BANK,
     localparam int GAP_W        = $clog2(GROUP_GAP + 1),
@@ -556,22 +558,46 @@ module mlh_ghost_check
     if (past_valid_r) assume (cfg_ok);
   end
 
+  // CHECKS bit 0 selects the properties of results taken and left, bit 1
+  // the fields they carry and bit 2 their candidates and the statistic, so
+  // that the prover can take each group, with its own cone, in a task of its
+  // own. Each way out is a cover, and a reach goal: with REACH
+  // set, only the negation of that way is asserted, in a task that expects
+  // it to fail.
+  logic [5:0] way;
+
+  assign way[0] = 1'b0;
+  assign way[1] = i_valid && out_now && !take_ghost_en;
+  assign way[2] = i_valid && out_pending;
+  assign way[3] = i_valid && out_pending && (i_result.ghosts != '0);
+  assign way[4] = i_valid && out_pending && (int'(i_result.lpix) == GROUPS - 1);
+  assign way[5] = !i_rst_n && (pend_r != '0);
+
   always_ff @(posedge i_clk) begin
-    if (past_valid_r) begin
+    if (past_valid_r && (REACH == 0) && CHECKS[0]) begin
       p_slot : assert (slot_ok);
       p_quiet : assert (quiet_ok);
       p_known : assert (known_ok);
       p_bypass : assert (bypass_ok);
-      p_fields : assert (fields_ok);
-      p_cands : assert (cands_out_ok);
       p_order : assert (order_ok);
       p_bound : assert (bound_ok);
+    end
+    if (past_valid_r && (REACH == 0) && CHECKS[1]) begin
+      p_fields : assert (fields_ok);
+    end
+    if (past_valid_r && (REACH == 0) && CHECKS[2]) begin
+      p_cands : assert (cands_out_ok);
       p_stat : assert (stat_ok);
-      c_bypass : cover (i_valid && out_now && !take_ghost_en);
-      c_decided : cover (i_valid && out_pending);
-      c_decided_ghost : cover (i_valid && out_pending && (i_result.ghosts != '0));
-      c_row_last : cover (i_valid && out_pending && (int'(i_result.lpix) == GROUPS - 1));
-      c_lost : cover (!i_rst_n && (pend_r != '0));
+    end
+    if (past_valid_r && (REACH == 0)) begin
+      c_bypass : cover (way[1]);
+      c_decided : cover (way[2]);
+      c_decided_ghost : cover (way[3]);
+      c_row_last : cover (way[4]);
+      c_lost : cover (way[5]);
+    end
+    if (past_valid_r && (REACH != 0)) begin
+      r_way : assert (!way[REACH]);
     end
   end
 `else

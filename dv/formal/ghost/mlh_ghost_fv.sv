@@ -8,6 +8,9 @@ module mlh_ghost_fv
     parameter  int NUM_PIXELS   = 16,
     parameter  int PIX_PER_BANK = NUM_PIXELS / NUM_BANKS,
     parameter  int GROUP_GAP    = 17,
+    parameter  int REACH        = 0,
+    parameter  int CHECKS       = 7,
+    parameter  bit STEADY       = 1'b0,
     localparam int CODE_BIN_W   = 3,
     localparam int CODE_DATA_W  = 4
 ) (
@@ -88,7 +91,9 @@ module mlh_ghost_fv
       .NUM_PIXELS  (NUM_PIXELS),
       .PIX_PER_BANK(PIX_PER_BANK),
       .GROUP_GAP   (GROUP_GAP),
-      .TRACK_ALL   (1'b0)
+      .TRACK_ALL   (1'b0),
+      .REACH       (REACH),
+      .CHECKS      (CHECKS)
   ) u_check (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -113,8 +118,24 @@ module mlh_ghost_fv
   // Row settings
   // ===========================================================================
 `ifdef FORMAL
-  // Only the ghost fields are free, the other settings stay zero.
+  // Only the ghost fields are free, the other settings stay zero. With
+  // STEADY set, reset is held in the first cycle only and the settings keep
+  // their first value, which leaves the solver fewer paths to a given depth.
   row_cfg_t [1:0] cfg_ghost;
+  row_cfg_t [1:0] cfg_first_r;
+  logic           started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    if (!started_r) cfg_first_r <= i_row_cfg;
+  end
+
+  always_comb begin
+    if (STEADY && started_r) begin
+      assume (i_rst_n);
+      assume (i_row_cfg == cfg_first_r);
+    end
+  end
 
   always_comb begin
     for (int parity = 0; parity < 2; parity++) begin
