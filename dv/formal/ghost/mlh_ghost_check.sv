@@ -461,7 +461,8 @@ module mlh_ghost_check
   //             groups of ghost rows are complete GROUP_GAP cycles apart
   // cfg_ok    : the row settings of a parity hold while it has a row in the
   //             stage
-  // bins_ok   : the valid candidates of a result have distinct bins
+  // bins_ok   : the valid candidates of a result come first in its list and
+  //             have distinct bins
   logic [NUM_BANKS-1:0][LPIX_W-1:0] next_lpix;
   logic                          lpix_ok;
   logic                          row_ok;
@@ -492,6 +493,11 @@ module mlh_ghost_check
 
   always_comb begin
     bins_ok = 1'b1;
+    for (int cand = 1; cand < NUM_CANDS; cand++) begin
+      if (take && take_result.cands[cand].valid && !take_result.cands[cand-1].valid) begin
+        bins_ok = 1'b0;
+      end
+    end
     for (int first = 0; first < NUM_CANDS; first++) begin
       for (int second = first + 1; second < NUM_CANDS; second++) begin
         if (take && take_result.cands[first].valid && take_result.cands[second].valid
@@ -612,9 +618,9 @@ module mlh_ghost_check
   else $error("group started before the last was complete or within the group gap");
   a_env_bins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bins_ok)
-  else $error("result with two candidates on one bin");
+  else $error("result with a gap in its candidate list or two candidates on one bin");
   a_env_cfg :
-  assert property (@(posedge i_clk) cfg_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_ok)
   else $error("row settings changed with the row in the stage");
 
   a_slot :
