@@ -269,7 +269,8 @@ FORMAL_CORES  = $(or $(JOBS),$(shell nproc))
 # pool of job slots, one a core. The longest tasks are started first, so
 # that none of them is left to run alone at the end. The other tasks follow
 # in job order.
-FORMAL_FIRST := coinc.deep router.coinc framing_prove.prove router.coinc_cover accum.readback router.deliver
+FORMAL_FIRST := ghost.bmc_cands ghost.bmc_fields ghost.bmc_flow coinc.deep router.coinc framing_prove.prove \
+                ghost.reach_last ghost.reach_ghost router.coinc_cover accum.readback router.deliver
 
 formal: | $(BUILD)
 	@test -n "$(FORMAL_JOBS)" || { echo "no formal job found"; exit 1; }
