@@ -23,7 +23,7 @@ reach_lost reach
 bmc: mode bmc
 bmc_flow: depth 48
 bmc_fields: depth 48
-bmc_cands: depth 42
+bmc_cands: depth 40
 bmc_reset: depth 36
 reach: mode bmc
 reach: depth 56

@@ -46,17 +46,17 @@ module mlh_ghost_check
   // ===========================================================================
   // Take in the slot
   // ===========================================================================
-  logic           [BANK_W-1:0] slot_r;
+  logic           [   BANK_W-1:0] slot_r;
   logic           [NUM_BANKS-1:0] take_lanes;
-  logic                        take;
-  logic           [BANK_W-1:0] take_bank;
-  coarse_result_t              take_result;
-  logic           [ PIX_W-1:0] take_pix;
-  logic                        take_parity;
-  logic                        take_ghost_en;
+  logic                           take;
+  logic           [   BANK_W-1:0] take_bank;
+  coarse_result_t                 take_result;
+  logic           [    PIX_W-1:0] take_pix;
+  logic                           take_parity;
+  logic                           take_ghost_en;
 
   // from the second cycle of a reset on, nothing leaves
-  logic reset_past_r = 1'b0;
+  logic                           reset_past_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     reset_past_r <= !i_rst_n;
@@ -99,22 +99,22 @@ module mlh_ghost_check
   // Each parity has at most one row in the stage. taken_r is the set of the
   // row's results taken so far and pend_r the set of those taken and not yet
   // out. Pixel index is lpix x 8 + bank, so group k is bits 8k to 8k+7.
-  logic [1:0][NUM_PIXELS-1:0] taken_r;
-  logic [1:0][NUM_PIXELS-1:0] pend_r;
-  logic [1:0][NUM_PIXELS-1:0] taken_nxt;
-  logic [1:0][NUM_PIXELS-1:0] pend_nxt;
-  logic                       row_open_r;
-  logic                       row_parity_r;
-  logic [GAP_W-1:0]           gap_r;
-  logic                       row_start;
-  logic [NUM_PIXELS-1:0]      take_mask;
-  logic [NUM_PIXELS-1:0]      out_mask;
-  logic                       out_pending;
-  logic                       out_now;
+  logic [           1:0][NUM_PIXELS-1:0] taken_r;
+  logic [           1:0][NUM_PIXELS-1:0] pend_r;
+  logic [           1:0][NUM_PIXELS-1:0] taken_nxt;
+  logic [           1:0][NUM_PIXELS-1:0] pend_nxt;
+  logic                                  row_open_r;
+  logic                                  row_parity_r;
+  logic [     GAP_W-1:0]                 gap_r;
+  logic                                  row_start;
+  logic [NUM_PIXELS-1:0]                 take_mask;
+  logic [NUM_PIXELS-1:0]                 out_mask;
+  logic                                  out_pending;
+  logic                                  out_now;
 
-  assign row_start = take && !row_open_r;
-  assign take_mask = take ? (NUM_PIXELS'(1) << take_pix) : '0;
-  assign out_mask  = (i_valid && out_in_range) ? (NUM_PIXELS'(1) << out_pix) : '0;
+  assign row_start   = take && !row_open_r;
+  assign take_mask   = take ? (NUM_PIXELS'(1) << take_pix) : '0;
+  assign out_mask    = (i_valid && out_in_range) ? (NUM_PIXELS'(1) << out_pix) : '0;
 
   // the output is a result held in the stage, or the one taken in this cycle
   assign out_pending = |(pend_r[out_parity] & out_mask);
@@ -168,12 +168,12 @@ module mlh_ghost_check
   // must be out LEAVE_GROUP cycles later. The row's last group is armed by
   // its own last take and must be out LEAVE_LAST cycles later. A cycle in
   // which a result of a row without rejection is handed on is not counted.
-  logic [1:0][GROUPS-1:0][AGE_W-1:0] age_r;
-  logic [1:0][GROUPS-1:0]            armed_r;
-  logic                              bound_ok;
-  logic                              out_bypass;
+  logic [1:0][    GROUPS-1:0][AGE_W-1:0] age_r;
+  logic [1:0][    GROUPS-1:0]            armed_r;
+  logic                                  bound_ok;
+  logic                                  out_bypass;
 
-  logic [1:0][NUM_PIXELS-1:0] out_held_mask;
+  logic [1:0][NUM_PIXELS-1:0]            out_held_mask;
 
   assign out_bypass = i_valid && out_now && !take_ghost_en;
 
@@ -225,15 +225,15 @@ module mlh_ghost_check
   // Copies of the results taken
   // ===========================================================================
   typedef struct packed {
-    logic                                  ghost_en;
-    logic [NUM_CANDS-1:0]                  valid;
-    logic [NUM_CANDS-1:0][BIN_IDX_W-1:0]   bin;
-    logic [NUM_CANDS-1:0]                  cap;
-    logic [CBIN_W-1:0]                     ambient;
-    logic [SHOTS_W-1:0]                    denom;
-    logic [PIX_TOTAL_W-1:0]                reject;
-    logic [PIX_TOTAL_W-1:0]                oow;
-    pix_flags_t                            flags;
+    logic                                ghost_en;
+    logic [NUM_CANDS-1:0]                valid;
+    logic [NUM_CANDS-1:0][BIN_IDX_W-1:0] bin;
+    logic [NUM_CANDS-1:0]                cap;
+    logic [CBIN_W-1:0]                   ambient;
+    logic [SHOTS_W-1:0]                  denom;
+    logic [PIX_TOTAL_W-1:0]              reject;
+    logic [PIX_TOTAL_W-1:0]              oow;
+    pix_flags_t                          flags;
   } copy_t;
 
   function automatic copy_t copy_of(coarse_result_t result, logic ghost_en);
@@ -280,7 +280,7 @@ module mlh_ghost_check
 
     assign out_tracked = (i_result.lpix == i_track_lpix) && (i_result.bank == i_track_bank)
                          && (out_parity == i_track_parity);
-    assign out_copy    = out_now ? take_copy : track_copy_r;
+    assign out_copy = out_now ? take_copy : track_copy_r;
   end
 
   // ===========================================================================
@@ -296,12 +296,12 @@ module mlh_ghost_check
   typedef logic [3:0] count_t;
 
   function automatic logic cands_ok(copy_t copy, zoom_result_t result);
-    logic [NUM_CANDS-1:0] passed;
-    count_t               placed;
-    count_t               skipped;
-    count_t               valid_in;
-    logic                 ok;
-    logic                 ended;
+    logic   [NUM_CANDS-1:0] passed;
+    count_t                 placed;
+    count_t                 skipped;
+    count_t                 valid_in;
+    logic                   ok;
+    logic                   ended;
     ok = 1'b1;
     if (!copy.ghost_en) begin
       for (int window = 0; window < MAX_WINDOWS; window++) begin
@@ -395,7 +395,7 @@ module mlh_ghost_check
   logic order_ok;
   logic stat_ok;
 
-  assign slot_ok  = i_rst_n ? (i_cand_ready == (NUM_BANKS'(1) << slot_r)) : (i_cand_ready == '0);
+  assign slot_ok = i_rst_n ? (i_cand_ready == (NUM_BANKS'(1) << slot_r)) : (i_cand_ready == '0);
   assign quiet_ok = i_rst_n || !reset_past_r || !i_valid;
   assign known_ok = !i_valid || (out_in_range && (out_pending || out_now));
   assign bypass_ok = !(take && !take_ghost_en) || (i_valid && out_now);
@@ -405,8 +405,9 @@ module mlh_ghost_check
                          && (i_result.reject == out_copy.reject)
                          && (i_result.oow == out_copy.oow)
                          && (i_result.flags == out_copy.flags));
-  assign cands_out_ok = !(i_valid && out_tracked && (out_pending || out_now))
-                        || cands_ok(out_copy, i_result);
+  assign cands_out_ok = !(i_valid && out_tracked && (out_pending || out_now)) || cands_ok(
+      out_copy, i_result
+  );
   assign stat_ok = !i_rst_n || (i_stat_ghosts == stat_r);
 
   always_comb begin
@@ -463,14 +464,14 @@ module mlh_ghost_check
   //             stage
   // bins_ok   : the valid candidates of a result come first in its list and
   //             have distinct bins
-  logic [NUM_BANKS-1:0][LPIX_W-1:0] next_lpix;
-  logic                          lpix_ok;
-  logic                          row_ok;
-  logic                          group_ok;
-  logic                          cfg_ok;
-  logic                          bins_ok;
-  logic [1:0]                    busy_r;
-  row_cfg_t [1:0]                cfg_last_r;
+  logic     [NUM_BANKS-1:0][LPIX_W-1:0] next_lpix;
+  logic                                 lpix_ok;
+  logic                                 row_ok;
+  logic                                 group_ok;
+  logic                                 cfg_ok;
+  logic                                 bins_ok;
+  logic     [          1:0]             busy_r;
+  row_cfg_t [          1:0]             cfg_last_r;
 
   always_comb begin
     next_lpix = '0;
@@ -486,10 +487,9 @@ module mlh_ghost_check
                                            : (take_result.lpix == next_lpix[take_bank])));
   assign row_ok = !take || (row_start ? (pend_r[take_parity] == '0)
                                       : (take_parity == row_parity_r));
-  assign group_ok = !take || row_start
-                    || (((int'(take_result.lpix) < 2)
-                         || group_full(taken_r[take_parity], int'(take_result.lpix) - 2))
-                        && !(group_done && take_ghost_en && (gap_r != GAP_W'(GROUP_GAP))));
+  assign group_ok = !take || row_start || (((int'(take_result.lpix) < 2) || group_full(
+      taken_r[take_parity], int'(take_result.lpix) - 2
+  )) && !(group_done && take_ghost_en && (gap_r != GAP_W'(GROUP_GAP))));
 
   always_comb begin
     bins_ok = 1'b1;

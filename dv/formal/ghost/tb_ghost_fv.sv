@@ -87,22 +87,22 @@ module tb_ghost_fv;
   function automatic coarse_result_t random_result(int lpix, int parity, int centre[4]);
     coarse_result_t result;
     int             count;
-    int             used[$];
-    result        = '0;
-    result.lpix   = LPIX_W'(lpix);
-    result.parity = parity[0];
-    result.denom  = SHOTS_W'($urandom);
+    int             used   [$];
+    result         = '0;
+    result.lpix    = LPIX_W'(lpix);
+    result.parity  = parity[0];
+    result.denom   = SHOTS_W'($urandom);
     result.ambient = CBIN_W'($urandom);
-    result.reject = PIX_TOTAL_W'($urandom);
-    result.oow    = PIX_TOTAL_W'($urandom);
-    result.flags  = pix_flags_t'($urandom);
-    count         = ($urandom_range(0, 3) == 0) ? NUM_CANDS : $urandom_range(0, NUM_CANDS);
+    result.reject  = PIX_TOTAL_W'($urandom);
+    result.oow     = PIX_TOTAL_W'($urandom);
+    result.flags   = pix_flags_t'($urandom);
+    count          = ($urandom_range(0, 3) == 0) ? NUM_CANDS : $urandom_range(0, NUM_CANDS);
     for (int cand_index = 0; cand_index < count; cand_index++) begin
-      int  bin;
-      bit  fresh;
+      int bin;
+      bit fresh;
       do begin
-        bin   = ($urandom_range(0, 2) != 0) ? centre[$urandom_range(0, 3)] + $urandom_range(0, 8) - 4
-                                           : $urandom_range(0, 511);
+        bin = ($urandom_range(0, 2) != 0) ?
+            centre[$urandom_range(0, 3)] + $urandom_range(0, 8) - 4 : $urandom_range(0, 511);
         fresh = 1'b1;
         foreach (used[k]) if (used[k] == bin) fresh = 1'b0;
       end while (!fresh);
@@ -110,7 +110,9 @@ module tb_ghost_fv;
       result.cands[cand_index].valid    = 1'b1;
       result.cands[cand_index].bin      = BIN_IDX_W'(bin);
       result.cands[cand_index].strength = FILT_W'(1000 - cand_index);
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0:       result.cands[cand_index].prob = PROB_W'(PROB_MAX);
         1:       result.cands[cand_index].prob = PROB_W'($urandom_range(60000, PROB_MAX));
         2:       result.cands[cand_index].prob = PROB_W'($urandom_range(0, 3000));
