@@ -16,8 +16,11 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-One test of ``make test`` and one of ``make measure`` fail and are marked
-``known``, as listed below.
+No test of ``make test`` fails. Six tests of ``make measure`` fail and are
+marked ``known``, as listed below. All six are ghost measurement points
+whose scene is heavier than the throughput target allows, and each has a
+variant with one retroreflector a bank (``_spread``) that meets every
+target.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -25,14 +28,6 @@ One test of ``make test`` and one of ``make measure`` fail and are marked
 
    * - Test
      - Failure and reason
-   * - ``tg_ghost_cap_s1024_small``
-     - The range estimator's assertion ``a_tot_consistent`` fails once, in
-       the fine readout of a row of 1,024 shots and 16 SPADs in which a
-       source of 400 photons a shot and a 5% bloom saturate their fine bins
-       at 4,095. Every record, dump and statistic matches the model and every
-       ghost decision is as expected. The specification states no such
-       bound, and the likely cause is a ToT sum that the saturated bin counts
-       no longer bound. It is open with the range estimator.
    * - ``top_meas_gr_b128_w0_p450_s16``, seed 1
      - At 1 MHz the router discards one pixel-shot of pixel 113, so one
        event drop is counted and 9 fields differ from the transaction model,
@@ -43,6 +38,14 @@ One test of ``make test`` and one of ``make measure`` fail and are marked
        in the same bank. The scene has about 9 events a pixel-shot on
        average, above the 8 of the throughput target. Seed 2 and the
        interleaved point pass.
+   * - ``top_meas_gr_b512_w0_s1024``, ``top_meas_gr_b512_w0_f3_s1024``,
+       ``top_meas_gr_b128_w0_p450_s1024``, ``top_meas_gr_il_b512_w0_s1024``,
+       ``top_meas_gr_il_b512_w0_f3_s1024``
+     - The same scene with 1,024 shots: the router discards pixel-shots of
+       bank 1 (pixels 1 and 25 at 512 bins of 1 ns), the model predicts no
+       discard, and the fine dumps, discard flags and out-of-window totals
+       of those pixels differ. The points at 512 bins of 2 ns and 246 bins
+       of 8 ns pass with the same scene.
 
 Missed targets
 ==============
@@ -71,10 +74,11 @@ target that measured it.
        no router DRC violation, and the routed netlist proved equal to its
        RTL in 1.6 minutes. The eight full markers of the large build have
        not been laid out together in the router. Even reduced, the router
-       is 70,729 placed cells and the zoom controller 54,004.
-       The peak detector (126,002 placed cells), the pile-up lane
-       (84,921), the registers, the range estimator (57,418) and the
-       formatter (42,396) are laid out whole, above the 40,000-cell unit
+       is 70,729 placed cells.
+       The peak detector (131,381 placed cells), the pile-up lane
+       (86,556), the ghost stage (67,418), the registers, the range
+       estimator (58,267), the pile-up lane's live stage (46,748) and the
+       formatter (43,063) are laid out whole, above the 40,000-cell unit
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
        threshold stage (44,024) and the measurement stage (49,965) do not.
@@ -96,9 +100,9 @@ Unbuilt features and unpredicted fields
 
 The parts below are not built, or not predicted by the transaction model.
 
-- Of the later work of the requirements, row interleaving and neighbor-pixel
-  coincidence filtering are built. The rest is not: retroreflector ghost
-  rejection, ECC on the histogram SRAM and compressed histogram export.
+- Of the later work of the requirements, row interleaving, neighbor-pixel
+  coincidence filtering and retroreflector ghost rejection are built. The
+  rest is not: ECC on the histogram SRAM and compressed histogram export.
   Without the interleaved mode the laser idles during the zoom decision of
   each row, as in release 1.0.
 - Admission at queue thresholds of 1 to 47 is predicted only in the
@@ -141,6 +145,61 @@ Known weaknesses
 ================
 
 The weaknesses below were found by tests, probes or reasoning.
+
+- Ghost rejection works only inside the range that section Ghost Rejection
+  states. Above 4,095 shots x SPADs every bin above about 0.29 photons a
+  SPAD and shot saturates at 4,095, so a saturated source reads 0.29 to
+  0.41 photons and a bloom that saturates is at the cap and kept. The
+  design review's own example (a 2% bloom of a 100-photon source and a 10%
+  target beside a 5-photon source, 16 SPADs) is therefore not met at 1,024
+  shots, and at 16 shots the 5-photon source reaches the cap in about one
+  row in five, after which no ratio both rejects the bloom and keeps the
+  target (``top_ghost_physics_s16`` and ``_s1024`` judge each candidate
+  against the range, review row GRI-2).
+- A bin just after a saturated retroreflector can have its live count
+  clamped, so a weak candidate there is at the cap with the largest
+  estimate (11.09 photons) and becomes a source of its pixel. It can reject
+  a real target within ``B`` bins of it on a neighbour pixel. No test
+  checks such a target (review row GRI-4).
+- The ghost stage decides the row's last group 21 cycles after it is
+  complete, because the last compares of the group before it come first.
+  Every other group leaves within 13 cycles of the next group's completion.
+  A row's last result leaves at most 26 cycles after the lanes delivered
+  it, against the 32 of the zoom budget, measured by ``gh_period``.
+- Each result of a row without ghost rejection that the stage hands on
+  while a ghost row's results wait delays them by a cycle. The 26-cycle
+  figure assumes that the next row's first result comes at least 67 cycles
+  after the last one of a ghost row, which every coarse readout gives; fed
+  back to back in the unit testbench the figure reached 34.
+- The ghost stage proof (``dv/formal/ghost``) is bounded, at depth 48 for
+  order, fields and the leave bound, 40 for the candidates and 36 with a
+  free reset, at 16 pixels with reduced candidate data. Induction fails,
+  because the checker sees only the stage's ports and no invariant ties its
+  group slots and queues to the checker's sets. The proof does not decide
+  which candidates are ghosts, and covers the row's last group only up to
+  depth 48 (its bound needs 52).
+- The accuracy model (``dv/model/accuracy.py``) places fine windows without
+  the ghost stage, so an echo in a window that a rejected ghost freed is
+  left out of the accuracy share of a ghost point (0 to 4 echoes a row in
+  the ghost measurement points).
+- The ghost measurement scene adds a retroreflector of 2 photons a SPAD to
+  every 16th pixel (every 17th in the ``_spread`` points), so the average
+  load is above the 8 events a pixel-shot of the throughput target.
+- The Python cross-check of the ghost decision (``lm_ghost_cases``) and the
+  transaction model come from one reading of the specification, so they
+  are not independent of each other. The RTL is checked against them and
+  against the unit testbench's own reference.
+- The transaction model predicts the ghost statistic at the end of a run
+  only, and does not model a reset during the zoom decision or a
+  statistics clear in mid-run for it.
+- The formatter sends whatever ghost count its items carry; only an
+  assertion flags a count above 8.
+- The detection probability and cap add about 1,140 flops to each lane
+  (9,100 in the large build), and the ghost stage holds 15,803, most of
+  them in its four group slots.
+- The simulator evaluated an unpacked array index with a size cast
+  (``counts[2'(row)]++`` over rows 0 to 7) as 2 2 0 0 where Verilator gave
+  2 2 2 2. Only a testbench tally was affected, and it was rewritten.
 
 - The coarse record that the fine seeds read holds one copy for each row
   parity, 32 ``fakeram7_2048x39`` in the large build. A store of the seed
