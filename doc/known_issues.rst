@@ -81,7 +81,7 @@ target that measured it.
        formatter (43,063) are laid out whole, above the 40,000-cell unit
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
-       threshold stage (44,024) and the measurement stage (49,965) do not.
+       threshold stage (46,548) and the measurement stage (49,965) do not.
    * - CI time, 30 minutes on 8 cores and 75 on 2
      - 32 minutes on 8 cores, under load
      - ``.ci/run`` on a clean clone of commit 55adc6a, with a synthesis and
