@@ -194,6 +194,15 @@ The weaknesses below were found by tests, probes or reasoning.
   statistics clear in mid-run for it.
 - The formatter sends whatever ghost count its items carry; only an
   assertion flags a count above 8.
+- In a pixel with no ambient light the coarse threshold is zero, so an
+  empty bin (bin 0 of a flat zero run) can be a valid candidate with a
+  probability of 0. Within ``B`` bins of a neighbour's source it is counted
+  as a ghost. The ghost tests give every scene some ambient light.
+- A saturated source's estimate is only its lower bound (a bin at 4,095 of
+  16,384 live SPAD-shots reads 0.29 photons), so at 1,024 shots and 16
+  SPADs a 2% bloom of a 100-photon source (about 32 photons in the bloom's
+  own estimate range) is rejected only at ``q`` of 112 or more
+  (``tg_ghost_cap_s1024_small`` uses 255).
 - The detection probability and cap add about 1,140 flops to each lane
   (9,100 in the large build), and the ghost stage holds 15,803, most of
   them in its four group slots.
