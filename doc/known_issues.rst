@@ -200,8 +200,9 @@ The weaknesses below were found by tests, probes or reasoning.
   as a ghost. The ghost tests give every scene some ambient light.
 - A saturated source's estimate is only its lower bound (a bin at 4,095 of
   16,384 live SPAD-shots reads 0.29 photons), so at 1,024 shots and 16
-  SPADs a 2% bloom of a 100-photon source (about 32 photons in the bloom's
-  own estimate range) is rejected only at ``q`` of 112 or more
+  SPADs a 2% bloom of a source of 100 photons a pixel (an estimate of
+  about 0.125 photons a SPAD, 32 units) is rejected only at ``q`` of 112
+  or more
   (``tg_ghost_cap_s1024_small`` uses 255).
 - The detection probability and cap add about 1,140 flops to each lane
   (9,100 in the large build), and the ghost stage holds 15,803, most of
