@@ -555,8 +555,14 @@ module tb_env_model;
     count[10]  = 1;
     count[13]  = 1;
     count[14]  = 1;
-    foreach (retros[p])
-    for (int j = 0; j < LM_CANDS; j++) if (pix[p].cand_valid[j]) retros[p][j] = "0";
+    // characters of an array element change through a copy, because the
+    // coverage build cannot assign into an element's character
+    foreach (retros[p]) begin
+      string text;
+      text = retros[p];
+      for (int j = 0; j < LM_CANDS; j++) if (pix[p].cand_valid[j]) text.putc(j, "0");
+      retros[p] = text;
+    end
     retros[3]  = "1110....";
     retros[12] = "1.......";
     for (int p = 0; p < GHOST_PIXELS; p++) begin
