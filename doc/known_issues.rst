@@ -16,8 +16,8 @@ only), so its failure is reported but does not fail the run.
 Failing tests
 =============
 
-No test of ``make test`` fails. Six tests of ``make measure`` fail and are
-marked ``known``, as listed below. All six are ghost measurement points
+No test of ``make test`` fails. Seven tests of ``make measure`` fail and are
+marked ``known``, as listed below. All seven are ghost measurement points
 whose scene is heavier than the throughput target allows, and each has a
 variant with one retroreflector a bank (``_spread``) that meets every
 target.
@@ -40,11 +40,13 @@ target.
        interleaved point pass.
    * - ``top_meas_gr_b512_w0_s1024``, ``top_meas_gr_b512_w0_f3_s1024``,
        ``top_meas_gr_b128_w0_p450_s1024``, ``top_meas_gr_il_b512_w0_s1024``,
-       ``top_meas_gr_il_b512_w0_f3_s1024``
+       ``top_meas_gr_il_b512_w0_f3_s1024``,
+       ``top_meas_gr_il_b128_w0_p450_s1024``
      - The same scene with 1,024 shots: the router discards pixel-shots of
-       bank 1 (pixels 1 and 25 at 512 bins of 1 ns), the model predicts no
-       discard, and the fine dumps, discard flags and out-of-window totals
-       of those pixels differ. The points at 512 bins of 2 ns and 246 bins
+       bank 1 (pixels 1 and 25 at 512 bins of 1 ns), or at 1 MHz in the
+       interleaved run loses 13 events of pixel 1 to port overruns, the
+       model predicts neither, and the fine dumps, discard flags and
+       out-of-window totals of those pixels differ. The points at 512 bins of 2 ns and 246 bins
        of 8 ns pass with the same scene.
 
 Missed targets
