@@ -996,8 +996,9 @@ Each is fixed as given, or listed in the known issues.
        1 MHz, and at 400 kHz with 1,024 shots and 512 bins of 1 ns, four of
        them met the 64-event burst of pixel 17 in that bank, above the
        8 events a pixel-shot of the throughput target, the router
-       discarded pixel-shots as specified, and the measurement test's
-       model, which does not replay admission, predicted none.
+       discarded pixel-shots or lost events to port overruns as specified,
+       and the measurement test's model, which replays neither, predicted
+       none.
      - The failing points stay in the list as known. New points place one
        retroreflector in each bank (``top_meas_gr_*_spread``).
      - ``make measure`` (the ``_spread`` points)
