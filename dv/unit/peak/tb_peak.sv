@@ -525,6 +525,7 @@ module tb_peak;
     row_cfg[0].taps[2] = 1;
     row_cfg[0].k_thresh = 16'h0300;
     row_cfg[0].ambient_min_bins = 10;
+    row_cfg[0].min_signal = 1;
     foreach (c[i]) c[i] = 256 * 2;
     c[0] += 256 * 400;
     c[1] += 256 * 200;
