@@ -373,25 +373,35 @@ module tb_ghost;
     decide_row(parity);
     for (int p = 0; p < NUM_PIXELS; p++) pending[parity][p] = 1;
     taken_in_row[parity] = 0;
+    // lanes are driven and sampled at falling edges, so the loop never reads
+    // the slot in the cycle it moves and never meets its own clear of a lane
+    @(negedge clk);
     for (int lpix = 0; lpix < PIX_PER_BANK; lpix++) begin
-      int waited;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        cand[bank]       <= rows[parity][lpix*NUM_BANKS+bank];
-        cand_valid[bank] <= 1'b1;
-      end
+      int                   waited;
+      logic [NUM_BANKS-1:0] taken_now;
+      for (int bank = 0; bank < NUM_BANKS; bank++) cand[bank] = rows[parity][lpix*NUM_BANKS+bank];
+      cand_valid = '1;
       waited = 0;
       do begin
-        @(posedge clk);
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          if (cand_valid[bank] && cand_ready[bank]) cand_valid[bank] <= 1'b0;
-        end
+        taken_now = cand_valid & cand_ready;
+        @(negedge clk);
+        cand_valid = cand_valid & ~taken_now;
         waited++;
-      end while ((cand_valid & ~cand_ready) != '0);
-      repeat (pixel_time - waited) @(posedge clk);
+      end while (cand_valid != '0);
+      repeat (pixel_time - waited) @(negedge clk);
     end
     if (back_to_back) return;
     repeat (LAST_LIMIT + 8) @(posedge clk);
     check_row(parity);
+  endtask
+
+  task automatic wait_left(input int parity);
+    for (int tick = 0; tick < 400; tick++) begin
+      bit held = 0;
+      for (int p = 0; p < NUM_PIXELS; p++) held |= pending[parity][p];
+      if (!held) return;
+      @(posedge clk);
+    end
   endtask
 
   task automatic check_row(input int parity);
@@ -550,11 +560,16 @@ module tb_ghost;
       end
       "random": begin
         for (int row = 0; row < 16; row++) begin
+          // a row's settings change only after the row before it of the same
+          // parity has left the stage, as the row schedule gives
+          wait_left(row % 2);
           row_cfg[row%2] = random_cfg();
           if ($urandom_range(0, 4) == 0) row_cfg[row%2].ghost_en = 1'b0;
           random_row(row % 2, 0);
           run_row(row % 2, (!row_cfg[row%2].ghost_en && $urandom_range(0, 1)) ? NUM_BANKS : ($urandom_range(0, 1) ? 24 : 67), $urandom_range(0, 1));
           if (row % 5 == 4) begin
+            wait_left(0);
+            wait_left(1);
             stats_clear <= 1'b1;
             @(posedge clk);
             stats_clear <= 1'b0;
