@@ -1408,6 +1408,11 @@ restrictions. The jobs are listed below.
                                queues of 2 places, framing            reachability
    ``framing/framing_record``  formatter at 8 pixels, pixel records   bounded to 8                ``fr_tiny``
    ``framing/framing_rows``    formatter at 2 pixels, progress        bounded to 13               ``fr_two``
+   ``ghost/ghost.sby``         ghost stage at 16 pixels, one free     bounded: 48 for order,      ``gf_check``,
+                               result a cycle in the slot's lane,     fields and leave bound,     ``gf_check_small``,
+                               reduced candidate data                 40 for candidates, 36       ``gf_check_large``
+                                                                      with a free reset; reach
+                                                                      of each way out
    ==========================  =====================================  ==========================  =======================
 
 The router proof shows that a watched event, any one presented, leaves its
@@ -1433,6 +1438,16 @@ check marks or matches, so which of the three ways an event takes is not
 proved. The owed invariant indexes the output stage as a pointer sum,
 because the formal reader misreads an index cast from an integer sum (see
 the known issues).
+
+The ghost stage job checks that every result taken from a lane leaves the
+stage once, with its own fields and candidates in order, a candidate at the
+cap never dropped and a ghost count that matches, that a row without
+rejection passes in the cycle it is taken, that a ghost row's results leave
+in pixel order within the bound of section Ghost Rejection, and the ghost
+statistic. It is bounded, because the checker sees only the stage's ports
+and induction needs invariants over the stage's group slots and queues. It
+does not decide which candidates are ghosts, which the unit and top-level
+tests check against their references.
 
 The router statements above are proved with unfiltered rows. With the
 coincidence marker in the router, their induction closes on invariants that
