@@ -84,13 +84,15 @@ target that measured it.
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
        threshold stage (46,548) and the measurement stage (49,965) do not.
-   * - CI time, 30 minutes on 8 cores and 75 on 2
-     - 32 minutes on 8 cores, under load
-     - ``.ci/run`` on a clean clone of commit 55adc6a, with a synthesis and
-       two measurement points beside it, so the figure is not a measurement
-       against the aim. No run held to 2 cores has finished since the
-       filter fixes added 22 test runs, two formal tasks and five faults;
-       the last one, before them, took 73.0 minutes.
+   * - CI time, 30 minutes on 8 cores
+     - 39.2 minutes on 8 cores
+     - ``.ci/run`` on a clean clone of commit e2190a7 with no other long
+       job: lint 27 s, elaboration 3 s, test 530 s, coverage 1,020 s,
+       formal 303 s, mutants 470 s. Ghost rejection added 93 test runs, a
+       bounded proof of about 21 CPU-minutes and 8 faults. No run held to 2
+       cores was made for releases 1.2 and 1.3; the last one, before the
+       filter fixes, took 73.0 minutes, so a 2-core run now is expected to
+       come close to the 120-minute limit of the CI.
    * - Zoom latency with a coarse dump
      - 20.6 us
      - ``make test`` (``top_dr10_coarse_dump``). Missed by design, because a
