@@ -106,6 +106,10 @@ def main():
             define(name, f'{names[name]}u')
     out.append('')
 
+    out.append('/* GLB_DMA_BASE alignment in bytes, bits 7:0 are taken as zero by the DMA */')
+    define('GLB_DMA_BASE_ALIGN', '256u')
+    out.append('')
+
     out.append('/* GLB_COINC hold range of the shipped builds, writes outside it are refused */')
     define('COINC_HOLD_MIN', f'{names["COINC_HOLD_MIN"]}u')
     define('COINC_HOLD_MAX', f'{names["COINC_HOLD_MAX"]}u')

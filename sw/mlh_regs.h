@@ -187,6 +187,9 @@
 #define MLH_RST_GHOST_RATIO                  64u
 #define MLH_RST_GHOST_THRESH                 1024u
 
+/* GLB_DMA_BASE alignment in bytes, bits 7:0 are taken as zero by the DMA */
+#define MLH_GLB_DMA_BASE_ALIGN               256u
+
 /* GLB_COINC hold range of the shipped builds, writes outside it are refused */
 #define MLH_COINC_HOLD_MIN                   464u
 #define MLH_COINC_HOLD_MAX                   480u

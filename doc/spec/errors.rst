@@ -142,6 +142,10 @@ active configuration sets hold the default row set, and the block idles
 until ``RUN_START`` is written. A reset in mid-run abandons the run, and
 the row in progress sends no further stream beats.
 
+``i_rst_n`` is also the reset of the AXI4 write and AXI4-Stream interfaces,
+so the memory side and the stream sink must be reset with the block. Bursts,
+responses and the packet in progress are abandoned.
+
 Interrupts
 ----------
 

@@ -42,8 +42,7 @@ below.
                                                                ``COINC_HOLD_MAX``
    ==============================================  ==========  ====================================
 
-From the first clock edge with ``i_rst_n`` low until reset ends,
-``o_pready`` is low and no transfer is accepted. The block samples
+While ``i_rst_n`` is low, ``o_pready`` is low and no transfer is accepted. The block samples
 ``i_paddr``, ``i_pwrite``, ``i_pwdata`` and ``i_pstrb`` in every cycle
 regardless of reset, so a transfer whose setup phase lies in the last reset
 cycle and whose access phase starts in the first cycle after reset completes
@@ -121,8 +120,8 @@ reads 0x00604880 in the large build and 0x00602220 in the small one.
 
 ``CTRL`` raises one-cycle pulses in the cycle after the write completes. Any
 combination of bits can be written at once, and every bit written as one
-acts. The outcome of ``RUN_START`` and ``RUN_STOP`` together is defined by
-the shot sequencer.
+acts. The outcome of ``RUN_START`` and ``RUN_STOP`` together is given in
+section Shot Sequencer, Run control.
 
 .. table:: CTRL fields
 
@@ -178,8 +177,8 @@ that use them.
    ``GLB_COINC``     9:0    ``coinc_hold``       472    cycles, taken at run start
    ================  =====  ===================  =====  ==============================
 
-Bits 3:0 of ``dma_base`` are always zero, so the dump starts on a 16-byte
-beat.
+Bits 3:0 of ``dma_base`` are always zero. The DMA takes bits 7:0 of the
+base as zero, so the base must be a multiple of 256 bytes.
 
 ``coinc_hold`` is the one global setting that does not act when written. The
 value on ``o_glb_cfg.coinc_hold`` is taken from the register at the clock edge

@@ -38,6 +38,9 @@ further row either. The run ends when no row is left to start and every started 
 has closed. ``o_irq_run_done`` pulses then, and ``o_irq_row_done`` pulses for
 every ``i_row_closed``.
 
+A write of ``RUN_START`` and ``RUN_STOP`` together while no run is in
+progress starts the run, and the stop is ignored.
+
 Row and pass schedule
 ---------------------
 
@@ -272,6 +275,8 @@ several things meet in one cycle, the outcome is as follows.
 * A strobe and an early event of the same shot: the strobe is taken and the
   shot is invalid.
 * An early event in the last live cycle of a shot: the shot retires invalid.
+* An early event in the last cycle of the reference wait, with no strobe
+  taken: the shot is invalid with reason 0 (timeout).
 * Early events of several ports for one shot: the shot is counted once.
 
 .. table:: Sequencer error events
