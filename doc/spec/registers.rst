@@ -284,13 +284,18 @@ At a clock edge where ``i_row_start`` is high, the active set of parity
 * If a commit is pending, the whole shadow set is copied into it. The
   pending state ends, ``COMMIT_ROW`` takes ``i_row_number`` and the
   ``COMMIT_DONE`` interrupt status bit is set.
-* Otherwise the active set of the other parity is copied into it.
+* Otherwise the active set loaded at the latest row start is copied into
+  it. Within a run this is the set of the other parity. Every run starts at
+  row 0, so row 0 of a run takes the set of the previous run's last row,
+  whatever its parity.
 
 An active set changes at no other time. A row therefore keeps its own set
 from its start to its trailer while the shadow set is rewritten, and one
 commit applies to the row that takes it and to every later row. For example,
 after a commit taken at the start of row 4 (parity 0), row 5 copies set 0
-into set 1, and rows 4, 5, 6 and on all use the new values.
+into set 1, and rows 4, 5, 6 and on all use the new values. If row 4 is the
+last row of its run, row 0 of the next run copies set 0 into itself and
+uses the new values too.
 
 Commit
 ------
@@ -308,8 +313,8 @@ While a commit is checking or pending, writes to the shadow set and writes of
 ``CTRL`` with ``COMMIT`` set are refused with PSLVERR, so the set that is
 copied is exactly the set that was checked. Reads, the global settings, the
 interrupt registers and ``CTRL`` writes without ``COMMIT`` are served as
-usual. A row start while the check runs, including its last cycle, copies
-the other parity's set as without a commit. The first row start that can
+usual. A row start while the check runs, including its last cycle, loads
+its set as without a commit. The first row start that can
 take the commit is the one in the first cycle in which ``STATUS`` shows it
 pending. A pending commit cannot be withdrawn.
 

@@ -6,8 +6,8 @@ module mlh_regs
   import mlh_pkg::*;
   import mlh_regmap_pkg::*;
 #(
-    parameter int NUM_PIXELS = 128,
-    parameter int NUM_PORTS  = 8,
+    parameter int NUM_PIXELS     = 128,
+    parameter int NUM_PORTS      = 8,
     parameter int NUM_ECHOES     = 4,
     parameter int COINC_HOLD_MAX = mlh_coinc_pkg::COINC_HOLD_MAX
 ) (
@@ -112,6 +112,7 @@ module mlh_regs
   row_cfg_t      [             1:0]                               active_row_r;
   logic          [             1:0][WALK_ENTRIES-1:0][WALK_W-1:0] active_walk_r;
   logic          [             1:0][  NUM_PIXELS-1:0][ CAL_W-1:0] active_cal_r;
+  logic                                                           latest_parity_r;
   glb_cfg_t                                                       glb_r;
   logic          [COINC_HOLD_W-1:0]                               run_hold_r;
   logic                                                           run_start_take;
@@ -335,9 +336,9 @@ module mlh_regs
   end
 
   // gated by the reset, so the port is low before the first reset edge
-  assign o_pready   = ready_r && i_rst_n;
-  assign o_pslverr  = slverr_r;
-  assign o_prdata   = rdata_r;
+  assign o_pready  = ready_r && i_rst_n;
+  assign o_pslverr = slverr_r;
+  assign o_prdata  = rdata_r;
 
   // ---------------------------------------------------------------------------
   // Write targets, in the completing cycle
@@ -370,18 +371,18 @@ module mlh_regs
       run_stop_r    <= 1'b0;
       stats_clear_r <= 1'b0;
     end else begin
-      run_start_r   <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_START];
+      run_start_r <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_START];
       interleave_r  <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_START]
                        && wdata_q[CTRL_INTERLEAVE];
-      run_stop_r    <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_STOP];
+      run_stop_r <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_RUN_STOP];
       stats_clear_r <= wr_ctl && (addr_q == REG_CTRL) && strb_q[0] && wdata_q[CTRL_STATS_CLEAR];
     end
   end
 
   assign o_run_start      = run_start_r;
   assign o_run_interleave = interleave_r;
-  assign o_run_stop    = run_stop_r;
-  assign o_stats_clear = stats_clear_r;
+  assign o_run_stop       = run_stop_r;
+  assign o_stats_clear    = stats_clear_r;
 
   // ---------------------------------------------------------------------------
   // Global settings
@@ -459,7 +460,18 @@ module mlh_regs
   // ---------------------------------------------------------------------------
   // Active sets, loaded at a row start of their parity
   // ---------------------------------------------------------------------------
+  // Without a commit a row takes the set of the latest row start, not the
+  // other parity's set. Every run begins at row 0, so after a run that ended
+  // on an even row the set of parity 1 is older than the set of parity 0.
   assign commit_loaded = i_row_start && (commit_state_r == CMT_PENDING);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latest_parity_r <= 1'b0;
+    end else if (i_row_start) begin
+      latest_parity_r <= i_row_parity;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,9 +486,9 @@ module mlh_regs
         active_walk_r[i_row_parity] <= shadow_walk_r;
         active_cal_r[i_row_parity]  <= shadow_cal_r;
       end else begin
-        active_row_r[i_row_parity]  <= active_row_r[!i_row_parity];
-        active_walk_r[i_row_parity] <= active_walk_r[!i_row_parity];
-        active_cal_r[i_row_parity]  <= active_cal_r[!i_row_parity];
+        active_row_r[i_row_parity]  <= active_row_r[latest_parity_r];
+        active_walk_r[i_row_parity] <= active_walk_r[latest_parity_r];
+        active_cal_r[i_row_parity]  <= active_cal_r[latest_parity_r];
       end
     end
   end
@@ -586,8 +598,12 @@ module mlh_regs
   // register outside the range that its writes keep.
   if ((COINC_HOLD_MAX < int'(RST_COINC_HOLD)) || (COINC_HOLD_MAX >= (1 << COINC_HOLD_W)))
   begin : g_hold_limit
-    $error("COINC_HOLD_MAX %0d outside %0d to %0d", COINC_HOLD_MAX, RST_COINC_HOLD,
-           (1 << COINC_HOLD_W) - 1);
+    $error(
+        "COINC_HOLD_MAX %0d outside %0d to %0d",
+        COINC_HOLD_MAX,
+        RST_COINC_HOLD,
+        (1 << COINC_HOLD_W) - 1
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -599,9 +615,11 @@ module mlh_regs
   else $error("PREADY outside an access phase");
   a_slverr_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_one_wait_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |=> o_pready);
+    i_rst_n && i_psel && i_penable && !o_pready |=> o_pready);
   a_addr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && i_penable |-> addr_q == i_paddr)
@@ -613,8 +631,9 @@ module mlh_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     locked |-> !(wr_row || wr_walk || wr_cal));
   a_hold_at_run_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !run_start_take |=> $stable(run_hold_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !run_start_take |=> $stable(
+      run_hold_r
+  ))
   else $error("run hold changed outside a run start");
   a_hold_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -635,8 +654,10 @@ module mlh_regs
     logic             load_q;
     logic [SET_W-1:0] set_q;
 
+    // A reset edge counts as a load, because the copy keeps the set from
+    // before it and a reset of one cycle would otherwise fail the check.
     always_ff @(posedge i_clk) begin
-      load_q <= load;
+      load_q <= load || !i_rst_n;
       set_q  <= set;
     end
 

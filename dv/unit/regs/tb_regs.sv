@@ -79,40 +79,40 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                                                   clk = 1'b0;
-  logic                                                   rst_n;
-  logic                                                   psel;
-  logic                                                   penable;
-  logic                                                   pwrite;
-  logic     [         11:0]                               paddr;
-  logic     [         31:0]                               pwdata;
-  logic     [          3:0]                               pstrb;
-  logic     [          2:0]                               pprot;
-  logic     [         31:0]                               prdata;
-  logic                                                   pready;
-  logic                                                   pslverr;
-  row_cfg_t [          1:0]                               row_cfg;
-  logic     [          1:0][          NP-1:0][ CAL_W-1:0] cal;
-  logic     [          1:0][WALK_ENTRIES-1:0][WALK_W-1:0] walk;
-  glb_cfg_t                                               glb_cfg;
-  logic                                                   run_start;
-  logic                                                   run_stop;
-  logic                                                   stats_clear;
-  logic                                                   row_start;
-  logic                                                   row_parity;
-  logic     [         15:0]                               row_number;
-  logic                                                   run_busy;
-  logic                                                   run_interleave;
-  logic                                                   run_interleaved;
-  logic     [    NPORT-1:0]                               port_down;
-  logic     [NUM_STATS-1:0][            31:0]             stats;
-  logic     [  NUM_IRQ-1:0]                               irq_pulse;
-  logic                                                   irq;
+  logic                                                       clk = 1'b0;
+  logic                                                       rst_n;
+  logic                                                       psel;
+  logic                                                       penable;
+  logic                                                       pwrite;
+  logic         [         11:0]                               paddr;
+  logic         [         31:0]                               pwdata;
+  logic         [          3:0]                               pstrb;
+  logic         [          2:0]                               pprot;
+  logic         [         31:0]                               prdata;
+  logic                                                       pready;
+  logic                                                       pslverr;
+  row_cfg_t     [          1:0]                               row_cfg;
+  logic         [          1:0][          NP-1:0][ CAL_W-1:0] cal;
+  logic         [          1:0][WALK_ENTRIES-1:0][WALK_W-1:0] walk;
+  glb_cfg_t                                                   glb_cfg;
+  logic                                                       run_start;
+  logic                                                       run_stop;
+  logic                                                       stats_clear;
+  logic                                                       row_start;
+  logic                                                       row_parity;
+  logic         [         15:0]                               row_number;
+  logic                                                       run_busy;
+  logic                                                       run_interleave;
+  logic                                                       run_interleaved;
+  logic         [    NPORT-1:0]                               port_down;
+  logic         [NUM_STATS-1:0][            31:0]             stats;
+  logic         [  NUM_IRQ-1:0]                               irq_pulse;
+  logic                                                       irq;
 
   // slots and interrupt bits of the testbench onto the block's named inputs
-  port_stats_t  [NPORT-1:0] port_stats;
-  block_stats_t             block_stats;
-  irq_events_t              irq_event;
+  port_stats_t  [    NPORT-1:0]                               port_stats;
+  block_stats_t                                               block_stats;
+  irq_events_t                                                irq_event;
 
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
@@ -158,40 +158,40 @@ module tb_regs;
 
   mlh_regs #(
       .NUM_PIXELS(NP),
-      .NUM_PORTS (NPORT),
+      .NUM_PORTS(NPORT),
       .NUM_ECHOES(NE),
       .COINC_HOLD_MAX(HOLD_MAX)
   ) dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (pprot),
-      .o_prdata     (prdata),
-      .o_pready     (pready),
-      .o_pslverr    (pslverr),
-      .o_row_cfg    (row_cfg),
-      .o_cal        (cal),
-      .o_walk       (walk),
-      .o_glb_cfg    (glb_cfg),
-      .o_run_start  (run_start),
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (pstrb),
+      .i_pprot          (pprot),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .o_row_cfg        (row_cfg),
+      .o_cal            (cal),
+      .o_walk           (walk),
+      .o_glb_cfg        (glb_cfg),
+      .o_run_start      (run_start),
       .o_run_interleave (run_interleave),
-      .o_run_stop   (run_stop),
-      .o_stats_clear(stats_clear),
-      .i_row_start  (row_start),
-      .i_row_parity (row_parity),
-      .i_row_number (row_number),
-      .i_run_busy   (run_busy),
-      .i_run_interleaved (run_interleaved),
-      .i_port_down  (port_down),
-      .i_port_stats (port_stats),
-      .i_stats      (block_stats),
-      .i_irq_event  (irq_event),
-      .o_irq        (irq)
+      .o_run_stop       (run_stop),
+      .o_stats_clear    (stats_clear),
+      .i_row_start      (row_start),
+      .i_row_parity     (row_parity),
+      .i_row_number     (row_number),
+      .i_run_busy       (run_busy),
+      .i_run_interleaved(run_interleaved),
+      .i_port_down      (port_down),
+      .i_port_stats     (port_stats),
+      .i_stats          (block_stats),
+      .i_irq_event      (irq_event),
+      .o_irq            (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -231,6 +231,7 @@ module tb_regs;
   logic [31:0] act_row[2][NROW];
   int act_walk[2][WALK_ENTRIES];
   int act_cal[2][NP];
+  bit latest_parity;  // parity of the latest row start
 
   bit cm_active;  // commit requested and not yet resolved
   bit cm_ok;  // model rules passed
@@ -253,12 +254,13 @@ module tb_regs;
       act_walk[p] = sh_walk;
       act_cal[p]  = sh_cal;
     end
-    cm_active  = 0;
-    cm_ok      = 0;
-    cm_rules   = '0;
-    cm_refused = 0;
-    cm_row     = '0;
-    hold_model = 32'h1D8;
+    latest_parity  = 0;
+    cm_active      = 0;
+    cm_ok          = 0;
+    cm_rules       = '0;
+    cm_refused     = 0;
+    cm_row         = '0;
+    hold_model     = 32'h1D8;
     run_hold_model = 10'd472;
   endfunction
 
@@ -305,8 +307,8 @@ module tb_regs;
       c.taps[t]   = w[8][8*t+:8];
       c.taps[4+t] = w[9][8*t+:8];
     end
-    c.dump_coarse = w[10][0];
-    c.dump_fine   = w[10][1];
+    c.dump_coarse  = w[10][0];
+    c.dump_fine    = w[10][1];
     c.coinc_en     = w[11][0];
     c.coinc_min    = w[11][5:4];
     c.coinc_window = w[11][15:8];
@@ -546,10 +548,11 @@ module tb_regs;
       cm_row           = number;
       loads++;
     end else begin
-      act_row[parity]  = act_row[!parity];
-      act_walk[parity] = act_walk[!parity];
-      act_cal[parity]  = act_cal[!parity];
+      act_row[parity]  = act_row[latest_parity];
+      act_walk[parity] = act_walk[latest_parity];
+      act_cal[parity]  = act_cal[latest_parity];
     end
+    latest_parity = parity;
     @(negedge clk);
     row_start  = 1'b0;
     row_number = 16'($urandom);
@@ -567,22 +570,22 @@ module tb_regs;
   endtask
 
   initial begin
-    rst_n      = 1'b0;
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = '0;
-    pwdata     = '0;
-    pstrb      = '0;
-    pprot      = '0;
-    row_start  = 1'b0;
-    row_parity = 1'b0;
-    row_number = '0;
-    run_busy   = 1'b0;
+    rst_n           = 1'b0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    pwrite          = 1'b0;
+    paddr           = '0;
+    pwdata          = '0;
+    pstrb           = '0;
+    pprot           = '0;
+    row_start       = 1'b0;
+    row_parity      = 1'b0;
+    row_number      = '0;
+    run_busy        = 1'b0;
     run_interleaved = 1'b0;
-    port_down  = '0;
-    irq_pulse  = '0;
-    loads      = 0;
+    port_down       = '0;
+    irq_pulse       = '0;
+    loads           = 0;
     for (int s = 0; s < NUM_STATS; s++) stats[s] = '0;
     model_reset();
   end
@@ -607,6 +610,8 @@ module tb_regs;
       "interleave": test_interleave();
       "coinc":  test_coinc();
       "ghost":  test_ghost();
+      "runs":   test_runs();
+      "short_reset": test_short_reset();
       default:  $fatal(1, "no test selected, +test=NAME expected");
     endcase
     cycles(4);

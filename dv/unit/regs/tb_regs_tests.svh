@@ -495,8 +495,7 @@ task automatic test_rules();
 
   sweep("coarse_bins", R_COARSE, 0, 10, '{127, 128, 129, 511, 512, 513}, '{1, 0, 0, 0, 0, 1},
         B_CBINS);
-  sweep("coarse_dead_span", R_PILEUP, 16, 10, '{0, 127, 128, 129, 1023}, '{0, 0, 0, 1, 1},
-        B_DEAD);
+  sweep("coarse_dead_span", R_PILEUP, 16, 10, '{0, 127, 128, 129, 1023}, '{0, 0, 0, 1, 1}, B_DEAD);
   sweep("fine_bins", R_FINE, 0, 7, '{15, 16, 17, 63, 64, 65}, '{1, 0, 0, 0, 0, 1}, B_FBINS);
   sweep("coarse_shots", R_COARSE, 16, 11, '{15, 16, 17, 1023, 1024, 1025}, '{1, 0, 0, 0, 0, 1},
         B_CSHOTS);
@@ -716,12 +715,13 @@ task automatic test_midrow();
     row_write(R_AMBIENT, 32'h155);
     begin
       @(negedge clk iff (psel && penable && pready));
-      row_start   = 1'b1;
-      row_parity  = 1'b0;
-      row_number  = 16'd14;
-      act_row[0]  = act_row[1];
-      act_walk[0] = act_walk[1];
-      act_cal[0]  = act_cal[1];
+      row_start = 1'b1;
+      row_parity = 1'b0;
+      row_number = 16'd14;
+      act_row[0] = act_row[latest_parity];
+      act_walk[0] = act_walk[latest_parity];
+      act_cal[0] = act_cal[latest_parity];
+      latest_parity = 0;
       @(negedge clk);
       row_start = 1'b0;
     end
@@ -926,19 +926,22 @@ always @(negedge clk) begin
   if (run_interleave) interleave_cycles.push_back(cyc);
 end
 
-task automatic ctrl_pulses(input logic [31:0] value, input logic [3:0] strb,
-                           input bit expect_start, input bit expect_interleave, input string what);
+task automatic ctrl_pulses(input logic [31:0] value, input logic [3:0] strb, input bit expect_start,
+                           input bit expect_interleave, input string what);
   bit err;
   foreach (pulse_cycles[i]) pulse_cycles[i].delete();
   interleave_cycles.delete();
   wr(A_CTRL, value, strb, err);
   cycles(3);
   check(!err, {what, ": CTRL write refused"});
-  check(pulse_cycles[0].size() == int'(expect_start)
-        && (!expect_start || pulse_cycles[0][0] == last_done + 1), {what, ": run start pulse"});
-  check(interleave_cycles.size() == int'(expect_interleave)
+  check(
+      pulse_cycles[0].size() == int'(expect_start)
+        && (!expect_start || pulse_cycles[0][0] == last_done + 1),
+      {what, ": run start pulse"});
+  check(
+      interleave_cycles.size() == int'(expect_interleave)
         && (!expect_interleave || interleave_cycles[0] == last_done + 1),
-        {what, ": interleave pulse"});
+      {what, ": interleave pulse"});
 endtask
 
 task automatic test_interleave();
@@ -1014,8 +1017,7 @@ task automatic hold_write(input logic [31:0] value, input logic [3:0] strb = 4'h
     glb_model[3] = merge(glb_model[3], value, strb) & GLB_MASK[3];
     hold_model   = glb_model[3];
   end
-  rd_expect(A_COINC, glb_model[3], $sformatf("GLB_COINC after writing %h strobe %h", value,
-                                              strb));
+  rd_expect(A_COINC, glb_model[3], $sformatf("GLB_COINC after writing %h strobe %h", value, strb));
   check_glb_port();
 endtask
 
@@ -1045,8 +1047,8 @@ task automatic hold_start_busy(input logic [31:0] value, input logic [3:0] strb,
   check(!err, {what, ": CTRL write refused"});
   taken = value[0] && strb[0] && !busy_pulse;
   if (taken && run_hold_model != hold_model[9:0]) begin
-    check(hold_changes.size() == 1 && hold_changes[0] == last_done + 2,
-          {what, ": hold not taken at the edge that begins the run"});
+    check(hold_changes.size() == 1 && hold_changes[0] == last_done + 2, {
+          what, ": hold not taken at the edge that begins the run"});
   end else begin
     check(hold_changes.size() == 0, {what, ": hold changed"});
   end
@@ -1144,9 +1146,10 @@ task automatic test_coinc();
   row_write(R_COINC, 32'h0001_A521);
   rd_expect(A_ROW + 12'(4 * R_COINC), 32'h0001_A521, "ROW_COINC written");
   try_commit("filtered row with a totals beat", 0, B_COINC);
-  check(row_cfg[(loads - 1) % 2].coinc_en && row_cfg[(loads - 1) % 2].coinc_window == 8'hA5 &&
+  check(
+      row_cfg[(loads - 1) % 2].coinc_en && row_cfg[(loads - 1) % 2].coinc_window == 8'hA5 &&
         row_cfg[(loads - 1) % 2].coinc_min == 2 && row_cfg[(loads - 1) % 2].totals_beat,
-        "filter fields in the active set");
+      "filter fields in the active set");
 
   // rule 13 on a filtered row, at both ends of the hold range
   base_row[R_COINC] = 32'h0000_1011;
@@ -1175,12 +1178,12 @@ task automatic test_coinc();
   hold_case(32'h0000_0000, 4'h1, 1);
   hold_case(32'h0000_0300, 4'h2, 1);
   row_go(loads % 2, 16'(100 + loads));
-  check(row_cfg[(loads - 1) % 2].coinc_en, "filtered row not loaded");
+  check(row_cfg[(loads-1)%2].coinc_en, "filtered row not loaded");
   hold_case(32'd1023, 4'hF, 1);
   hold_case(32'd463, 4'hF, 1);
   hold_start(32'h1, 4'hF, 1'b0, "start after refused holds");
-  check(glb_cfg.coinc_hold == 10'd466, $sformatf("run took hold %0d, 466 expected",
-                                                 glb_cfg.coinc_hold));
+  check(glb_cfg.coinc_hold == 10'd466, $sformatf(
+        "run took hold %0d, 466 expected", glb_cfg.coinc_hold));
   wr_ok(A_ISTAT, 32'hC);
 
   // a legal write during a run acts at the next run start only
@@ -1215,10 +1218,11 @@ endtask
 localparam logic [11:0] A_GHOST = A_ROW + 12'(4 * R_GHOST);
 
 task automatic ghost_check_active(input int parity, input logic [31:0] word, input string what);
-  check(row_cfg[parity].ghost_en == word[0] && row_cfg[parity].ghost_tol == word[6:4] &&
+  check(
+      row_cfg[parity].ghost_en == word[0] && row_cfg[parity].ghost_tol == word[6:4] &&
         row_cfg[parity].ghost_span == word[11:8] && row_cfg[parity].ghost_ratio == word[19:12] &&
         row_cfg[parity].ghost_thresh == word[31:20],
-        $sformatf("%s: ghost fields of active set %0d differ from %h", what, parity, word));
+      $sformatf("%s: ghost fields of active set %0d differ from %h", what, parity, word));
 endtask
 
 task automatic test_ghost();
@@ -1226,15 +1230,16 @@ task automatic test_ghost();
   logic [31:0] data;
   logic [ 3:0] strb;
   bit          err;
-  int          spans[$];
+  int          spans [$];
   int          row;
 
   // reset word, fields and both active sets
   rd_expect(A_GHOST, 32'h4004_0210, "ROW_GHOST reset");
   for (int p = 0; p < 2; p++) begin
-    check(!row_cfg[p].ghost_en && row_cfg[p].ghost_tol == 1 && row_cfg[p].ghost_span == 2 &&
+    check(
+        !row_cfg[p].ghost_en && row_cfg[p].ghost_tol == 1 && row_cfg[p].ghost_span == 2 &&
           row_cfg[p].ghost_ratio == 64 && row_cfg[p].ghost_thresh == 1024,
-          $sformatf("ghost fields of active set %0d after reset", p));
+        $sformatf("ghost fields of active set %0d after reset", p));
   end
 
   // write and read, the bits between the fields read zero
@@ -1332,4 +1337,181 @@ task automatic test_ghost();
   end
   rd(A_STATS + 12'(4 * NUM_STATS), data, err);
   check(err && data == 0, "slot 96 not refused");
+endtask
+
+// ---------------------------------------------------------------------------
+// Runs one after another, each from row 0
+// ---------------------------------------------------------------------------
+typedef struct {
+  logic [31:0] row[NROW];
+  int walk[WALK_ENTRIES];
+  int cal[NP];
+} set_image_t;
+
+function automatic set_image_t shadow_image();
+  set_image_t image;
+  image.row  = sh_row;
+  image.walk = sh_walk;
+  image.cal  = sh_cal;
+  return image;
+endfunction
+
+function automatic set_image_t reset_image();
+  set_image_t image;
+  for (int i = 0; i < NROW; i++) image.row[i] = row_reset(i);
+  foreach (image.walk[i]) image.walk[i] = 0;
+  foreach (image.cal[i]) image.cal[i] = 0;
+  return image;
+endfunction
+
+// Active set outputs of one parity against a set, bit for bit
+task automatic check_active(input int parity, input set_image_t image, input string what);
+  bit same;
+  same = (row_cfg[parity] === unpack(image.row));
+  for (int i = 0; i < WALK_ENTRIES; i++) same &= (walk[parity][i] === 16'(image.walk[i]));
+  for (int i = 0; i < NP; i++) same &= (cal[parity][i] === 12'(image.cal[i]));
+  check(same, $sformatf("%s: active set %0d differs from the expected set", what, parity));
+endtask
+
+task automatic commit_taken(input string what);
+  bit err;
+  commit_request(err);
+  check(!err, {what, ": commit refused on the bus"});
+  commit_result();
+  check(model_pending(cyc), {what, ": commit not pending"});
+endtask
+
+task automatic test_runs();
+  set_image_t set_a;
+  set_image_t set_b;
+  logic [31:0] data;
+  bit err;
+
+  // first run of one row from reset, then a run without a commit
+  new_set(0);
+  set_a = shadow_image();
+  commit_taken("first run");
+  row_go(1'b0, 16'd0);
+  check_active(0, set_a, "row 0 of the first run");
+  row_go(1'b0, 16'd0);
+  check_active(0, set_a, "row 0 of the second run");
+  row_go(1'b1, 16'd1);
+  check_active(1, set_a, "row 1 of the second run");
+
+  // set A in both parities, then set B taken by a run of one row
+  new_set(1);
+  row_field(R_COARSE, 0, 10, 128);
+  set_a = shadow_image();
+  commit_taken("set A");
+  row_go(1'b0, 16'd0);
+  row_go(1'b1, 16'd1);
+  check_active(0, set_a, "set A, parity 0");
+  check_active(1, set_a, "set A, parity 1");
+
+  new_set(16);
+  row_field(R_SHOT, 0, 8, 8'h3C);
+  row_field(R_TIMING, 16, 16, 16'h0520);
+  set_b = shadow_image();
+  check(unpack(set_b.row).coarse_bins == 10'd144 && unpack(set_b.row).dither_mask == 8'h3C,
+        "set B fields");
+  wr_ok(A_ISTAT, 32'hFF);
+  commit_taken("set B");
+  row_go(1'b0, 16'd0);
+  check_active(0, set_b, "run with the commit of set B");
+  rd(A_ISTAT, data, err);
+  check(!err && data[IRQ_COMMIT_DONE], "COMMIT_DONE not set by the row that took set B");
+  rd_expect(A_CROW, 32'd0, "commit row of set B");
+  wr_ok(A_ISTAT, 32'hFF);
+
+  // later runs keep set B
+  row_go(1'b0, 16'd0);
+  check_active(0, set_b, "run of one row after set B");
+  row_go(1'b0, 16'd0);
+  check_active(0, set_b, "second run of one row after set B");
+  for (int row = 0; row < 3; row++) begin
+    row_go(1'(row % 2), 16'(row));
+    check_active(row % 2, set_b, $sformatf("row %0d of a run of three after set B", row));
+  end
+  row_go(1'b0, 16'd0);
+  check_active(0, set_b, "run after a run of three");
+  check_active(1, set_b, "parity 1 after a run of three");
+  rd(A_ISTAT, data, err);
+  check(!err && !data[IRQ_COMMIT_DONE], "COMMIT_DONE set without a commit");
+  check(loads == 3, "commits not loaded once each");
+endtask
+
+// ---------------------------------------------------------------------------
+// Reset of one clock edge after rows
+// ---------------------------------------------------------------------------
+// The reset is released at a falling edge, or at the rising edge through a
+// nonblocking assignment as the top-level testbench does. The setup phase of
+// a transfer lies in the reset cycle and its access phase in the first cycle
+// after it.
+task automatic short_reset(input bit at_edge, input bit write);
+  fork
+    begin
+      if (write) row_write(R_AMBIENT, 32'h0001_0155);
+      else rd_expect(A_ID, 32'h4D4C4801, "ID in the first cycle after reset");
+    end
+    begin
+      if (at_edge) begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        model_reset();
+        rst_n <= 1'b1;
+      end else begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        model_reset();
+        rst_n = 1'b1;
+      end
+    end
+  join
+  glb_model    = GLB_RST;
+  ien_model    = '0;
+  hold_seen    = 10'd472;
+  latest_parity = 0;
+endtask
+
+task automatic rows_then_reset(input bit at_edge, input bit write, input string what);
+  set_image_t set_c;
+  bit err;
+
+  // a hold and a set that differ from their reset values
+  hold_write(32'(HOLD_MIN));
+  hold_start(32'h1, 4'h1, 1'b0, {what, ": run start"});
+  new_set(7);
+  set_c = shadow_image();
+  commit_taken(what);
+  row_go(1'b0, 16'd0);
+  row_go(1'b1, 16'd1);
+  check_active(1, set_c, {what, ": set before reset"});
+  cycles(20);
+
+  short_reset(at_edge, write);
+  check_active(0, reset_image(), {what, ": parity 0 after reset"});
+  check_active(1, reset_image(), {what, ": parity 1 after reset"});
+  if (write) rd_expect(A_ROW + 12'(4 * R_AMBIENT), 32'h0001_0155, {what, ": write after reset"});
+  rd_expect(A_STATUS, 32'h0, {what, ": status after reset"});
+  rd_expect(A_CROW, 32'h0, {what, ": commit row after reset"});
+  check_glb_port();
+
+  // the next run goes on
+  new_set(9);
+  set_c = shadow_image();
+  commit_taken({what, ", after reset"});
+  for (int row = 0; row < 3; row++) begin
+    row_go(1'(row % 2), 16'(row));
+    check_active(row % 2, set_c, $sformatf("%s: row %0d after reset", what, row));
+  end
+  cycles(20);
+endtask
+
+task automatic test_short_reset();
+  rows_then_reset(1'b0, 1'b0, "falling-edge release, read");
+  rows_then_reset(1'b1, 1'b0, "rising-edge release, read");
+  rows_then_reset(1'b0, 1'b1, "falling-edge release, write");
+  rows_then_reset(1'b1, 1'b1, "rising-edge release, write");
 endtask
