@@ -343,9 +343,11 @@ module mlh_bin_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (32'(i_event.pixel) / NUM_BANKS) < PIX_PER_BANK)
   else $error("pixel outside the build");
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_update
   ))
   else $error("update changed while stalled");

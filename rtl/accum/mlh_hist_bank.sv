@@ -656,9 +656,11 @@ module mlh_hist_bank
   cover property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready);
   c_saturation :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) sat_r != '0);
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_item_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+    i_rst_n && o_item_valid && !i_item_ready |=> o_item_valid && $stable(
       o_item
   ))
   else $error("item changed while stalled");

@@ -422,11 +422,15 @@ module mlh_event_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !place_lost[0])
   else $error("parity 0 error event lost");
 
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
+  // verilog_format: off
   a_one_parity_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    change && $onehot(i_err_parities) && !place_valid_r[1] |=> o_err_valid
+    i_rst_n && change && $onehot(i_err_parities) && !place_valid_r[1] |=> o_err_valid
       && (o_err.parity == $past(i_err_parities[1])) && $onehot(place_valid_r))
   else $error("single parity error event not presented in the next cycle");
+  // verilog_format: on
 
   c_copy_lost :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) place_lost[1]);

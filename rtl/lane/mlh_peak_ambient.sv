@@ -339,8 +339,10 @@ module mlh_peak_ambient
   a_result_snapshot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     result_valid_r |-> snap_busy_r && !i_fire && !coarse_step_r[4])
     else $error("coarse snapshot changed before its result was pushed");
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_cand_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cand_valid && !i_cand_ready |=> o_cand_valid && $stable(o_cand))
+    i_rst_n && o_cand_valid && !i_cand_ready |=> o_cand_valid && $stable(o_cand))
     else $error("coarse result changed under backpressure");
   // verilog_format: on
 `endif

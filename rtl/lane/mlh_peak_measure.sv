@@ -399,8 +399,10 @@ module mlh_peak_measure
   a_meas_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     meas_push |-> !meas_full)
     else $error("measurement pushed into a full queue");
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_meas_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_meas_valid && !i_meas_ready |=> o_meas_valid && $stable(o_meas))
+    i_rst_n && o_meas_valid && !i_meas_ready |=> o_meas_valid && $stable(o_meas))
     else $error("measurement changed under backpressure");
   // verilog_format: on
 `endif

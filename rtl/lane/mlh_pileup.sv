@@ -564,8 +564,10 @@ module mlh_pileup
   a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> o_ready)
     else $error("item pushed while not ready");
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_item))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_item))
     else $error("output changed under backpressure");
   a_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_pop && pixel_first |-> !slot_busy)

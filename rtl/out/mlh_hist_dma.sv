@@ -655,9 +655,11 @@ module mlh_hist_dma
   a_data_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_pop |-> !buf_empty)
   else $error("burst data missing from the buffer");
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    awvalid_r && !i_awready |=> awvalid_r && $stable(
+    i_rst_n && awvalid_r && !i_awready |=> awvalid_r && $stable(
       awaddr_r
   ) && $stable(
       awlen_r
@@ -667,7 +669,7 @@ module mlh_hist_dma
   else $error("write address changed before it was accepted");
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wvalid_r && !i_wready |=> wvalid_r && $stable(
+    i_rst_n && wvalid_r && !i_wready |=> wvalid_r && $stable(
       wdata_r
   ) && $stable(
       wstrb_r

@@ -717,12 +717,14 @@ module mlh_out_fmt
       (tdata_r[STREAM_HDR_GHOST_EN-1:STREAM_HDR_GHOST_THRESH_LSB] == '0))))
   else $error("ghost fields of a header without ghost rejection, or two beats with it");
 
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_stream_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tvalid_r && !i_tready |=> tvalid_r && $stable(
-    tdata_r
+    i_rst_n && tvalid_r && !i_tready |=> tvalid_r && $stable(
+      tdata_r
   ) && $stable(
-    tlast_r
+      tlast_r
   ))
   else $error("stream beat changed before it was accepted");
   a_row_queue :

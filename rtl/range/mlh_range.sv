@@ -735,12 +735,14 @@ module mlh_range
       last_r <= i_meas[lane];
     end
 
+    // A reset released at a clock edge leaves the attempt of that edge enabled,
+    // so the antecedent takes i_rst_n to keep the state from before reset out.
     a_hold_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[lane] && !o_ready[lane] |=> i_valid[lane]);
+      i_rst_n && i_valid[lane] && !o_ready[lane] |=> i_valid[lane]);
     a_hold_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[lane] && !o_ready[lane] |=> i_meas[lane] == last_r);
+      i_rst_n && i_valid[lane] && !o_ready[lane] |=> i_meas[lane] == last_r);
   end
 
   a_window_range :
@@ -760,8 +762,8 @@ module mlh_range
   assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_valid == valid_r[IDX_CONF]);
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
-    o_echo
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_echo
   ));
   a_tot_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -489,9 +489,11 @@ module mlh_admit
       i_retire_tag
   )] == PS_IDLE)
   else $error("retired tag left a pixel-shot state");
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_open_not_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_port_down && i_tag_live[0] && !(i_retire && i_retire_tag == '0))
+    i_rst_n && (i_port_down && i_tag_live[0] && !(i_retire && i_retire_tag == '0))
     |=> state_r[0][0][1])
   else $error("port down left a pixel-shot undiscarded");
 `endif

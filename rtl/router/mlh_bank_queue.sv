@@ -217,9 +217,11 @@ module mlh_bank_queue
     else $fatal(1, "ports must be a power of two that divides the queue depth");
   end
 
+  // A reset released at a clock edge leaves the attempt of that edge enabled,
+  // so the antecedent takes i_rst_n to keep the state from before reset out.
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_event
   ))
   else $error("bank queue head changed before it was taken");

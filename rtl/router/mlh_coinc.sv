@@ -801,8 +801,12 @@ module mlh_coinc
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_twice)
   else $error("copy both taken and rejected");
+  // The cycle after a reset edge is excused, because $past still holds the
+  // count from before it.
   a_owed_balance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_count == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> owed_count == $past(
       owed_count
   ) + int'($past(
       probe_valid_r && probe_owed_r

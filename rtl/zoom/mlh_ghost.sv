@@ -403,12 +403,14 @@ module mlh_ghost
       last_r <= i_cand[lane];
     end
 
+    // A reset released at a clock edge leaves the attempt of that edge enabled,
+    // so the antecedent takes i_rst_n to keep the state from before reset out.
     a_hold_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cand_valid[lane] && !o_cand_ready[lane] |=> i_cand_valid[lane]);
+      i_rst_n && i_cand_valid[lane] && !o_cand_ready[lane] |=> i_cand_valid[lane]);
     a_hold_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cand_valid[lane] && !o_cand_ready[lane] |=> i_cand[lane] == last_r);
+      i_rst_n && i_cand_valid[lane] && !o_cand_ready[lane] |=> i_cand[lane] == last_r);
   end
 
   // no overflow
