@@ -460,9 +460,10 @@ module mlh_regs
   // ---------------------------------------------------------------------------
   // Active sets, loaded at a row start of their parity
   // ---------------------------------------------------------------------------
-  // Without a commit a row takes the set of the latest row start, not the
-  // other parity's set. Every run begins at row 0, so after a run that ended
-  // on an even row the set of parity 1 is older than the set of parity 0.
+  // Without a commit a row takes the set of the latest row start, which is
+  // not always the other parity's set, because every run begins at row 0. A
+  // row start of the latest row's parity keeps its own set, so no wide
+  // multiplexer is needed.
   assign commit_loaded = i_row_start && (commit_state_r == CMT_PENDING);
 
   always_ff @(posedge i_clk) begin
@@ -485,10 +486,10 @@ module mlh_regs
         active_row_r[i_row_parity]  <= shadow_row_r;
         active_walk_r[i_row_parity] <= shadow_walk_r;
         active_cal_r[i_row_parity]  <= shadow_cal_r;
-      end else begin
-        active_row_r[i_row_parity]  <= active_row_r[latest_parity_r];
-        active_walk_r[i_row_parity] <= active_walk_r[latest_parity_r];
-        active_cal_r[i_row_parity]  <= active_cal_r[latest_parity_r];
+      end else if (i_row_parity != latest_parity_r) begin
+        active_row_r[i_row_parity]  <= active_row_r[!i_row_parity];
+        active_walk_r[i_row_parity] <= active_walk_r[!i_row_parity];
+        active_cal_r[i_row_parity]  <= active_cal_r[!i_row_parity];
       end
     end
   end
