@@ -565,6 +565,7 @@ module mlh_tb_cover
   logic signed [11:0] cal_shadow[NUM_PIXELS];
   logic signed [11:0] cal_active[2][NUM_PIXELS];
   bit               commit_asked = 1'b0;
+  bit               latest_parity = 1'b0;
   bit               prbs_words = 1'b0;
   int               hold_written = 472;
   int               hold_run = 472;
@@ -639,6 +640,7 @@ module mlh_tb_cover
       last_row     = -1;
       down_seen    = '{default: '0};
       commit_asked = 1'b0;
+      latest_parity = 1'b0;
       prbs_words   = 1'b0;
       hold_written = 472;
       hold_run     = 472;
@@ -668,8 +670,9 @@ module mlh_tb_cover
       if (row_loaded_r) begin
         foreach (cal_shadow[p])
           cal_active[row_loaded_parity_r][p] = commit_asked ? cal_shadow[p]
-                                                            : cal_active[!row_loaded_parity_r][p];
-        commit_asked = 1'b0;
+                                                            : cal_active[latest_parity][p];
+        commit_asked  = 1'b0;
+        latest_parity = row_loaded_parity_r;
       end
 
       // shots by tag, and pass boundaries of interleaved runs next to a
