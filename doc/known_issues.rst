@@ -226,10 +226,6 @@ The weaknesses below were found by tests, probes or reasoning.
   lost in the trailer.
 - A DMA error response that returns after its row's trailer is reported in
   the next packet of the same parity. Its information field names the row.
-- An event checked by the sequencer in the last live cycle of its tag reaches
-  the router after the retire and becomes an orphan with no discard counted,
-  so the histogram loses it while the denominator keeps the shot. This needs
-  a retire time below the sequencer's minimum, which a commit refuses.
 - The range estimator's saturation flag cannot be reached with legal
   settings, so no test sets it.
 - The top-level model takes the start cycle of each interleaved pass from
@@ -482,7 +478,7 @@ The weaknesses below were found by tests, probes or reasoning.
   check it there.
 - A filtered event reaches its bank queue seven cycles after it reached the
   router, against two for an unfiltered one, and the rejects of a retire
-  reach the in-flight count seven cycles after the retire pulse.
+  reach the in-flight count nine cycles after the sequencer's retire pulse.
 - The margin of a bank queue at the largest queue threshold (63), while a
   marker releases a filtered burst beside an unfiltered row, rests on
   ``tc_coinc_pace_il`` and ``tc_coinc_pace_burst_il``, as the router section

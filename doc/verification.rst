@@ -1457,13 +1457,13 @@ filtered. The router job's README lists them, and they run as concurrent
 assertions in every router and marker test.
 
 With every row filtered, task ``coinc`` of the router job shows from reset,
-for 17 cycles, that an admitted event leaves once, is counted in one reject
+for 19 cycles, that an admitted event leaves once, is counted in one reject
 total or is lost when its copy leaves the line, never two of these, that
 nothing leaves or is counted that was not admitted, that the reject
 decrement follows the totals, and that every presented event is settled in
 its half once the router has drained. The coarse bins and width of each
 parity are free and corrected times run from -2, so events outside the
-coarse range are reached. It is a bounded check with events in the first 7
+coarse range are reached. It is a bounded check with events in the first 9
 cycles only, and its restrictions are listed in the job's README.
 
 The framing proof shows, for any number of rows and any backpressure, the

@@ -28,14 +28,14 @@ a partner. Pixels 0 and ``NUM_PIXELS - 1`` have one neighbor and need a partner
 in it, whatever ``coinc_min`` is. The rule is symmetric, so of two partners
 both count the other.
 
-Every event that reaches the router with a usable tag (live and not retiring,
-section Event Router) in a filtered row can be a partner, whether its
-pixel-shot is admitted, discarded or orphaned, so a decision depends on the
-sensor data alone and never on queue levels. Events of an invalid shot are
-refused by time correction and are nobody's partner. An event whose tag is
-not usable at the router is an orphan and is nobody's partner. With a retire
-time no smaller than its minimum (section Shot Sequencer) no event of a valid
-shot arrives that late.
+Every event that reaches the router with a usable tag (live and not retiring
+in the router's shot view, section Event Router) in a filtered row can be a
+partner, whether its pixel-shot is admitted, discarded or orphaned, so a
+decision depends on the sensor data alone and never on queue levels. Events of
+an invalid shot are refused by time correction and are nobody's partner. An
+event whose tag is not usable at the router is an orphan and is nobody's
+partner. The shot view lags the shot table by the latency of time correction,
+so every event that time correction forwards finds its tag usable.
 
 The fixed latency from a port's pins to the router is the same on every port,
 so the arrival cycles at the router differ by exactly the difference of the
@@ -140,9 +140,10 @@ output stage. Discarded and orphaned events only serve as partners. Their
 copies expire or close without any count.
 
 A copy expires exactly ``H`` cycles after its event entered. A copy held
-across the retire of its tag is closed in the cycle after the retire pulse,
-and an event that enters in the retire cycle of its tag is an orphan
-(section Event Router) and is not compared.
+across the retire of its tag is closed in the cycle after the shot view takes
+the retire, two cycles after the sequencer's ``o_retire``. An event forwarded
+in the last live cycle of its tag reaches the router in the cycle before the
+view's retire, so it enters the line and is compared like any other.
 
 Admitted events in the marker are in flight (section Shot Sequencer, Pass
 end). Each reject decrements the in-flight count of its half. The marker
@@ -216,7 +217,7 @@ admission inputs are combinational outputs of admission in that cycle.
    ``i_usable``         in   1                  c0     its tag is usable and its pixel is served
                                                        by the port
    ``i_deliver``        in   1                  c0     admission delivers it (steps 2 and 3)
-   ``i_retire``         in   1                  r      retire pulse
+   ``i_retire``         in   1                  r      retire pulse of the router's shot view
    ``i_retire_tag``     in   3                  r      retiring tag
    ``i_retire_half``    in   1                  r      half of the retiring shot
    ``i_pass_start``     in   1                  any    pass start pulse

@@ -242,6 +242,9 @@ mapping. The calibration offset is subtracted on the bank side.
 ``o_early`` with ``o_early_tag`` is high in the lookup cycle. ``o_late`` and
 ``o_invalid`` are high one cycle later. The forwarded event and
 ``o_inflight_inc`` with the half of the shot appear two cycles after the
-lookup. Refused events raise no in-flight increment. The late and invalid
-pulses of all ports are summed into two statistics counters (late events and
-invalid-shot events), and several ports may pulse in one cycle.
+lookup. The router reads the shot table and the retire two cycles late as
+well (section Event Router, Shot view), so a forwarded event meets there the
+entry that its lookup saw. Refused events raise no in-flight increment. The
+late and invalid pulses of all ports are summed into two statistics counters
+(late events and invalid-shot events), and several ports may pulse in one
+cycle.

@@ -36,14 +36,15 @@ described in section Coincidence Filter.
                                                         ``coinc_window``, ``coarse_bins`` and
                                                         ``coarse_width`` of each row parity
    ``i_shot_table``              in   8 entries         ``live``, ``ctx.half`` and ``ctx.parity`` of each
-                                                        tag are used
+                                                        tag are used, through the shot view
    ``i_link_halves``             in   2                 halves that a link error flags
    ``i_cal``                     in   2 x N x 12        calibration table of each row parity
    ``i_coinc_hold``              in   10                hold of the run
    ``i_valid``, ``i_event``      in   P, P x cevent     corrected events, at most one a port a cycle
    ``i_port_down``               in   P                 port down, level
    ``i_link_err``                in   P                 link error pulse with ``i_link_err_pixel``
-   ``i_retire``                  in   1                 retire pulse with tag, valid-shot bit and context
+   ``i_retire``                  in   1                 retire pulse with tag, valid-shot bit and
+                                                        context, through the shot view
    ``i_pass_start``              in   1                 pass start pulse with ``i_pass_start_info``
    ``o_bq_valid``, ``o_bq``      out  8, 8 x bevent     bank queue heads
    ``i_bq_ready``                in   8                 bank queue head taken
@@ -64,8 +65,34 @@ described in section Coincidence Filter.
    ============================  ===  ================  ================================================
 
 The statistics are updated two cycles after the event that they count. The
-discard counts and the flags are updated at the clock edge that ends the cycle
-of the retire, event or link error that sets them.
+flags are updated at the clock edge that ends the cycle of the event or link
+error that sets them, and the discard counts at the clock edge that ends the
+cycle in which the shot view takes the retire.
+
+Shot view
+---------
+
+Time correction reads the shot table two cycles before its event reaches
+``i_valid`` (section Event Path, Time correction). The router takes the shot
+table and the retire through a pipeline of the same length
+(``CORR_LATENCY``, two register stages), and every rule of this section reads
+this shot view. In a cycle ``t`` the view holds the ``live``, ``ctx.half`` and
+``ctx.parity`` bits of ``i_shot_table`` of cycle ``t - 2``, and a retire
+pulse of cycle ``t - 2`` with its tag, valid-shot bit and half. An event
+therefore meets the table that time correction saw at its lookup.
+
+For a shot fired in cycle F with a retire time ``T``, the sequencer's tag is
+live from F to F + T - 1 and ``o_retire`` pulses in F + T (section Shot
+Sequencer, Tags and shot table). In the view, the tag is usable from F + 2 to
+F + T + 1 and the retire is taken in F + T + 2. Time correction forwards an
+event looked up in F + T - 1 at the latest, and it reaches the router in
+F + T + 1, so every forwarded event is classified against its own live
+pixel-shot. An event that reaches the router in the cycle of the view's
+retire or later was refused as late by time correction, and only a
+testbench that drives the router directly can present one.
+
+``i_port_down``, ``i_link_err``, ``i_link_halves``, ``i_pass_start`` and the
+row settings are not delayed.
 
 Admission
 ---------
@@ -86,8 +113,8 @@ of the state is the pixel-shot's discarded bit. The states are listed below.
    ========  =====  =========  =====================================================
 
 An event with a valid input (``i_valid``) is classified in the cycle it is
-presented, in the order given below. A tag is usable when its shot table entry
-is live and the tag is not retiring in that cycle.
+presented, in the order given below. A tag is usable when its entry in the
+shot view is live and the view does not retire the tag in that cycle.
 
 .. table:: Event classification
 
@@ -146,10 +173,11 @@ down-shot statistic of the neighbor port does not count it.
 Retire and denominators
 -----------------------
 
-At a retire (``i_retire`` with ``i_retire_tag``), the state of that tag is
-returned to IDLE for every pixel. If the shot is valid
-(``i_retire_valid_shot``), each pixel whose state had the discarded bit set adds
-one to its discard count in the retiring shot's half (``i_retire_ctx.half``).
+At a retire of the shot view (``i_retire`` with ``i_retire_tag`` two cycles
+earlier), the state of that tag is returned to IDLE for every pixel. If the
+shot is valid (``i_retire_valid_shot``), each pixel whose state had the
+discarded bit set adds one to its discard count in the retiring shot's half
+(``i_retire_ctx.half``).
 The count of a pixel therefore grows by at most one per valid shot, whatever
 mix of admission discards, orphans and port-down intervals hit that
 pixel-shot. The shot denominator of pixel ``p`` for a pass is
@@ -160,7 +188,11 @@ and D[p] is never negative. A retire of an invalid shot clears the state and
 counts nothing.
 
 The discard counts are 11 bits and saturate at 2,047. They are updated at the
-clock edge that ends the retire cycle.
+clock edge that ends the cycle of the view's retire, two cycles after the
+``o_retire`` pulse of the sequencer in cycle R, so they are final from R + 3.
+The ``o_pass_end`` of the shot's pass pulses no earlier than R + 8 (section
+Shot Sequencer, Pass end), so the denominators read at the pass end include
+every retire of the pass.
 
 Per-half state
 --------------
@@ -285,9 +317,10 @@ The statistics below are 32-bit saturating counters cleared by
                            of ``o_reject_dec``
    ======================  ======================================================
 
-The span of a shot runs from its fire to the cycle before its retire, which is
-the time its tag is usable. The down-shot count is a statistic. Its effect on
-the denominator is carried by the discarded bits.
+The span of a shot is the time its tag is usable in the shot view, from two
+cycles after its fire to the cycle after its ``o_retire``. The down-shot count
+is a statistic. Its effect on the denominator is carried by the discarded
+bits.
 
 The router raises one error event (source ``ERR_SRC_ROUTER``) for the first
 overrun of a port in each half since that half's pass start, with the fields
@@ -318,7 +351,6 @@ listed below.
    ===========================================  ==========================================
    Requests                                     Outcome
    ===========================================  ==========================================
-   event and retire of its tag                  event is an orphan, no state change
    event and port down                          port-down marking first, event is an orphan
    retire and port down                         the retiring tag is not marked
    pass start and a flag or count set, one      the clear comes first, the set is kept
@@ -401,7 +433,8 @@ set).
 The formal job (``dv/formal/router/router.sby``, started from the repository
 root) checks the whole ``mlh_router`` (admission, port FIFOs, crossbar and
 bank queues) with 2 ports, 16 pixels, 2-entry port FIFOs and 4-entry bank
-queues. Shots are fired and retired by tag in the harness, and thresholds,
+queues. Shots are fired and retired by tag in the harness, which follows the
+router's shot view for the tracked pixel-shot, and thresholds,
 the first flag, port down, the valid-shot bit of each retire and every bank
 ready are free inputs, and so are the coarse bins and width of each parity.
 A watched event and a tracked pixel-shot are picked by free inputs. The properties below are proved by k-induction with a depth of
@@ -437,7 +470,7 @@ pointers and counts, and every event that the marker owes to the port FIFO,
 every reject on its way to the decrement and every marker loss held by
 admission belongs to a parity whose filter is on (section Coincidence
 Filter, Marker interface). Filtered rows through the router are checked only
-by a bounded task of depth 17, which the test plan describes. The marker
+by a bounded task of depth 19, which the test plan describes. The marker
 alone has a job of its own (``dv/formal/coinc/coinc.sby``), which proves by
 k-induction at depth 4, with lines of 4 and 8 copies, that every owed event
 leaves exactly once as a push, a counted reject or a reported loss, as the

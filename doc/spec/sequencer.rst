@@ -320,8 +320,11 @@ reject many events of one half in one cycle, so ``i_reject_dec`` is a count of
 up to 4,095 rather than one bit a source. An event that
 time correction checks in the last live cycle of its tag is forwarded, and its
 increment reaches the count three cycles after the retire pulse, before the
-wait is over. An event checked in the retire cycle or later is late. So an event is
-either counted or late, never lost between the two.
+wait is over. The router takes the retire two cycles after ``o_retire``
+(section Event Router, Shot view), so the event still finds its pixel-shot
+open there and is handled like every other event of the shot. An event
+checked in the retire cycle or later is late. So an event is either counted
+or late, never lost between the two.
 
 The valid-shot count of a half is cleared at the pass start of that half and
 adds one for every valid shot of that half that retires. ``o_valid_shots``

@@ -75,25 +75,87 @@ module mlh_router
   localparam int PORT_CNT_W = $clog2(NUM_PORTS + 1);
   localparam int SUM_W = $clog2(NUM_PIXELS + 1);
 
+  // cycles from the shot lookup of time correction to i_valid
+  localparam int CORR_LATENCY = 2;
+
+  // ---------------------------------------------------------------------------
+  // Shot view
+  // ---------------------------------------------------------------------------
+  // The shot table and the retire are delayed by the time correction latency,
+  // so an event forwarded in the last live cycle of its tag still finds the
+  // tag usable and its pixel-shot open.
+  logic [CORR_LATENCY-1:0][NUM_TAGS-1:0] view_live_r;
+  logic [CORR_LATENCY-1:0][NUM_TAGS-1:0] view_half_r;
+  logic [CORR_LATENCY-1:0][NUM_TAGS-1:0] view_parity_r;
+  logic [CORR_LATENCY-1:0]               view_retire_r;
+  logic [CORR_LATENCY-1:0][   TAG_W-1:0] view_retire_tag_r;
+  logic [CORR_LATENCY-1:0]               view_retire_valid_r;
+  logic [CORR_LATENCY-1:0]               view_retire_half_r;
+  logic [    NUM_TAGS-1:0]               shot_live;
+  logic [    NUM_TAGS-1:0]               shot_half;
+  logic [    NUM_TAGS-1:0]               shot_parity;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      shot_live[tag]   = i_shot_table[tag].live;
+      shot_half[tag]   = i_shot_table[tag].ctx.half;
+      shot_parity[tag] = i_shot_table[tag].ctx.parity;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_live_r         <= '0;
+      view_half_r         <= '0;
+      view_parity_r       <= '0;
+      view_retire_r       <= '0;
+      view_retire_tag_r   <= '0;
+      view_retire_valid_r <= '0;
+      view_retire_half_r  <= '0;
+    end else begin
+      view_live_r[0]         <= shot_live;
+      view_half_r[0]         <= shot_half;
+      view_parity_r[0]       <= shot_parity;
+      view_retire_r[0]       <= i_retire;
+      view_retire_tag_r[0]   <= i_retire_tag;
+      view_retire_valid_r[0] <= i_retire_valid_shot;
+      view_retire_half_r[0]  <= i_retire_ctx.half;
+      for (int stage = 1; stage < CORR_LATENCY; stage++) begin
+        view_live_r[stage]         <= view_live_r[stage-1];
+        view_half_r[stage]         <= view_half_r[stage-1];
+        view_parity_r[stage]       <= view_parity_r[stage-1];
+        view_retire_r[stage]       <= view_retire_r[stage-1];
+        view_retire_tag_r[stage]   <= view_retire_tag_r[stage-1];
+        view_retire_valid_r[stage] <= view_retire_valid_r[stage-1];
+        view_retire_half_r[stage]  <= view_retire_half_r[stage-1];
+      end
+    end
+  end
+
+  logic [NUM_TAGS-1:0] tag_live;
+  logic [NUM_TAGS-1:0] tag_half;
+  logic [NUM_TAGS-1:0] tag_parity;
+  logic                retire;
+  logic [   TAG_W-1:0] retire_tag;
+  logic                retire_valid;
+  logic                retire_half;
+
+  assign tag_live     = view_live_r[CORR_LATENCY-1];
+  assign tag_half     = view_half_r[CORR_LATENCY-1];
+  assign tag_parity   = view_parity_r[CORR_LATENCY-1];
+  assign retire       = view_retire_r[CORR_LATENCY-1];
+  assign retire_tag   = view_retire_tag_r[CORR_LATENCY-1];
+  assign retire_valid = view_retire_valid_r[CORR_LATENCY-1];
+  assign retire_half  = view_retire_half_r[CORR_LATENCY-1];
+
   // ---------------------------------------------------------------------------
   // Shared inputs of the admission stages
   // ---------------------------------------------------------------------------
   logic [          1:0][        5:0] threshold;
-  logic [ NUM_TAGS-1:0]              tag_live;
-  logic [ NUM_TAGS-1:0]              tag_half;
-  logic [ NUM_TAGS-1:0]              tag_parity;
   logic [NUM_BANKS-1:0][LEVEL_W-1:0] queue_level;
 
   assign threshold[0] = i_row_cfg[0].queue_threshold;
   assign threshold[1] = i_row_cfg[1].queue_threshold;
-
-  always_comb begin
-    for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      tag_live[tag]   = i_shot_table[tag].live;
-      tag_half[tag]   = i_shot_table[tag].ctx.half;
-      tag_parity[tag] = i_shot_table[tag].ctx.parity;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Filter settings
@@ -189,10 +251,10 @@ module mlh_router
         .i_link_err_lower_pixel(link_err_lower_pixel[port]),
         .i_link_err_upper(link_err_upper[port]),
         .i_link_err_upper_pixel(link_err_upper_pixel[port]),
-        .i_retire(i_retire),
-        .i_retire_tag(i_retire_tag),
-        .i_retire_valid_shot(i_retire_valid_shot),
-        .i_retire_half(i_retire_ctx.half),
+        .i_retire(retire),
+        .i_retire_tag(retire_tag),
+        .i_retire_valid_shot(retire_valid),
+        .i_retire_half(retire_half),
         .i_pass_start(i_pass_start),
         .i_pass_half(i_pass_start_info.ctx.half),
         .o_usable(usable[port]),
@@ -265,9 +327,9 @@ module mlh_router
         .i_event        (i_event[port]),
         .i_usable       (usable[port]),
         .i_deliver      (deliver[port]),
-        .i_retire       (i_retire),
-        .i_retire_tag   (i_retire_tag),
-        .i_retire_half  (i_retire_ctx.half),
+        .i_retire       (retire),
+        .i_retire_tag   (retire_tag),
+        .i_retire_half  (retire_half),
         .i_pass_start   (i_pass_start),
         .i_pass_half    (i_pass_start_info.ctx.half),
         .o_push         (push[port]),
@@ -455,6 +517,8 @@ module mlh_router
   initial begin
     assert (PIX_PER_PORT == (1 << $clog2(PIX_PER_PORT)) && NUM_PIXELS == NUM_PORTS * PIX_PER_PORT)
     else $fatal(1, "pixels a port must be a power of two");
+    assert (CORR_LATENCY >= 1)
+    else $fatal(1, "the shot view needs at least one stage");
   end
 
   a_err_onehot :

@@ -16,8 +16,9 @@ module mlh_router_coinc_fv
     // cycles after the last event by which every copy has left the line and
     // every reject of a retire or an expiry has reached the totals
     localparam int SETTLE          = HOLD_MAX + 6,
-    // steps from reset in which the prover may present events
-    parameter  int EVENT_STEPS     = 7,
+    // steps from reset in which the prover may present events, of which the
+    // router's shot view shows a fired tag from step 4 on
+    parameter  int EVENT_STEPS     = 9,
     // pixels that events may name, two on each side of the port boundary
     parameter  int FIRST_PIXEL     = NUM_PIXELS / NUM_PORTS - 2,
     parameter  int LAST_PIXEL      = NUM_PIXELS / NUM_PORTS + 1

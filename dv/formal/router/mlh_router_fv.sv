@@ -77,6 +77,10 @@ module mlh_router_fv
   localparam int MARK_WATCHED = 1;
   localparam int MARK_LATER = 2;
 
+  // The router takes the shot table and the retire this many cycles late, at
+  // the arrival of the events looked up with them.
+  localparam int VIEW_DELAY = 2;
+
   // ===========================================================================
   // Shot table
   // ===========================================================================
@@ -103,18 +107,69 @@ module mlh_router_fv
     end
   end
 
+  // ===========================================================================
+  // Shot table as the router sees it
+  // ===========================================================================
+  // Entry s holds the table and the shot events of s + 1 cycles ago, so the
+  // last entry is the view of the router.
+  logic [VIEW_DELAY-1:0][NUM_TAGS-1:0] live_lag_r;
+  logic [VIEW_DELAY-1:0][NUM_TAGS-1:0] half_lag_r;
+  logic [VIEW_DELAY-1:0]               fire_lag_r;
+  logic [VIEW_DELAY-1:0][   TAG_W-1:0] fire_tag_lag_r;
+  logic [VIEW_DELAY-1:0]               fire_half_lag_r;
+  logic [VIEW_DELAY-1:0]               retire_lag_r;
+  logic [VIEW_DELAY-1:0][   TAG_W-1:0] retire_tag_lag_r;
+  logic [VIEW_DELAY-1:0]               retire_valid_lag_r;
+  logic [  NUM_TAGS-1:0]               view_live;
+  logic [  NUM_TAGS-1:0]               view_half;
+  logic                                view_fire;
+  logic [     TAG_W-1:0]               view_fire_tag;
+  logic                                view_retire;
+  logic [     TAG_W-1:0]               view_retire_tag;
+  logic                                view_retire_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_lag_r         <= '0;
+      half_lag_r         <= '0;
+      fire_lag_r         <= '0;
+      fire_tag_lag_r     <= '0;
+      fire_half_lag_r    <= '0;
+      retire_lag_r       <= '0;
+      retire_tag_lag_r   <= '0;
+      retire_valid_lag_r <= '0;
+    end else begin
+      live_lag_r         <= {live_lag_r[VIEW_DELAY-2:0], live_r};
+      half_lag_r         <= {half_lag_r[VIEW_DELAY-2:0], half_r};
+      fire_lag_r         <= {fire_lag_r[VIEW_DELAY-2:0], i_fire};
+      fire_tag_lag_r     <= {fire_tag_lag_r[VIEW_DELAY-2:0], i_fire_tag};
+      fire_half_lag_r    <= {fire_half_lag_r[VIEW_DELAY-2:0], i_fire_half};
+      retire_lag_r       <= {retire_lag_r[VIEW_DELAY-2:0], i_retire};
+      retire_tag_lag_r   <= {retire_tag_lag_r[VIEW_DELAY-2:0], i_retire_tag};
+      retire_valid_lag_r <= {retire_valid_lag_r[VIEW_DELAY-2:0], i_retire_valid_shot};
+    end
+  end
+
+  assign view_live         = live_lag_r[VIEW_DELAY-1];
+  assign view_half         = half_lag_r[VIEW_DELAY-1];
+  assign view_fire         = fire_lag_r[VIEW_DELAY-1];
+  assign view_fire_tag     = fire_tag_lag_r[VIEW_DELAY-1];
+  assign view_retire       = retire_lag_r[VIEW_DELAY-1];
+  assign view_retire_tag   = retire_tag_lag_r[VIEW_DELAY-1];
+  assign view_retire_valid = retire_valid_lag_r[VIEW_DELAY-1];
+
   always_comb begin
     shot_table = '0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      shot_table[tag].live     = live_r[tag];
+      shot_table[tag].live = live_r[tag];
       shot_table[tag].ctx.half = half_r[tag];
-      usable[tag]              = live_r[tag] && !(i_retire && (i_retire_tag == TAG_W'(tag)));
+      usable[tag] = view_live[tag] && !(view_retire && (view_retire_tag == TAG_W'(tag)));
     end
-    retire_ctx                 = '0;
-    retire_ctx.half            = half_r[i_retire_tag];
-    pass_start_info            = '0;
-    pass_start_info.ctx.half   = i_pass_half;
-    row_cfg                    = '0;
+    retire_ctx               = '0;
+    retire_ctx.half          = half_r[i_retire_tag];
+    pass_start_info          = '0;
+    pass_start_info.ctx.half = i_pass_half;
+    row_cfg                  = '0;
     for (int parity = 0; parity < 2; parity++) begin
       row_cfg[parity].queue_threshold = i_threshold[parity];
       row_cfg[parity].coarse_bins     = i_coarse_bins[parity];
@@ -353,7 +408,7 @@ module mlh_router_fv
   assign track_port = PORT_W'(track_pixel_r >> LOCAL_W);
   assign track_local = track_pixel_r[LOCAL_W-1:0];
   assign track_usable = track_r && usable[track_tag_r];
-  assign track_retire = track_r && i_retire && (i_retire_tag == track_tag_r);
+  assign track_retire = track_r && view_retire && (view_retire_tag == track_tag_r);
   assign ts_pushed = ts_presented_r - ts_dropped_r - ts_overrun_r;
   assign ts_pending_drop = ts_sent_r[track_port] && dec[track_port];
   assign ts_pending_overrun = ts_sent_r[track_port] && dec[NUM_PORTS+track_port];
@@ -434,19 +489,19 @@ module mlh_router_fv
       if (track_retire) begin
         track_r <= 1'b0;
         check_r <= 1'b1;
-        check_valid_r <= i_retire_valid_shot;
-        check_half_r <= half_r[track_tag_r];
-        check_base_r  <= (i_pass_start && (i_pass_half == half_r[track_tag_r])) ? '0
-                         : discards[half_r[track_tag_r]][track_pixel_r[PIXEL_IDX_W-1:0]];
+        check_valid_r <= view_retire_valid;
+        check_half_r <= view_half[track_tag_r];
+        check_base_r  <= (i_pass_start && (i_pass_half == view_half[track_tag_r])) ? '0
+                         : discards[view_half[track_tag_r]][track_pixel_r[PIXEL_IDX_W-1:0]];
       end
 
-      // a new pixel-shot starts at the fire of its tag, once every earlier
-      // tracked event has left
-      if (!track_r && !check_r && i_track && i_fire && (ts_out_r == ts_pushed)
+      // a new pixel-shot starts at the fire of its tag in the router's view,
+      // once every earlier tracked event has left
+      if (!track_r && !check_r && i_track && view_fire && (ts_out_r == ts_pushed)
           && (ts_sent_r == '0) && (32'(i_track_pixel) < NUM_PIXELS)) begin
         track_r          <= 1'b1;
         track_pixel_r    <= i_track_pixel;
-        track_tag_r      <= i_fire_tag;
+        track_tag_r      <= view_fire_tag;
         ts_presented_r   <= '0;
         ts_dropped_r     <= '0;
         ts_overrun_r     <= '0;
@@ -483,8 +538,8 @@ module mlh_router_fv
     end else begin
       discards_q <= discards;
       for (int half = 0; half < 2; half++) begin
-        clear_q[half]  <= i_pass_start && (i_pass_half == half[0]);
-        retire_q[half] <= i_retire && i_retire_valid_shot && (half_r[i_retire_tag] == half[0]);
+        clear_q[half] <= i_pass_start && (i_pass_half == half[0]);
+        retire_q[half] <= view_retire && view_retire_valid && (view_half[view_retire_tag] == half[0]);
       end
     end
   end
@@ -544,20 +599,36 @@ module mlh_router_fv
   // ===========================================================================
   typedef logic [PIX_PER_PORT-1:0][NUM_TAGS-1:0][1:0] port_states_t;
 
-  port_states_t [NUM_PORTS-1:0]                    ps_state;
-  bevent_t      [NUM_PORTS-1:0][  INNER_DEPTH-1:0] fifo_mem;
-  logic         [NUM_PORTS-1:0][  INNER_PTR_W-1:0] fifo_rd;
-  logic         [NUM_PORTS-1:0][  INNER_PTR_W-1:0] fifo_wr;
-  logic         [NUM_PORTS-1:0][INNER_LEVEL_W-1:0] fifo_inner;
-  logic         [NUM_PORTS-1:0][ FIFO_LEVEL_W-1:0] fifo_level;
-  logic         [NUM_PORTS-1:0]                    head_valid;
-  bevent_t      [NUM_PORTS-1:0]                    head_event;
-  logic         [NUM_PORTS-1:0][    NUM_BANKS-1:0] head_bank;
-  bevent_t      [NUM_BANKS-1:0][  QUEUE_DEPTH-1:0] queue_mem;
-  logic         [NUM_BANKS-1:0][  QUEUE_PTR_W-1:0] queue_rd;
-  logic         [NUM_BANKS-1:0][  QUEUE_PTR_W-1:0] queue_wr;
-  logic         [NUM_BANKS-1:0][QUEUE_LEVEL_W-1:0] queue_level;
-  logic         [NUM_BANKS-1:0]                    queue_room;
+  port_states_t [ NUM_PORTS-1:0]                    ps_state;
+  bevent_t      [ NUM_PORTS-1:0][  INNER_DEPTH-1:0] fifo_mem;
+  logic         [ NUM_PORTS-1:0][  INNER_PTR_W-1:0] fifo_rd;
+  logic         [ NUM_PORTS-1:0][  INNER_PTR_W-1:0] fifo_wr;
+  logic         [ NUM_PORTS-1:0][INNER_LEVEL_W-1:0] fifo_inner;
+  logic         [ NUM_PORTS-1:0][ FIFO_LEVEL_W-1:0] fifo_level;
+  logic         [ NUM_PORTS-1:0]                    head_valid;
+  bevent_t      [ NUM_PORTS-1:0]                    head_event;
+  logic         [ NUM_PORTS-1:0][    NUM_BANKS-1:0] head_bank;
+  bevent_t      [ NUM_BANKS-1:0][  QUEUE_DEPTH-1:0] queue_mem;
+  logic         [ NUM_BANKS-1:0][  QUEUE_PTR_W-1:0] queue_rd;
+  logic         [ NUM_BANKS-1:0][  QUEUE_PTR_W-1:0] queue_wr;
+  logic         [ NUM_BANKS-1:0][QUEUE_LEVEL_W-1:0] queue_level;
+  logic         [ NUM_BANKS-1:0]                    queue_room;
+
+  logic         [VIEW_DELAY-1:0][     NUM_TAGS-1:0] router_live;
+  logic         [VIEW_DELAY-1:0][     NUM_TAGS-1:0] router_half;
+  logic         [VIEW_DELAY-1:0][     NUM_TAGS-1:0] router_parity;
+  logic         [VIEW_DELAY-1:0]                    router_retire;
+  logic         [VIEW_DELAY-1:0][        TAG_W-1:0] router_retire_tag;
+  logic         [VIEW_DELAY-1:0]                    router_retire_valid;
+  logic         [VIEW_DELAY-1:0]                    router_retire_half;
+
+  assign router_live         = u_router.view_live_r;
+  assign router_half         = u_router.view_half_r;
+  assign router_parity       = u_router.view_parity_r;
+  assign router_retire       = u_router.view_retire_r;
+  assign router_retire_tag   = u_router.view_retire_tag_r;
+  assign router_retire_valid = u_router.view_retire_valid_r;
+  assign router_retire_half  = u_router.view_retire_half_r;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_view
     assign ps_state[port]   = u_router.g_admit[port].u_admit.state_r;
@@ -625,6 +696,8 @@ module mlh_router_fv
   // inv_states   : idle tags hold no state, the tracked pixel-shot's state
   //                agrees with what happened to its events
   // inv_quiet    : occupancy falls by one a quiet cycle
+  // inv_view     : the router's shot view is the table of VIEW_DELAY cycles
+  //                ago, and each delayed entry steps to the next by its events
   logic                            inv_queues;
   logic                            inv_pulses;
   logic                            inv_count;
@@ -812,7 +885,7 @@ module mlh_router_fv
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int pix = 0; pix < PIX_PER_PORT; pix++) begin
         for (int tag = 0; tag < NUM_TAGS; tag++) begin
-          if (!live_r[tag] && (ps_state[port][pix][tag] != 2'b00)) begin
+          if (!view_live[tag] && (ps_state[port][pix][tag] != 2'b00)) begin
             inv_states = 1'b0;
           end
         end
@@ -829,7 +902,7 @@ module mlh_router_fv
       end
     end
     if (track_r) begin
-      if (!live_r[track_tag_r] || check_r) begin
+      if (!view_live[track_tag_r] || check_r) begin
         inv_states = 1'b0;
       end
       case (track_state)
@@ -852,6 +925,53 @@ module mlh_router_fv
     end
     if (check_r && ts_sent_r != '0) begin
       inv_states = 1'b0;
+    end
+  end
+
+  // The entries of the view are the table of each earlier cycle, stepped by
+  // the shot events of that cycle, and the router holds the same entries.
+  logic inv_view;
+
+  always_comb begin
+    inv_view = 1'b1;
+    for (int stage = 0; stage < VIEW_DELAY; stage++) begin
+      logic [NUM_TAGS-1:0] newer_live;
+      logic [NUM_TAGS-1:0] newer_half;
+      logic [NUM_TAGS-1:0] step_live;
+      logic [NUM_TAGS-1:0] step_half;
+      newer_live = (stage == 0) ? live_r : live_lag_r[(stage+VIEW_DELAY-1)%VIEW_DELAY];
+      newer_half = (stage == 0) ? half_r : half_lag_r[(stage+VIEW_DELAY-1)%VIEW_DELAY];
+      step_live  = live_lag_r[stage];
+      step_half  = half_lag_r[stage];
+      if (retire_lag_r[stage]) begin
+        step_live[retire_tag_lag_r[stage]] = 1'b0;
+      end
+      if (fire_lag_r[stage]) begin
+        step_live[fire_tag_lag_r[stage]] = 1'b1;
+        step_half[fire_tag_lag_r[stage]] = fire_half_lag_r[stage];
+      end
+      if ((newer_live != step_live) || (newer_half != step_half)) begin
+        inv_view = 1'b0;
+      end
+      if ((retire_lag_r[stage] && !live_lag_r[stage][retire_tag_lag_r[stage]])
+          || (fire_lag_r[stage] && ((32'(fire_tag_lag_r[stage]) >= SHOT_TAGS)
+                                    || live_lag_r[stage][fire_tag_lag_r[stage]]))
+          || (fire_lag_r[stage] && retire_lag_r[stage]
+              && (fire_tag_lag_r[stage] == retire_tag_lag_r[stage]))) begin
+        inv_view = 1'b0;
+      end
+      for (int tag = SHOT_TAGS; tag < NUM_TAGS; tag++) begin
+        if (live_lag_r[stage][tag]) begin
+          inv_view = 1'b0;
+        end
+      end
+      if ((router_live[stage] != live_lag_r[stage]) || (router_half[stage] != half_lag_r[stage])
+          || (router_parity[stage] != '0) || (router_retire[stage] != retire_lag_r[stage])
+          || (router_retire_tag[stage] != retire_tag_lag_r[stage])
+          || (router_retire_valid[stage] != retire_valid_lag_r[stage])
+          || (router_retire_half[stage] != half_lag_r[stage][router_retire_tag[stage]])) begin
+        inv_view = 1'b0;
+      end
     end
   end
 
@@ -919,6 +1039,7 @@ module mlh_router_fv
       inv_watch_a : assert (inv_watch);
       inv_tracked_a : assert (inv_tracked);
       inv_quiet_a : assert (inv_quiet);
+      inv_view_a : assert (inv_view);
 `endif
 `ifdef PROVE_COVER
       c_watch_left : cover ((watch_r == W_INSIDE) && watch_out[watch_bank]);
@@ -937,6 +1058,7 @@ module mlh_router_fv
       p_once : assert (once_ok);
       inv_states_a : assert (inv_states);
       inv_pulses_b : assert (inv_pulses);
+      inv_view_b : assert (inv_view);
 `endif
     end
   end
@@ -977,6 +1099,9 @@ module mlh_router_fv
   a_inv_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_quiet)
   else $error("occupancy did not fall while quiet");
+  a_inv_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_view)
+  else $error("router's shot view disagrees with the delayed shot table");
 `endif
 
 endmodule

@@ -28,9 +28,9 @@ cover: mode cover
 cover: depth 20
 cover: vcd off
 coinc: mode bmc
-coinc: depth 17
+coinc: depth 19
 coinc_cover: mode cover
-coinc_cover: depth 17
+coinc_cover: depth 19
 coinc_cover: vcd off
 
 [engines]

@@ -15,6 +15,10 @@ module tb_router;
   localparam int QUEUE_DEPTH = 96;
   localparam int WATCHDOG = 400000;
 
+  // the router sees the shot table and the retire as time correction saw
+  // them at the lookup of the events that arrive with them
+  localparam int VIEW_DELAY = 2;
+
   localparam int S_IDLE = 0;
   localparam int S_OPEN = 1;
   localparam int S_REJECT = 2;
@@ -29,39 +33,42 @@ module tb_router;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                                                    clk = 1'b0;
-  logic                                                    rst_n;
-  row_cfg_t    [          1:0]                             row_cfg;
-  logic                                                    stats_clear;
-  shot_entry_t [ NUM_TAGS-1:0]                             shot_table;
-  pass_ctx_t                                               acc_ctx;
-  logic        [          1:0]                             link_halves;
-  logic        [       NP-1:0]                             ev_valid;
-  cevent_t     [       NP-1:0]                             ev;
-  logic        [       NP-1:0]                             port_down;
-  logic        [       NP-1:0]                             link_err;
-  logic        [       NP-1:0][PIXEL_W-1:0]                link_err_pixel;
-  logic                                                    retire;
-  logic        [    TAG_W-1:0]                             retire_tag;
-  logic                                                    retire_valid_shot;
-  pass_ctx_t                                               retire_ctx;
-  logic                                                    pass_start;
-  pass_info_t                                              pass_start_info;
-  logic        [NUM_BANKS-1:0]                             bq_valid;
-  bevent_t     [NUM_BANKS-1:0]                             bq;
-  logic        [NUM_BANKS-1:0]                             bq_ready;
-  logic        [          1:0][   NPIX-1:0][DISCARD_W-1:0] discards;
-  logic        [          1:0][   NPIX-1:0]                pix_overrun;
-  logic        [          1:0][   NPIX-1:0]                pix_link;
-  logic        [     2*NP-1:0]                             dec;
-  logic        [     2*NP-1:0]                             dec_half;
-  logic        [       NP-1:0][       31:0]                cnt_overrun;
-  logic        [       NP-1:0][       31:0]                cnt_down_shots;
-  logic        [         31:0]                             stat_orphans;
-  logic        [         31:0]                             stat_discards;
-  logic                                                    irq_overrun;
-  logic                                                    err_valid;
-  err_event_t                                              err;
+  logic                                                      clk = 1'b0;
+  logic                                                      rst_n;
+  row_cfg_t    [          1:0]                               row_cfg;
+  logic                                                      stats_clear;
+  shot_entry_t [ NUM_TAGS-1:0]                               shot_table;
+  pass_ctx_t                                                 acc_ctx;
+  logic        [          1:0]                               link_halves;
+  logic        [       NP-1:0]                               ev_valid;
+  cevent_t     [       NP-1:0]                               ev;
+  logic        [       NP-1:0]                               port_down;
+  logic        [       NP-1:0]                               link_err;
+  logic        [       NP-1:0][PIXEL_W-1:0]                  link_err_pixel;
+  logic                                                      retire;
+  logic        [    TAG_W-1:0]                               retire_tag;
+  logic                                                      retire_valid_shot;
+  pass_ctx_t                                                 retire_ctx;
+  logic                                                      pass_start;
+  pass_info_t                                                pass_start_info;
+  logic        [NUM_BANKS-1:0]                               bq_valid;
+  bevent_t     [NUM_BANKS-1:0]                               bq;
+  logic        [NUM_BANKS-1:0]                               bq_ready;
+  logic        [          1:0][   NPIX-1:0][  DISCARD_W-1:0] discards;
+  logic        [          1:0][   NPIX-1:0]                  pix_overrun;
+  logic        [          1:0][   NPIX-1:0]                  pix_link;
+  logic        [     2*NP-1:0]                               dec;
+  logic        [     2*NP-1:0]                               dec_half;
+  logic        [       NP-1:0][       31:0]                  cnt_overrun;
+  logic        [       NP-1:0][       31:0]                  cnt_down_shots;
+  logic        [         31:0]                               stat_orphans;
+  logic        [         31:0]                               stat_discards;
+  logic                                                      irq_overrun;
+  logic                                                      err_valid;
+  err_event_t                                                err;
+  logic        [          1:0][   NPIX-1:0][PIX_TOTAL_W-1:0] reject;
+  logic        [          1:0][       11:0]                  reject_dec;
+  logic        [         31:0]                               stat_rejects;
 
   always #1 clk = ~clk;
 
@@ -69,38 +76,43 @@ module tb_router;
       .NUM_PIXELS(NPIX),
       .NUM_PORTS (NP)
   ) dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_row_cfg          (row_cfg),
-      .i_stats_clear      (stats_clear),
-      .i_shot_table       (shot_table),
-      .i_link_halves      (link_halves),
-      .i_valid            (ev_valid),
-      .i_event            (ev),
-      .i_port_down        (port_down),
-      .i_link_err         (link_err),
-      .i_link_err_pixel   (link_err_pixel),
-      .i_retire           (retire),
-      .i_retire_tag       (retire_tag),
-      .i_retire_valid_shot(retire_valid_shot),
-      .i_retire_ctx       (retire_ctx),
-      .i_pass_start       (pass_start),
-      .i_pass_start_info  (pass_start_info),
-      .o_bq_valid         (bq_valid),
-      .o_bq               (bq),
-      .i_bq_ready         (bq_ready),
-      .o_discards         (discards),
-      .o_pix_overrun      (pix_overrun),
-      .o_pix_link         (pix_link),
-      .o_inflight_dec     (dec),
-      .o_inflight_dec_half(dec_half),
-      .o_cnt_overrun      (cnt_overrun),
-      .o_cnt_down_shots   (cnt_down_shots),
-      .o_stat_orphans     (stat_orphans),
-      .o_stat_discards    (stat_discards),
-      .o_irq_overrun      (irq_overrun),
-      .o_err_valid        (err_valid),
-      .o_err              (err)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_row_cfg           (row_cfg),
+      .i_stats_clear       (stats_clear),
+      .i_shot_table        (shot_table),
+      .i_link_halves       (link_halves),
+      .i_cal               ('0),
+      .i_coinc_hold        (COINC_HOLD_W'(16)),
+      .i_valid             (ev_valid),
+      .i_event             (ev),
+      .i_port_down         (port_down),
+      .i_link_err          (link_err),
+      .i_link_err_pixel    (link_err_pixel),
+      .i_retire            (retire),
+      .i_retire_tag        (retire_tag),
+      .i_retire_valid_shot (retire_valid_shot),
+      .i_retire_ctx        (retire_ctx),
+      .i_pass_start        (pass_start),
+      .i_pass_start_info   (pass_start_info),
+      .o_bq_valid          (bq_valid),
+      .o_bq                (bq),
+      .i_bq_ready          (bq_ready),
+      .o_discards          (discards),
+      .o_pix_overrun       (pix_overrun),
+      .o_pix_link          (pix_link),
+      .o_reject            (reject),
+      .o_reject_dec        (reject_dec),
+      .o_inflight_dec      (dec),
+      .o_inflight_dec_half (dec_half),
+      .o_cnt_overrun       (cnt_overrun),
+      .o_cnt_down_shots    (cnt_down_shots),
+      .o_stat_orphans      (stat_orphans),
+      .o_stat_discards     (stat_discards),
+      .o_stat_coinc_rejects(stat_rejects),
+      .o_irq_overrun       (irq_overrun),
+      .o_err_valid         (err_valid),
+      .o_err               (err)
   );
 
   // ---------------------------------------------------------------------------
@@ -180,9 +192,20 @@ module tb_router;
   // ---------------------------------------------------------------------------
   int port_gap[NP];
 
+  // events planned for one cycle, ahead of the queues
+  cevent_t plan_ev[NP];
+  int plan_at[NP];
+
   always @(negedge clk) begin
     ev_valid <= '0;
     if (rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        if (plan_at[p] == cycle) begin
+          ev_valid[p] <= 1'b1;
+          ev[p]       <= plan_ev[p];
+          plan_at[p] = -1;
+        end
+      end
       if (serialize) begin
         if (gport.size() > 0 && (cycle - glast) >= spacing) begin
           ev_valid[gport[0]] <= 1'b1;
@@ -248,12 +271,33 @@ module tb_router;
     end
   endtask
 
+  // shot table and retire, newest first, so entry VIEW_DELAY is the router's view
+  typedef struct {
+    shot_entry_t [NUM_TAGS-1:0] shots;
+    logic                       retire;
+    logic [TAG_W-1:0]           tag;
+    logic                       valid;
+    logic                       half;
+  } view_t;
+
+  view_t view_hist[$];
+
   task automatic model_step();
     bit usable[NUM_TAGS];
     int thr;
     int lpix;
     int tag;
     int st;
+    view_t now;
+    view_t view;
+
+    now.shots  = shot_table;
+    now.retire = retire;
+    now.tag    = retire_tag;
+    now.valid  = retire_valid_shot;
+    now.half   = retire_ctx.half;
+    view_hist.push_front(now);
+    view = view_hist.pop_back();
 
     // decrements of the previous cycle
     for (int p = 0; p < NP; p++) begin
@@ -306,7 +350,7 @@ module tb_router;
     end
 
     for (int t = 0; t < NUM_TAGS; t++) begin
-      usable[t] = shot_table[t].live && !(retire && retire_tag == TAG_W'(t));
+      usable[t] = view.shots[t].live && !(view.retire && view.tag == TAG_W'(t));
     end
 
     // pass start clears its half
@@ -327,7 +371,7 @@ module tb_router;
             mdown_seen[p][t] = 1'b1;
             for (int l = 0; l < PPP; l++) begin
               if (mstate[p][l][t] < S_REJECT) mstate[p][l][t] = S_LOST;
-              mlink[shot_table[t].ctx.half][p*PPP+l] = 1'b1;
+              mlink[view.shots[t].ctx.half][p*PPP+l] = 1'b1;
             end
           end
         end
@@ -382,17 +426,17 @@ module tb_router;
     end
 
     // retire
-    if (retire) begin
-      tag = int'(retire_tag);
+    if (view.retire) begin
+      tag = int'(view.tag);
       for (int p = 0; p < NP; p++) begin
         for (int l = 0; l < PPP; l++) begin
-          if (retire_valid_shot && mstate[p][l][tag] >= S_REJECT) begin
-            if (mdisc[retire_ctx.half][p*PPP+l] < 2047) mdisc[retire_ctx.half][p*PPP+l]++;
+          if (view.valid && mstate[p][l][tag] >= S_REJECT) begin
+            if (mdisc[view.half][p*PPP+l] < 2047) mdisc[view.half][p*PPP+l]++;
             m_discards++;
           end
           mstate[p][l][tag] = S_IDLE;
         end
-        if (retire_valid_shot && mdown_seen[p][tag]) m_down_shots[p]++;
+        if (view.valid && mdown_seen[p][tag]) m_down_shots[p]++;
         mdown_seen[p][tag] = 1'b0;
       end
     end
@@ -520,10 +564,12 @@ module tb_router;
     shot_table[tag].ctx.half   = half;
     shot_table[tag].ctx.pass   = half ? PASS_FINE : PASS_COARSE;
     shot_table[tag].ctx.parity = parity;
+    idle(VIEW_DELAY);
   endtask
 
-  // retire pulse with live still high, live falls after it
-  task automatic do_retire(int tag, bit valid);
+  // retire pulse with live still high, live falls after it, then the router
+  // takes it VIEW_DELAY cycles later
+  task automatic retire_pulse(int tag, bit valid);
     @(negedge clk);
     retire            = 1'b1;
     retire_tag        = TAG_W'(tag);
@@ -532,6 +578,11 @@ module tb_router;
     @(negedge clk);
     retire               = 1'b0;
     shot_table[tag].live = 1'b0;
+  endtask
+
+  task automatic do_retire(int tag, bit valid);
+    retire_pulse(tag, valid);
+    idle(VIEW_DELAY);
   endtask
 
   task automatic do_pass_start(bit half);
@@ -1035,15 +1086,15 @@ module tb_router;
             int tag;
             int len;
             cevent_t one[$];
-            tag = pool[$urandom_range(0, pool.size() - 1)];
+            tag = pool[$urandom_range(0, pool.size()-1)];
             pix = p * PPP + $urandom_range(0, PPP - 1);
             if ($urandom_range(0, 30) == 0) pix = $urandom_range(0, NPIX - 1);
             len = $urandom_range(1, 12);
             for (int i = 0; i < len; i++) begin
               bit first;
               first = (i == 0) && ($urandom_range(0, 20) != 0);
-              one.push_back(make_event(pix, tag, first, shot_table[tag].ctx.half,
-                                       shot_table[tag].ctx.parity));
+              one.push_back(make_event(
+                            pix, tag, first, shot_table[tag].ctx.half, shot_table[tag].ctx.parity));
             end
             if ($urandom_range(0, 40) == 0) begin
               one.push_back(make_event(pix, (tags[2] + 3) % NUM_TAGS, 1'b1, half, 1'(pass % 2)));
@@ -1096,6 +1147,97 @@ module tb_router;
     end
   endtask
 
+  // Time correction forwards an event looked up in the last two live cycles
+  // of its tag, and it reaches the router in the retire cycle or the cycle
+  // after. Both belong to the live pixel-shot, also in a filtered row, and an
+  // event in the second cycle after the retire is an orphan.
+  function automatic cevent_t edge_event(int pixel, int tag, bit first, int ctime);
+    cevent_t e;
+    e       = make_event(pixel, tag, first, shot_table[tag].ctx.half, shot_table[tag].ctx.parity);
+    e.ctime = CTIME_W'(ctime);
+    return e;
+  endfunction
+
+  task automatic test_retire_edge();
+    int at;
+    int dec_at;
+    set_threshold(0, 63);
+    set_threshold(1, 63);
+    row_cfg[1].coinc_en     = 1'b1;
+    row_cfg[1].coinc_min    = 2'd1;
+    row_cfg[1].coinc_window = COINC_WINDOW_W'(8);
+    row_cfg[1].coarse_bins  = COARSE_BINS_W'(128);
+    row_cfg[1].coarse_width = 2'd0;
+    do_pass_start(1'b0);
+    pass_start_parity(1'b1, 1'b1);
+
+    // unfiltered, pixel 5 already open, pixel 21 opened by its first event
+    fire(0, 1'b0, 1'b0);
+    send(0, 5, 0, 1'b1);
+    drain_outputs();
+    @(negedge clk);
+    at         = cycle;
+    plan_ev[0] = edge_event(5, 0, 1'b0, 200);
+    plan_at[0] = at + 1;
+    plan_ev[1] = edge_event(21, 0, 1'b1, 201);
+    plan_at[1] = at + 2;
+    plan_ev[2] = edge_event(37, 0, 1'b1, 202);
+    plan_at[2] = at + 3;
+    retire_pulse(0, 1'b1);
+    idle(VIEW_DELAY + 2);
+    drain_outputs();
+    expect_eq("unfiltered orphans", m_orphans, 1);
+    expect_eq("pixel 5 events out", popped_pix[5], 2);
+    expect_eq("pixel 21 events out", popped_pix[21], 1);
+    expect_eq("pixel 37 events out", popped_pix[37], 0);
+    expect_eq("pixel 5 discards", discards[0][5], 0);
+    expect_eq("pixel 21 discards", discards[0][21], 0);
+    expect_eq("pixel 37 discards", discards[0][37], 0);
+
+    // filtered, partners across the port boundary in the retire cycle and the
+    // cycle after, and an event with no partner that becomes a reject
+    fire(1, 1'b1, 1'b1);
+    @(negedge clk);
+    at         = cycle;
+    plan_ev[0] = edge_event(15, 1, 1'b1, 100);
+    plan_at[0] = at + 1;
+    plan_ev[1] = edge_event(16, 1, 1'b1, 104);
+    plan_at[1] = at + 2;
+    plan_ev[3] = edge_event(50, 1, 1'b1, 300);
+    plan_at[3] = at + 2;
+    plan_ev[2] = edge_event(40, 1, 1'b1, 102);
+    plan_at[2] = at + 3;
+    retire_pulse(1, 1'b1);
+    dec_at = -1;
+    repeat (20) begin
+      if (reject_dec[1] != '0 && dec_at < 0) dec_at = cycle;
+      @(negedge clk);
+    end
+    expect_eq("reject decrement, cycles after the retire pulse", dec_at - (at + 1), 9);
+    idle(VIEW_DELAY + 20);
+    drain_outputs();
+    idle(8);
+    expect_eq("orphans", m_orphans, 2);
+    expect_eq("pixel 15 events out", popped_pix[15], 1);
+    expect_eq("pixel 16 events out", popped_pix[16], 1);
+    expect_eq("pixel 40 events out", popped_pix[40], 0);
+    expect_eq("pixel 50 events out", popped_pix[50], 0);
+    expect_eq("pixel 15 rejects", reject[1][15], 0);
+    expect_eq("pixel 16 rejects", reject[1][16], 0);
+    expect_eq("pixel 50 rejects", reject[1][50], 1);
+    expect_eq("reject statistic", stat_rejects, 1);
+    for (int pix = 0; pix < NPIX; pix++) begin
+      expect_eq($sformatf("half 1 discards pixel %0d", pix), discards[1][pix], 0);
+    end
+
+    // the model has no filter, so the reject leaves its expected queue here
+    if (reject[1][50] == 1 && expq[3][50%NUM_BANKS].size() == 1) begin
+      void'(expq[3][50%NUM_BANKS].pop_back());
+      delivered[50%NUM_BANKS]--;
+      port_in[3]--;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1130,6 +1272,16 @@ module tb_router;
         for (int l = 0; l < PPP; l++) mstate[p][l][t] = S_IDLE;
       end
     end
+    for (int p = 0; p < NP; p++) plan_at[p] = -1;
+    repeat (VIEW_DELAY) begin
+      view_t blank;
+      blank.shots  = '0;
+      blank.retire = 1'b0;
+      blank.tag    = '0;
+      blank.valid  = 1'b0;
+      blank.half   = 1'b0;
+      view_hist.push_back(blank);
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
       delivered[b] = 0;
       popped[b]    = 0;
@@ -1148,14 +1300,15 @@ module tb_router;
     idle(3);
 
     case (test_name)
-      "threshold": test_threshold();
-      "orphan":    test_orphan();
-      "port_down": test_port_down();
-      "once":      test_once();
-      "burst":     test_burst();
-      "overrun":   test_overrun();
-      "two_pass":  test_two_pass();
-      "random":    test_random(1'b0);
+      "threshold":   test_threshold();
+      "orphan":      test_orphan();
+      "port_down":   test_port_down();
+      "once":        test_once();
+      "burst":       test_burst();
+      "overrun":     test_overrun();
+      "two_pass":    test_two_pass();
+      "retire_edge": test_retire_edge();
+      "random":      test_random(1'b0);
       "random_il": begin
         live_rule = 1'b1;
         test_random(1'b1);
@@ -1164,7 +1317,7 @@ module tb_router;
         live_rule = 1'b1;
         test_interleave();
       end
-      default:     $fatal(1, "no test selected, +test=NAME expected");
+      default:       $fatal(1, "no test selected, +test=NAME expected");
     endcase
 
     drain_outputs();
