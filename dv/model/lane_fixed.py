@@ -4,7 +4,11 @@
 # =============================================================================
 """Python twin of the lane model package, used beside the floating-point
 model to tell a difference of the integer algorithm from one of the design."""
+import argparse
 import math
+import random
+import sys
+from fractions import Fraction
 
 CBIN_MAX = (1 << 28) - 1
 SIGMA_MAX = (1 << 24) - 1
@@ -12,6 +16,11 @@ RANGE_MAX = (1 << 19) - 1
 MM_K = 613974
 PROB_MAX = 65535
 COUNT_MAX = 4095
+
+# live counts, seeds and rejects carry this many fraction bits
+FRACTION = 8
+ONE = 1 << FRACTION
+LIVE_W = 23
 
 FLAG_NO_DENOM = 7
 FLAG_LIVE_CLAMP = 6
@@ -26,6 +35,16 @@ def recip(x):
     shift = 16 - x.bit_length()
     xn = x << shift
     return -((-(1 << 37)) // xn), shift
+
+
+def recip_live(x):
+    """Mantissa and shift of 1/x for a 23-bit live count, q x 2^(l - 44). The
+    top 16 bits of the normalized input are truncated into the 16-bit
+    reciprocal."""
+    x = max(int(x), 1)
+    shift = LIVE_W - x.bit_length()
+    q, _ = recip((x << shift) >> (LIVE_W - 16))
+    return q, shift
 
 
 def div(value, x, extra):
@@ -94,14 +113,14 @@ def reject_density(cfg, reject):
 
 
 def reject_term(cfg, density, steps):
-    """Rejects in a dead span of the given steps, rounded to nearest."""
+    """Rejects in a dead span of the given steps, in 1/256 counts rounded to nearest."""
     cs = 4 + cfg['coarse_width']
-    return (density * steps + (1 << (15 + cs))) >> (16 + cs)
+    return (density * steps + (1 << (15 - FRACTION + cs))) >> (16 - FRACTION + cs)
 
 
 def correct(h, denom, spads_log2, dead_span, sigma=None, power=0):
     """Corrected bins, dead-span sums, the live clamp of one block and the
-    detection probability and cap of every bin."""
+    detection probability and cap of every bin. sigma is in 1/256 counts."""
     sigma = sigma or [0] * len(h)
     span = min(dead_span, 128)
     total = denom << min(spads_log2, 4)
@@ -119,17 +138,17 @@ def correct(h, denom, spads_log2, dead_span, sigma=None, power=0):
             prob.append(0)
             cap.append(False)
             continue
-        live = total - e - sigma[i]
-        bin_clamp = live < 1
+        live = ((total - e) << FRACTION) - sigma[i]
+        bin_clamp = live < ONE
         if bin_clamp:
-            live = 1
+            live = ONE
             clamp = True
-        q, shift = recip(live)
-        p = min((count * q) >> (21 - shift), PROB_MAX)
+        q, shift = recip_live(live)
+        p = min((count * q) >> (20 - shift), PROB_MAX)
         prob.append(p)
         cap.append(count >= COUNT_MAX or bin_clamp or p == PROB_MAX)
-        value = min((count * total * q) >> (29 - shift), CBIN_MAX)
-        ratio = min((total * q) >> (21 - shift), SIGMA_MAX)
+        value = min((count * total * q) >> (28 - shift), CBIN_MAX)
+        ratio = min((total * q) >> (20 - shift), SIGMA_MAX)
         for _ in range(power):
             value = min((value * ratio) >> 16, CBIN_MAX)
         c.append(value)
@@ -143,7 +162,8 @@ def coarse(cfg, hist, denom, num_echoes, ctx_flags=0, pixel=1, reject=0):
     reject = reject if cfg.get('coinc_en', 0) else 0
     density = reject_density(cfg, reject)
     span = min(cfg['coarse_dead_span'], 128)
-    sigma = [reject_term(cfg, density, min(i, span) << (4 + cfg['coarse_width'])) for i in range(count)]
+    sigma = [min(reject_term(cfg, density, min(i, span) << (4 + cfg['coarse_width'])), SIGMA_MAX)
+             for i in range(count)]
     c, dead, clamp, prob, cap = correct(h, denom, cfg['coarse_spads_log2'], cfg['coarse_dead_span'],
                                         sigma, power_of(cfg, pixel))
     y = [tpl.at(c, count, i) for i in range(count)]
@@ -255,12 +275,13 @@ def ghost_row(cfg, pixels):
 
 
 def coarse_before(zoom, t, coarse_width):
-    """Coarse count before step t, linear inside a coarse bin."""
+    """Coarse count before step t in 1/256 counts, linear inside a coarse bin.
+    A coarse bin is at most 2^7 steps, so the share is exact."""
     shift = 4 + coarse_width
     k = t >> shift
     if k >= len(zoom['raw']):
-        return zoom['prefix'][-1]
-    return zoom['prefix'][k] + ((zoom['raw'][k] * (t - (k << shift))) >> shift)
+        return zoom['prefix'][-1] << FRACTION
+    return (zoom['prefix'][k] << FRACTION) + ((zoom['raw'][k] * (t - (k << shift))) << (FRACTION - shift))
 
 
 def seeds(cfg, zoom, window, count):
@@ -286,6 +307,11 @@ def reject_terms(cfg, zoom, window, count):
     return [reject_term(cfg, density, min(span, start + (i << cfg['fine_width']))) for i in range(count)]
 
 
+def fine_sigma(seed, rejects, rho):
+    """Seeds and rejects scaled to the fine denominator, in 1/256 counts."""
+    return [min(((e + a) * rho + 32768) >> 16, SIGMA_MAX) for e, a in zip(seed, rejects)]
+
+
 def measure(cfg, zoom, window, h, tot_sum, denom, a_f, thr, rho):
     tpl = Template(cfg)
     count = min(cfg['fine_bins'], 64)
@@ -293,7 +319,7 @@ def measure(cfg, zoom, window, h, tot_sum, denom, a_f, thr, rho):
     start = zoom['windows'][window]
     seed = seeds(cfg, zoom, window, count)
     rejects = reject_terms(cfg, zoom, window, count)
-    sigma = [min(((e + a) * rho + 32768) >> 16, SIGMA_MAX) for e, a in zip(seed, rejects)]
+    sigma = fine_sigma(seed, rejects, rho)
     c, _, clamp, _, _ = correct(h, denom, cfg['fine_spads_log2'], cfg['fine_dead_span'], sigma,
                           power_of(cfg, zoom.get('pixel', 1)))
     y = [tpl.at(c, count, i) for i in range(-1, count + 1)]
@@ -366,3 +392,108 @@ def fine(cfg, zoom, hists, tot_sums, denom, num_echoes, ctx_flags=0):
         flags |= 1 << FLAG_TRUNCATED
     return dict(items=items, echoes=found[:num_echoes], flags=flags, a_f=a_f, threshold=thr,
                 ambient=min(zoom['ambient'] >> 4, 65535))
+
+
+# -----------------------------------------------------------------------------
+# Self-test
+# -----------------------------------------------------------------------------
+def check_correction(rng, draws):
+    """Corrected bins and probabilities against the exact quotients, over live
+    counts of every length. Returns the worst excess of each, relative to the
+    exact value, or None when a bin leaves its bound."""
+    # q is never low, and is high by under 2^-21 from its rounding and 2^-15
+    # from the truncation of the normalized live count
+    excess = (1 + Fraction(1, 1 << 21)) * (1 + Fraction(1, 1 << 15)) - 1
+    worst = [Fraction(0), Fraction(0)]
+    for _ in range(draws):
+        total = rng.randint(1, 1024) << rng.randrange(5)
+        top = (total << FRACTION).bit_length()
+        live = min(max(rng.getrandbits(rng.randint(FRACTION + 1, top)), ONE), total << FRACTION)
+        count = rng.choice([1, COUNT_MAX, rng.randint(0, COUNT_MAX)])
+        c, _, clamp, prob, _ = correct([count], total, 0, 0, [(total << FRACTION) - live])
+        for k, (seen, exact, limit) in enumerate(((c[0], Fraction(count * total << (2 * FRACTION), live),
+                                                    CBIN_MAX),
+                                                   (prob[0], Fraction(count << (16 + FRACTION), live),
+                                                    PROB_MAX))):
+            low = min(math.floor(exact), limit)
+            high = min(math.floor(exact * (1 + excess)), limit)
+            if clamp or not low <= seen <= high:
+                print(f'lane self-test: h {count}, S {total}, live {live}/256: {seen} outside {low} to {high}')
+                return None
+            if exact and seen < limit:
+                worst[k] = max(worst[k], (seen - exact) / exact)
+    return worst
+
+
+def check_whole_live():
+    """A live count of exactly S gives h x 256 for every S and count, and one
+    under a count is clamped to one."""
+    for total in range(1, (1024 << 4) + 1):
+        for count in (1, 2, 3, 1000, COUNT_MAX - 1, COUNT_MAX):
+            c, _, clamp, _, _ = correct([count], total, 0, 0)
+            if c[0] != count << FRACTION or clamp:
+                print(f'lane self-test: h {count}, S {total}: {c[0]}, {count << FRACTION} expected')
+                return False
+        live = ONE - 1 - total % (2 * ONE)
+        c, _, clamp, _, _ = correct([7], total, 0, 0, [(total << FRACTION) - live])
+        if c[0] != min((7 * total) << FRACTION, CBIN_MAX) or not clamp:
+            print(f'lane self-test: S {total}, live {live}/256 not clamped to one count')
+            return False
+    return True
+
+
+def seed_example(coarse_denom):
+    """Fine seeds of a one-SPAD pixel of 16 shots against the floating-point
+    model. Returns the worst difference in counts."""
+    import numpy as np
+    import accuracy
+
+    rng = random.Random(5)
+    cfg = dict(coarse_bins=128, coarse_width=0, fine_bins=64, fine_width=0, coarse_dead_span=2,
+               fine_dead_span=40, coinc_en=0)
+    raw = [min(rng.randint(0, 3) + (rng.randint(6, 16) if 60 <= k < 66 else 0), 16) for k in range(128)]
+    prefix = [0]
+    for count in raw:
+        prefix.append(prefix[-1] + count)
+    row = accuracy.Row()
+    row.cfg = dict(coarse_bins=128, coarse_width=0, fine_bins=64, fine_width=0, coarse_valid=coarse_denom,
+                   fine_valid=16, coarse_spads_log2=0, fine_spads_log2=0, coarse_dead=2, fine_dead=40,
+                   num_taps=3, parabola=0, num_pixels=8)
+    row.coarse[0] = np.array(raw, dtype=float)
+    q, shift = recip(coarse_denom)
+    rho = (16 * q) >> (21 - shift)
+    worst = 0.0
+    for start in range(1000, 1100, 7):
+        zoom = dict(raw=raw, prefix=prefix, windows=[start, None, None, None], reject=0)
+        sigma = fine_sigma(seeds(cfg, zoom, 0, 64), reject_terms(cfg, zoom, 0, 64), rho)
+        floating = accuracy.fine_seed(row, 0, start)
+        worst = max(worst, float(np.max(np.abs(np.array(sigma) / ONE - floating))))
+    return worst
+
+
+def selftest():
+    worst = check_correction(random.Random(3), 200000)
+    if worst is None:
+        return 1
+    print(f'lane self-test: corrected bins high by at most {float(worst[0]):.3e} of the exact value, '
+          f'probabilities by {float(worst[1]):.3e}, and never low by a unit')
+    if not check_whole_live():
+        return 1
+    print('lane self-test: a live count of S gives h x 256 for every S to 16,384, one under a count is clamped')
+    for coarse_denom in (16, 15):
+        worst = seed_example(coarse_denom)
+        if worst > 1 / ONE:
+            print(f'lane self-test: fine seed with C = {coarse_denom} off by {worst:.5f} counts')
+            return 1
+        print(f'lane self-test: fine seed of 16 shots with C = {coarse_denom} within {worst:.5f} counts '
+              f'of the floating-point model')
+    return 0
+
+
+if __name__ == '__main__':
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--selftest', action='store_true')
+    if parser.parse_args().selftest:
+        sys.exit(selftest())
+    parser.print_usage()
+    sys.exit(2)

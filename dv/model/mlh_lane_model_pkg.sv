@@ -138,6 +138,7 @@ package mlh_lane_model_pkg;
     bit           clamped;
     bit           saturated;
 
+    // raw seeds and reject terms in 1/256 counts
     longint       seed        [LM_FINE_BINS];
     longint       reject_term [LM_FINE_BINS];
     longint       cbin        [LM_FINE_BINS];
@@ -178,6 +179,11 @@ package mlh_lane_model_pkg;
   localparam longint LM_PROB_MAX = 65535;
   localparam int LM_COUNT_MAX = 4095;
 
+  // live counts, seeds and rejects are in 1/256 counts
+  localparam int LM_FRACTION = 8;
+  localparam longint LM_ONE = 64'd1 << LM_FRACTION;
+  localparam int LM_LIVE_W = 23;
+
   // reciprocal of a 16-bit x as q x 2^(l - 37), 0 taken as 1
   function automatic void lm_recip(input longint x, output longint q, output int l);
     longint xn;
@@ -186,6 +192,16 @@ package mlh_lane_model_pkg;
     while (((x << l) & 64'h8000) == 0) l++;
     xn = x << l;
     q  = ((64'd1 << 37) + xn - 1) / xn;
+  endfunction
+
+  // reciprocal of a 23-bit live count as q x 2^(l - 44), the normalized count
+  // truncated to its top 16 bits
+  function automatic void lm_recip_live(input longint x, output longint q, output int l);
+    int unused;
+    if (x <= 0) x = 1;
+    l = 0;
+    while (((x << l) & (64'd1 << (LM_LIVE_W - 1))) == 0) l++;
+    lm_recip((x << l) >> (LM_LIVE_W - 16), q, unused);
   endfunction
 
   function automatic longint lm_div(longint v, longint x, int s);
@@ -246,11 +262,11 @@ package mlh_lane_model_pkg;
     return (reject * q) >>> (21 - l);
   endfunction
 
-  // rejects in a dead span of the given steps, rounded to nearest
+  // rejects in a dead span of the given steps, in 1/256 counts rounded to nearest
   function automatic longint lm_reject_term(mlh_lane_cfg cfg, longint density, longint steps);
     int cs;
     cs = 4 + cfg.coarse_width;
-    return (density * steps + (64'd1 << (15 + cs))) >>> (16 + cs);
+    return (density * steps + (64'd1 << (15 - LM_FRACTION + cs))) >>> (16 - LM_FRACTION + cs);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -339,7 +355,8 @@ package mlh_lane_model_pkg;
     // -------------------------------------------------------------------------
     // Pile-up correction of one block
     // -------------------------------------------------------------------------
-    // Returns the live clamp of the block. dead[i] is the unscaled dead-span sum.
+    // Returns the live clamp of the block. dead[i] is the unscaled dead-span
+    // sum, and sigma[i] is in 1/256 counts.
     function bit correct(input int bin_count, input int denom, input int spads_log2,
                          input int dead_span, const ref longint sigma[LM_COARSE_BINS],
                          const ref int h[LM_COARSE_BINS], ref longint c[LM_COARSE_BINS],
@@ -369,22 +386,22 @@ package mlh_lane_model_pkg;
         if (i > 0) e += h[i-1];
         dead[i] = e;
         if (denom == 0) continue;
-        live = s - e - sigma[i];
-        bin_clamp = live < 1;
+        live = ((s - e) << LM_FRACTION) - sigma[i];
+        bin_clamp = live < LM_ONE;
         if (bin_clamp) begin
-          live  = 1;
+          live  = LM_ONE;
           clamp = 1'b1;
         end
-        lm_recip(live, q, l);
-        c[i] = lm_min((longint'(h[i]) * s * q) >>> (29 - l), LM_CBIN_MAX);
+        lm_recip_live(live, q, l);
+        c[i] = lm_min((longint'(h[i]) * s * q) >>> (28 - l), LM_CBIN_MAX);
 
         // detection probability, without the neighbor fraction
-        prob       = lm_min((longint'(h[i]) * q) >>> (21 - l), LM_PROB_MAX);
+        prob       = lm_min((longint'(h[i]) * q) >>> (20 - l), LM_PROB_MAX);
         prob_of[i] = int'(prob);
         cap_of[i]  = h[i] >= LM_COUNT_MAX || bin_clamp || prob == LM_PROB_MAX;
 
         // neighbor live fraction, taken equal to the pixel's own
-        ratio = lm_min((s * q) >>> (21 - l), LM_SIGMA_MAX);
+        ratio = lm_min((s * q) >>> (20 - l), LM_SIGMA_MAX);
         for (int k = 0; k < power; k++) c[i] = lm_min((c[i] * ratio) >>> 16, LM_CBIN_MAX);
       end
       return clamp;
@@ -425,7 +442,8 @@ package mlh_lane_model_pkg;
       density = lm_reject_density(cfg, result.reject);
       span = lm_min(cfg.coarse_dead_span, 128);
       foreach (sigma[i])
-      sigma[i] = lm_reject_term(cfg, density, lm_min(i, span) << (4 + cfg.coarse_width));
+      sigma[i] = lm_min(lm_reject_term(cfg, density, lm_min(i, span) << (4 + cfg.coarse_width)),
+                        LM_SIGMA_MAX);
       clamp = correct(bin_count, denom, cfg.coarse_spads_log2, cfg.coarse_dead_span, sigma, h,
                       result.cbin, dead, lm_power(cfg, pixel));
       result.prob = prob_of;
@@ -733,7 +751,8 @@ package mlh_lane_model_pkg;
       return record;
     endfunction
 
-    // coarse count before step t, linear inside a coarse bin
+    // Coarse count before step t in 1/256 counts, linear inside a coarse bin.
+    // A coarse bin is at most 2^7 steps, so the share is exact.
     function longint coarse_before(mlh_lane_coarse zoom, longint t, int coarse_width);
       int     shift;
       longint k;
@@ -741,8 +760,8 @@ package mlh_lane_model_pkg;
       shift = 4 + coarse_width;
       k     = t >>> shift;
       r     = t - (k << shift);
-      if (k >= LM_COARSE_BINS) return zoom.prefix[LM_COARSE_BINS];
-      return zoom.prefix[k] + ((longint'(zoom.raw[k]) * r) >>> shift);
+      if (k >= LM_COARSE_BINS) return zoom.prefix[LM_COARSE_BINS] << LM_FRACTION;
+      return (zoom.prefix[k] << LM_FRACTION) + ((longint'(zoom.raw[k]) * r) << (LM_FRACTION - shift));
     endfunction
 
     // measurement of one window, returns its live clamp

@@ -400,12 +400,64 @@ module tb_lane_model;
     fine_hist = '{default: 0};
     tot       = '{0, 0, 0, 0};
     record    = model.fine(cfg, coarse, fine_hist, tot, 1000, 8'h00);
-    check("seed example e_0", 600, record.window[0].seed[0]);
-    check("seed example e_1", 525, record.window[0].seed[1]);
+    check("seed example e_0", 600 * 256, record.window[0].seed[0]);
+    check("seed example e_1", 525 * 256, record.window[0].seed[1]);
     for (int i = 2; i < 8; i++)
-      check($sformatf("seed example e_%0d", i), 600 - (600 * 2 * i) / 16, record.window[0].seed[i]);
+      check($sformatf("seed example e_%0d", i), (600 - 75 * i) * 256, record.window[0].seed[i]);
     check("seed example e_8", 0, record.window[0].seed[8]);
     check("seed example e_63", 0, record.window[0].seed[63]);
+  endtask
+
+  // Seeds with a fraction of a count. The window starts 3 steps into coarse
+  // bin 200, so e_0 is 7 x 5/16 + 5 x 3/16 = 3.125 counts and e_1 is 2.6875.
+  task automatic case_seed_fraction();
+    mlh_lane_cfg    cfg;
+    mlh_lane_coarse coarse;
+    mlh_lane_record record;
+    int             fine_hist[    LM_WINDOWS] [LM_FINE_BINS];
+    int             tot      [    LM_WINDOWS];
+    int             h        [LM_COARSE_BINS];
+    longint         sigma    [LM_COARSE_BINS];
+    longint         c        [LM_COARSE_BINS];
+    longint         dead     [LM_COARSE_BINS];
+    cfg                 = base_cfg();
+    cfg.coarse_bins     = 512;
+    cfg.coarse_width    = 0;
+    cfg.fine_width      = 0;
+    cfg.fine_dead_span  = 8;
+    cfg.fine_spads_log2 = 0;
+    coarse              = zoom_at(3203, 16);
+    coarse.raw[199]     = 7;
+    coarse.raw[200]     = 5;
+    for (int i = 0; i < LM_COARSE_BINS; i++) coarse.prefix[i+1] = coarse.prefix[i] + coarse.raw[i];
+    fine_hist       = '{default: 0};
+    fine_hist[0][0] = 4;
+    fine_hist[0][1] = 2;
+    tot             = '{0, 0, 0, 0};
+    record          = model.fine(cfg, coarse, fine_hist, tot, 16, 8'h00);
+    check("fraction e_0", 800, record.window[0].seed[0]);
+    check("fraction e_1", 688, record.window[0].seed[1]);
+    check("fraction e_8", 0, record.window[0].seed[8]);
+    check("fraction c_0, live 3296/256", 1272, record.window[0].cbin[0]);
+    check("fraction c_1, live 2384/256", 879, record.window[0].cbin[1]);
+
+    // probabilities, and 16 SPADs where the live count is cut to 16 bits
+    h        = '{default: 0};
+    h[0]     = 4;
+    h[1]     = 2;
+    sigma    = '{default: 0};
+    sigma[0] = 800;
+    sigma[1] = 688;
+    void'(model.correct(32, 16, 0, 8, sigma, h, c, dead));
+    check("fraction prob 0", 20360, model.prob_of[0]);
+    check("fraction prob 1", 14074, model.prob_of[1]);
+    h[0] = 100;
+    h[1] = 90;
+    void'(model.correct(32, 1000, 4, 8, sigma, h, c, dead));
+    check("fraction c_0, live 4095200/256", 25605, c[0]);
+    check("fraction c_1, live 4069712/256", 23188, c[1]);
+    check("fraction prob 0, 16 SPADs", 409, model.prob_of[0]);
+    check("fraction prob 1, 16 SPADs", 371, model.prob_of[1]);
   endtask
 
   // coarse example of the filtered-row rule, 300 bins of 2 ns, one SPAD
@@ -426,9 +478,9 @@ module tb_lane_model;
     hist[19]              = 150;
     hist[20]              = 50;
     check("filtered density", 655360, lm_reject_density(cfg, 3000));
-    check("filtered a_20", 160, lm_reject_term(cfg, 655360, 16 << 5));
-    check("filtered a_5", 50, lm_reject_term(cfg, 655360, 5 << 5));
-    check("filtered fine a_i", 40, lm_reject_term(cfg, 655360, 128));
+    check("filtered a_20", 160 * 256, lm_reject_term(cfg, 655360, 16 << 5));
+    check("filtered a_5", 50 * 256, lm_reject_term(cfg, 655360, 5 << 5));
+    check("filtered fine a_i", 40 * 256, lm_reject_term(cfg, 655360, 128));
     coarse = model.coarse(cfg, hist, 1000, 8'h00, 1, 3000);
     check("filtered c_20, power 1", 31250, coarse.cbin[20]);
     check("filtered c_5, power 1", 22754, coarse.cbin[5]);
@@ -754,6 +806,7 @@ module tb_lane_model;
   // Run
   // ===========================================================================
   initial begin
+    int code;
     errors = 0;
     checks = 0;
     void'($value$plusargs("test=%s", test_name));
@@ -779,8 +832,13 @@ module tb_lane_model;
         case_suppression();
         case_saturation();
         case_seed_example();
+        case_seed_fraction();
         case_coinc_example();
         $display("lane model: %0d directed checks", checks);
+
+        // the Python twin's own check against exact quotients
+        code = $system("python3 dv/model/lane_fixed.py --selftest");
+        check("integer twin self-test exit code", 0, code);
       end
       default: $fatal(1, "no case selected, +test=NAME expected");
     endcase
