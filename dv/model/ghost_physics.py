@@ -36,9 +36,10 @@ Z_LIMIT = 4.0
 CAP_CHANCE = 3.2e-5
 
 # quantization of the estimates, in their own units: prob is truncated after
-# a reciprocal that is never low by more than 2^-21, so it lies within 1.04
-# units below h / live; lambda adds one unit of rounding and half a mantissa
-# interval of the table to the exact -ln(1 - prob / 65,536)
+# a reciprocal that is never low and, for the whole live counts of a row
+# without rejects, high by less than 2^-21, so it lies within 1.04 units of
+# h / live; lambda adds one unit of rounding and half a mantissa interval of
+# the table to the exact -ln(1 - prob / 65,536)
 PROB_BOUND = 1.04
 TABLE_BOUND = 2.0
 
@@ -511,18 +512,19 @@ def lane_estimates(scene, counts, denom):
     span = scene.dead_span
     for i in range(h.size):
         low = 0 if span == 0 else max(0, i - span)
-        live = total - int(h[low:i].sum())
-        clamped = live < 1
-        live = max(live, 1)
+        live = (total - int(h[low:i].sum())) << 8
+        clamped = live < 256
+        live = max(live, 256)
         q, shift = lane_recip(live)
-        probs[i] = min((int(h[i]) * q) >> (21 - shift), PROB_MAX)
+        probs[i] = min((int(h[i]) * q) >> (20 - shift), PROB_MAX)
         caps[i] = h[i] == BIN_MAX or clamped or probs[i] == PROB_MAX
     return probs, caps
 
 
 def lane_recip(x):
-    shift = 16 - x.bit_length()
-    xn = x << shift
+    """Reciprocal of a live count in 1/256 counts, from the top 16 of its 23 bits."""
+    shift = 23 - x.bit_length()
+    xn = (x << shift) >> 7
     return -((-(1 << 37)) // xn), shift
 
 
