@@ -3,7 +3,11 @@
 # lane_fixed.py : integer model of the lanes for histogram files
 # =============================================================================
 """Python twin of the lane model package, used beside the floating-point
-model to tell a difference of the integer algorithm from one of the design."""
+model to tell a difference of the integer algorithm from one of the design.
+
+With --selftest it checks the corrected bins and probabilities against the
+exact quotients and the fine seed against the floating-point model, and
+exits 0 when they are within their bounds."""
 import argparse
 import math
 import random
