@@ -458,6 +458,20 @@ module tb_lane_model;
     check("fraction c_1, live 4069712/256", 23188, c[1]);
     check("fraction prob 0, 16 SPADs", 409, model.prob_of[0]);
     check("fraction prob 1, 16 SPADs", 371, model.prob_of[1]);
+
+    // one SPAD and 16 shots, a window half way into coarse bin 100
+    cfg.fine_dead_span = 48;
+    coarse             = zoom_at(1608, 16);
+    coarse.raw[96]     = 4;
+    coarse.raw[97]     = 6;
+    coarse.raw[98]     = 1;
+    coarse.raw[100]    = 3;
+    for (int i = 0; i < LM_COARSE_BINS; i++) coarse.prefix[i+1] = coarse.prefix[i] + coarse.raw[i];
+    fine_hist       = '{default: 0};
+    fine_hist[0][0] = 2;
+    record          = model.fine(cfg, coarse, fine_hist, tot, 16, 8'h00);
+    check("16 shots e_0", 1408, record.window[0].seed[0]);
+    check("16 shots c_0, live 2688/256", 780, record.window[0].cbin[0]);
   endtask
 
   // coarse example of the filtered-row rule, 300 bins of 2 ns, one SPAD
