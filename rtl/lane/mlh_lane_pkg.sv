@@ -18,7 +18,11 @@ package mlh_lane_pkg;
   // fine seed ratio, UQ11.16
   localparam int RATIO_FRAC_W = 16;
   localparam int RATIO_W = 27;
-  localparam int SIGMA_W = 24;
+
+  // seeds, rejects and live count in 1/256 count
+  localparam int SEED_FRAC_W = 8;
+  localparam int SIGMA_W = 24;  // scaled seed, UQ16.8
+  localparam int LIVE_X_W = 23;  // live count at the reciprocal, UQ15.8
 
   // filter slots cover bins i - 3 to i + 4
   localparam int SLOT_PRE = 3;

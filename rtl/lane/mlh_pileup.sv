@@ -35,7 +35,7 @@ module mlh_pileup
   localparam int SPAN_W = $clog2(DEAD_MAX + 1);
   localparam int MAX_SPADS = 4;
   localparam int V_W = STAMP_W + 3;  // signed step of the dead-span start
-  localparam int E_W = BIN_W + BIN_IDX_W + 1;  // seed
+  localparam int E_W = BIN_W + BIN_IDX_W + 1 + SEED_FRAC_W;  // seed, UQ22.8
 
   // pixel records in flight, at most five with eight items a pixel
   localparam int PIX_RECORDS = 8;
@@ -46,7 +46,8 @@ module mlh_pileup
   localparam int ST_RHO_P = ST_DEAD + RECIP_LAT + 1;
   localparam int ST_RHO = ST_RHO_P + 1;
   localparam int ST_SEED_P = ST_RHO + 1;
-  localparam int ST_SIGMA = ST_SEED_P + 1;
+  localparam int ST_SEED_S = ST_SEED_P + 1;
+  localparam int ST_SIGMA = ST_SEED_S + 1;
   localparam int ST_LIVE = ST_SIGMA + 1;
   localparam int ST_PQ_P = ST_LIVE + RECIP_LAT + 1;
   localparam int ST_PQ = ST_PQ_P + 1;

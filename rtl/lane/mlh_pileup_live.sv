@@ -7,9 +7,9 @@ module mlh_pileup_live
   import mlh_lane_pkg::*;
 #(
     localparam int NB          = BINS_PER_WORD,
-    localparam int E_W         = BIN_W + BIN_IDX_W + 1,  // seed
+    localparam int E_W         = BIN_W + BIN_IDX_W + 1 + SEED_FRAC_W,  // seed, UQ22.8
     localparam int SPAN_W      = $clog2(DEAD_MAX + 1),
-    localparam int FINE_SPAN_W = FINE_BINS_W + 3         // fine dead span in steps
+    localparam int FINE_SPAN_W = FINE_BINS_W + 3                       // fine dead span in steps
 ) (
     input logic i_clk,
     input logic i_rst_n,  // assertions only
@@ -62,10 +62,18 @@ module mlh_pileup_live
     output logic [NB-1:0]             o_frac_cap
 );
 
-  localparam int LIVE_W = SEED_W + 5;
+  localparam int KEEP_W = 16;  // dead-span sum as carried to the live count
+  localparam int LIVE_W = KEEP_W + SEED_FRAC_W + 2;  // signed live count before the clamp
+  localparam int LIVE_L_W = $clog2(LIVE_X_W);
   localparam int PROD_W = BIN_W + 15;
   localparam int PQ_W = PROD_W + RECIP_Q_W;
-  localparam int KEEP_W = 16;  // dead-span sum as carried to the live count
+
+  // 1 / live = q x 2^(l - LIVE_DROP), with live' = live x 256 normalized in
+  // 23 bits and truncated to the 16-bit mantissa
+  localparam int LIVE_DROP = 37 + LIVE_X_W - RECIP_X_W - SEED_FRAC_W;
+  localparam int CBIN_DROP = LIVE_DROP - CBIN_FRAC_W;  // c, Q20.8
+  localparam int PROB_DROP = LIVE_DROP - PROB_W;  // prob, UQ0.16
+  localparam int RATIO_DROP = LIVE_DROP - 16;  // r, UQ8.16
 
   // stage of each step, counted from the input buffer
   localparam int ST_DEAD = 1;
@@ -74,7 +82,8 @@ module mlh_pileup_live
   localparam int ST_RHO_P = ST_DEAD + RECIP_LAT + 1;
   localparam int ST_RHO = ST_RHO_P + 1;
   localparam int ST_SEED_P = ST_RHO + 1;
-  localparam int ST_SIGMA = ST_SEED_P + 1;
+  localparam int ST_SEED_S = ST_SEED_P + 1;
+  localparam int ST_SIGMA = ST_SEED_S + 1;
   localparam int ST_LIVE = ST_SIGMA + 1;
 
   // pixel fields of the live count
@@ -90,7 +99,7 @@ module mlh_pileup_live
   localparam int DENS_W = 25;  // rejects per coarse bin, UQ9.16
   localparam int DENS_WIDE_W = PIX_TOTAL_W + RECIP_Q_W + 15;
   localparam int A_PROD_W = DENS_W + M_W;
-  localparam int A_W = PIX_TOTAL_W + 1;
+  localparam int A_W = PIX_TOTAL_W + 1 + SEED_FRAC_W;  // rejects in the span, UQ17.8
 
   // head fields, stage 1
   logic [  BIN_IDX_W-2:0] rj_word_r;
@@ -155,7 +164,7 @@ module mlh_pileup_live
   always_comb begin
     for (int b = 0; b < NB; b++) begin
       reject_round[b] = (A_PROD_W + 8)'(reject_prod_r[b])
-                      + ((A_PROD_W + 8)'(1) << (5'd15 + 5'(round_shift_r[5])));
+                      + ((A_PROD_W + 8)'(1) << (5'd7 + 5'(round_shift_r[5])));
     end
   end
 
@@ -185,9 +194,9 @@ module mlh_pileup_live
         reject_prod_r[b] <= dens_r * span_steps_r[4][b];
       end
 
-      // stage 6, a = (d x m + 2^(15 + cs)) >> (16 + cs)
+      // stage 6, a' = (d x m + 2^(7 + cs)) >> (8 + cs)
       for (int b = 0; b < NB; b++) begin
-        reject_r[b] <= A_W'(reject_round[b] >> (5'd16 + 5'(round_shift_r[5])));
+        reject_r[b] <= A_W'(reject_round[b] >> (5'd8 + 5'(round_shift_r[5])));
       end
     end
   end
@@ -250,6 +259,8 @@ module mlh_pileup_live
       .o_shift(coarse_shift)
   );
 
+  localparam int SEED_SUM_W = E_W + RATIO_W - RATIO_FRAC_W;  // scaled seed before saturation
+
   logic [   SHOTS_W+RECIP_Q_W-1:0]                  rho_prod_r;
   logic [           RECIP_L_W-1:0]                  rho_shift_r;
   logic [             RATIO_W-1:0]                  rho_r;
@@ -257,6 +268,7 @@ module mlh_pileup_live
   logic [                  NB-1:0][     E_W+14-1:0] seed_low_r;
   logic [                  NB-1:0][     E_W+13-1:0] seed_high_r;
   logic [                  NB-1:0][E_W+RATIO_W-1:0] seed_round;
+  logic [                  NB-1:0][ SEED_SUM_W-1:0] seed_sum_r;
   logic [                  NB-1:0][    SIGMA_W-1:0] sigma_r;
 
   assign rho_wide = (SHOTS_W + RECIP_Q_W + 15)'(rho_prod_r) << rho_shift_r;
@@ -276,43 +288,49 @@ module mlh_pileup_live
       // D x q >> (21 - l) is D / C in UQ11.16
       rho_r       <= rho_wide[21+RATIO_W-1:21];
 
+      // (e' + a') x rho, rounded to 1/256 and saturated to UQ16.8
       for (int b = 0; b < NB; b++) begin
         seed_low_r[b]  <= seed_r[ST_SEED_P-1][b] * rho_r[13:0];
         seed_high_r[b] <= seed_r[ST_SEED_P-1][b] * rho_r[RATIO_W-1:14];
 
-        if (seed_round[b][E_W+RATIO_W-1:RATIO_FRAC_W+SIGMA_W] != '0) begin
+        seed_sum_r[b]  <= seed_round[b][E_W+RATIO_W-1:RATIO_FRAC_W];
+
+        if (seed_sum_r[b][SEED_SUM_W-1:SIGMA_W] != '0) begin
           sigma_r[b] <= '1;
         end else begin
-          sigma_r[b] <= seed_round[b][RATIO_FRAC_W+SIGMA_W-1:RATIO_FRAC_W];
+          sigma_r[b] <= seed_sum_r[b][SIGMA_W-1:0];
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Live count
+  // Live count, live' = (S << 8) - (E << 8) - sigma', at least one count
   // ---------------------------------------------------------------------------
-  live_pixel_t                             live_pixel;
-  logic signed [LIVE_W-1:0]                live_full  [NB];
-  logic        [    NB-1:0][RECIP_X_W-1:0] live_r;
-  logic        [    NB-1:0]                clamp_r;
+  localparam logic signed [LIVE_W-1:0] LIVE_ONE = LIVE_W'(1) << SEED_FRAC_W;
+
+  live_pixel_t                            live_pixel;
+  logic signed [LIVE_W-1:0]               live_full  [NB];
+  logic        [    NB-1:0][LIVE_X_W-1:0] live_r;
+  logic        [    NB-1:0]               clamp_r;
 
   assign live_pixel = '{no_denom: i_live_no_denom, spads: i_live_spads};
 
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      live_full[b] = LIVE_W'(live_pixel.spads) - LIVE_W'(dead_r[ST_LIVE-1][b]) - LIVE_W'(sigma_r[b]);
+      live_full[b] = (LIVE_W'(live_pixel.spads) << SEED_FRAC_W)
+                   - (LIVE_W'(dead_r[ST_LIVE-1][b]) << SEED_FRAC_W) - LIVE_W'(sigma_r[b]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int b = 0; b < NB; b++) begin
-        if (live_full[b] <= 0) begin
-          live_r[b]  <= RECIP_X_W'(1);
+        if (live_full[b] < LIVE_ONE) begin
+          live_r[b]  <= LIVE_X_W'(LIVE_ONE);
           clamp_r[b] <= i_live_bin_ok[b] && !live_pixel.no_denom;
         end else begin
-          live_r[b]  <= RECIP_X_W'(live_full[b]);
+          live_r[b]  <= LIVE_X_W'(live_full[b]);
           clamp_r[b] <= 1'b0;
         end
       end
@@ -320,21 +338,28 @@ module mlh_pileup_live
   end
 
   // ---------------------------------------------------------------------------
-  // Correction, c = h x S x q >> (29 - l)
+  // Correction, c = h x S x q >> (28 - l)
   // ---------------------------------------------------------------------------
+  // A live count of at least 256 in 23 bits has l <= 14, so the top bit of
+  // the shift is never set and is dropped.
   logic [NB-1:0][RECIP_Q_W-1:0] live_q;
+  logic [NB-1:0][ LIVE_L_W-1:0] live_shift_wide;
   logic [NB-1:0][RECIP_L_W-1:0] live_shift;
   logic [NB-1:0][   PROD_W-1:0] product_r;
   logic [NB-1:0]                clamp_d;
 
   for (genvar b = 0; b < NB; b++) begin : g_bin
-    mlh_recip u_recip_live (
+    mlh_recip #(
+        .X_W(LIVE_X_W)
+    ) u_recip_live (
         .i_clk  (i_clk),
         .i_en   (i_en),
         .i_x    (live_r[b]),
         .o_q    (live_q[b]),
-        .o_shift(live_shift[b])
+        .o_shift(live_shift_wide[b])
     );
+
+    assign live_shift[b] = live_shift_wide[b][RECIP_L_W-1:0];
   end
 
   // The clamp flag waits for the reciprocal. The product h x S is formed
@@ -387,10 +412,10 @@ module mlh_pileup_live
 
         if (!i_out_bin_ok[b] || i_out_no_denom) begin
           cbin_r[b] <= '0;
-        end else if (pq_wide[b][PQ_W+15-1:29+CBIN_W] != '0) begin
+        end else if (pq_wide[b][PQ_W+15-1:CBIN_DROP+CBIN_W] != '0) begin
           cbin_r[b] <= '1;
         end else begin
-          cbin_r[b] <= pq_wide[b][29+CBIN_W-1:29];
+          cbin_r[b] <= pq_wide[b][CBIN_DROP+CBIN_W-1:CBIN_DROP];
         end
         clamp_out_r[b] <= out_clamp_r[b];
       end
@@ -401,7 +426,7 @@ module mlh_pileup_live
   assign o_clamp = clamp_out_r;
 
   // ---------------------------------------------------------------------------
-  // Detection probability, p = h x q >> (21 - l), UQ0.16
+  // Detection probability, p = h x q >> (20 - l), UQ0.16
   // ---------------------------------------------------------------------------
   localparam int HQ_W = BIN_W + RECIP_Q_W;
   localparam int HQ_WIDE_W = HQ_W + 15;
@@ -419,10 +444,10 @@ module mlh_pileup_live
   always_comb begin
     for (int b = 0; b < NB; b++) begin
       hq_wide[b] = HQ_WIDE_W'(hq_r[b]) << out_shift_r[b];
-      if (hq_wide[b][HQ_WIDE_W-1:21+PROB_W] != '0) begin
+      if (hq_wide[b][HQ_WIDE_W-1:PROB_DROP+PROB_W] != '0) begin
         prob_value[b] = '1;
       end else begin
-        prob_value[b] = hq_wide[b][21+PROB_W-1:21];
+        prob_value[b] = hq_wide[b][PROB_DROP+PROB_W-1:PROB_DROP];
       end
     end
   end
@@ -452,7 +477,7 @@ module mlh_pileup_live
   assign o_cap  = cap_r;
 
   // ---------------------------------------------------------------------------
-  // Ratio r = S / live, (S x q) >> (21 - l), UQ8.16
+  // Ratio r = S / live, (S x q) >> (20 - l), UQ8.16
   // ---------------------------------------------------------------------------
   localparam int RATIO_SUM_W = 15 + RECIP_Q_W;
   localparam int RATIO_WIDE_W = RATIO_SUM_W + 15;
@@ -478,10 +503,10 @@ module mlh_pileup_live
         ratio_low_r[b]  <= ratio_spads_r * live_q[b][11:0];
         ratio_high_r[b] <= ratio_spads_r * live_q[b][RECIP_Q_W-1:12];
         ratio_sum_r[b]  <= RATIO_SUM_W'(ratio_low_r[b]) + {ratio_high_r[b], 12'd0};
-        if (ratio_wide[b][RATIO_WIDE_W-1:21+FRAC_R_W] != '0) begin
+        if (ratio_wide[b][RATIO_WIDE_W-1:RATIO_DROP+FRAC_R_W] != '0) begin
           ratio_r[b] <= '1;
         end else begin
-          ratio_r[b] <= ratio_wide[b][21+FRAC_R_W-1:21];
+          ratio_r[b] <= ratio_wide[b][RATIO_DROP+FRAC_R_W-1:RATIO_DROP];
         end
       end
     end
@@ -561,7 +586,7 @@ module mlh_pileup_live
   logic unused_bits;
 
   assign unused_bits = ^{i_rst_n, i_live_valid, product_spads_r, rho_wide, seed_round, dens_wide,
-                         reject_round, ratio_wide, frac_sum, frac_sum_2, hq_wide};
+                         reject_round, ratio_wide, frac_sum, frac_sum_2, hq_wide, live_shift_wide};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -569,8 +594,8 @@ module mlh_pileup_live
 `ifndef SYNTHESIS
   // verilog_format: off
   a_live_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_live_valid |-> live_r[0] != '0 && live_r[1] != '0)
-    else $error("zero live count reached the reciprocal");
+    i_live_valid |-> live_r[0] >= LIVE_X_W'(LIVE_ONE) && live_r[1] >= LIVE_X_W'(LIVE_ONE))
+    else $error("live count below one reached the reciprocal");
   a_coarse_denom : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_en && !i_fine |=> coarse_denom_r == SHOTS_W'(1))
     else $error("coarse item took a denominator from the zoom table");

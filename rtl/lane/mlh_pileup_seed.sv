@@ -6,10 +6,10 @@ module mlh_pileup_seed
   import mlh_pkg::*;
   import mlh_lane_pkg::*;
 #(
-    parameter  int PIX_PER_BANK = 16,
-    localparam int NB           = BINS_PER_WORD,
-    localparam int V_W          = STAMP_W + 3,           // signed step of the dead-span start
-    localparam int E_W          = BIN_W + BIN_IDX_W + 1  // seed, PREFIX_W + 1
+    parameter int PIX_PER_BANK = 16,
+    localparam int NB = BINS_PER_WORD,
+    localparam int V_W = STAMP_W + 3,  // signed step of the dead-span start
+    localparam int E_W = BIN_W + BIN_IDX_W + 1 + SEED_FRAC_W  // seed, UQ22.8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,6 +38,7 @@ module mlh_pileup_seed
 
   localparam int PIX_W = (PIX_PER_BANK > 1) ? $clog2(PIX_PER_BANK) : 1;  // local pixel bits in use
   localparam int R_W = 7;  // step inside a coarse bin
+  localparam int SHARE_W = BIN_W + SEED_FRAC_W;  // share of a coarse bin, UQ12.8
 
   // coarse record, {P_2m, g_2m} a word, one copy for each row parity
   localparam int PREFIX_W = BIN_W + BIN_IDX_W;
@@ -219,12 +220,12 @@ module mlh_pileup_seed
     return {base, count};
   endfunction
 
-  // share (g_k x r) >> cs of the bin under the step
-  function automatic logic [BIN_W-1:0] share_of(input logic [BIN_W-1:0] count,
-                                                input logic [R_W-1:0] step, input logic [2:0] cs);
-    logic [BIN_W+R_W-1:0] product;
-    product = (BIN_W + R_W)'(count) * (BIN_W + R_W)'(step);
-    return (step == '0) ? '0 : BIN_W'(product >> cs);
+  // share (g_k x r) << (8 - cs) of the bin under the step, exact since cs <= 7
+  function automatic logic [SHARE_W-1:0] share_of(input logic [BIN_W-1:0] count,
+                                                  input logic [R_W-1:0] step, input logic [2:0] cs);
+    logic [SHARE_W-1:0] product;
+    product = SHARE_W'(count) * SHARE_W'(step);
+    return (step == '0) ? '0 : product << (4'(SEED_FRAC_W) - 4'(cs));
   endfunction
 
   function automatic bin_pos_t position(input logic [STAMP_W-1:0] u, input logic [REC_WORD_W-1:0] m,
@@ -343,13 +344,13 @@ module mlh_pileup_seed
     endcase
   end
 
-  // Q(s) of the window, ready three cycles after its second word
+  // Q'(s) of the window, ready three cycles after its second word
   bin_pos_t                start_pos_r;
   logic     [PREFIX_W-1:0] start_base_r;
   logic     [   BIN_W-1:0] start_count_r;
   logic     [     R_W-1:0] start_step_r;
   logic     [PREFIX_W-1:0] start_base_2_r;
-  logic     [   BIN_W-1:0] start_share_r;
+  logic     [ SHARE_W-1:0] start_share_r;
   logic     [     E_W-1:0] start_q_r;
 
   always_ff @(posedge i_clk) begin
@@ -358,11 +359,11 @@ module mlh_pileup_seed
     start_step_r                  <= start_pos_r.step;
     start_base_2_r                <= start_base_r;
     start_share_r                 <= share_of(start_count_r, start_step_r, shift_cs);
-    start_q_r                     <= E_W'(start_base_2_r) + E_W'(start_share_r);
+    start_q_r                     <= (E_W'(start_base_2_r) << SEED_FRAC_W) + E_W'(start_share_r);
   end
 
   // ---------------------------------------------------------------------------
-  // Seed pipeline, e = Q(s) - Q(u) a bin
+  // Seed pipeline, e' = Q'(s) - Q'(u) a bin
   // ---------------------------------------------------------------------------
   rec_word_t [   1:0]               sd_pair_r;
   bin_pos_t  [NB-1:0]               sd_pos_r;
@@ -374,7 +375,7 @@ module mlh_pileup_seed
   logic      [NB-1:0][   BIN_W-1:0] sd_count_r;
   logic      [NB-1:0][     R_W-1:0] sd_step_r;
   logic      [NB-1:0][PREFIX_W-1:0] sd_base_2_r;
-  logic      [NB-1:0][   BIN_W-1:0] sd_share_r;
+  logic      [NB-1:0][ SHARE_W-1:0] sd_share_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -398,7 +399,8 @@ module mlh_pileup_seed
 
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      o_seed[b] = sd_zero_r[2] ? '0 : sd_q_start_r[2] - E_W'(sd_base_2_r[b]) - E_W'(sd_share_r[b]);
+      o_seed[b] = sd_zero_r[2] ? '0
+                : sd_q_start_r[2] - (E_W'(sd_base_2_r[b]) << SEED_FRAC_W) - E_W'(sd_share_r[b]);
     end
   end
 

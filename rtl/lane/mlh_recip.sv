@@ -4,12 +4,15 @@
 
 module mlh_recip
   import mlh_lane_pkg::*;
-(
+#(
+    parameter  int X_W = RECIP_X_W,   // input, truncated to RECIP_X_W bits once normalized
+    localparam int L_W = $clog2(X_W)
+) (
     input  logic                 i_clk,
     input  logic                 i_en,
-    input  logic [RECIP_X_W-1:0] i_x,
+    input  logic [      X_W-1:0] i_x,
     output logic [RECIP_Q_W-1:0] o_q,
-    output logic [RECIP_L_W-1:0] o_shift
+    output logic [      L_W-1:0] o_shift
 );
 
   // ---------------------------------------------------------------------------
@@ -32,26 +35,29 @@ module mlh_recip
   // ---------------------------------------------------------------------------
   // Normalize
   // ---------------------------------------------------------------------------
-  logic [RECIP_X_W-1:0] x_safe;
-  logic [RECIP_L_W-1:0] lead_zeros;
+  logic [X_W-1:0] x_safe;
+  logic [L_W-1:0] lead_zeros;
+  logic [X_W-1:0] x_norm;
 
-  assign x_safe = (i_x == '0) ? RECIP_X_W'(1) : i_x;
+  assign x_safe = (i_x == '0) ? X_W'(1) : i_x;
+  assign x_norm = x_safe << lead_zeros;
 
   always_comb begin
     lead_zeros = '0;
-    for (int bit_index = 0; bit_index < RECIP_X_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < X_W; bit_index++) begin
       if (x_safe[bit_index]) begin
-        lead_zeros = RECIP_L_W'(RECIP_X_W - 1 - bit_index);
+        lead_zeros = L_W'(X_W - 1 - bit_index);
       end
     end
   end
 
   logic [RECIP_X_W-1:0] norm_xn_r;
-  logic [RECIP_L_W-1:0] norm_shift_r;
+  logic [      L_W-1:0] norm_shift_r;
 
+  // a wide input keeps only its top RECIP_X_W bits
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      norm_xn_r    <= x_safe << lead_zeros;
+      norm_xn_r    <= x_norm[X_W-1-:RECIP_X_W];
       norm_shift_r <= lead_zeros;
     end
   end
@@ -61,7 +67,7 @@ module mlh_recip
   // ---------------------------------------------------------------------------
   logic [   SEED_W-1:0] seed;
   logic [RECIP_X_W-1:0] seed_xn_r;
-  logic [RECIP_L_W-1:0] seed_shift_r;
+  logic [      L_W-1:0] seed_shift_r;
   logic [   SEED_W-1:0] seed_r;
 
   mlh_recip_seed u_seed (
@@ -82,10 +88,10 @@ module mlh_recip
   // ---------------------------------------------------------------------------
   logic [RECIP_X_W-1:0] step1_xn;
   logic [     Y1_W-1:0] step1_y;
-  logic [RECIP_L_W-1:0] step1_shift;
+  logic [      L_W-1:0] step1_shift;
   logic [RECIP_X_W-1:0] step2_xn;
   logic [RECIP_Q_W-1:0] step2_y;
-  logic [RECIP_L_W-1:0] step2_shift;
+  logic [      L_W-1:0] step2_shift;
 
   mlh_recip_step #(
       .XN_W     (RECIP_X_W),
@@ -94,7 +100,7 @@ module mlh_recip
       .Y_OUT_W  (Y1_W),
       .Y_OUT_INT(0),
       .SPLIT_W  (0),
-      .SIDE_W   (RECIP_L_W)
+      .SIDE_W   (L_W)
   ) u_step1 (
       .i_clk (i_clk),
       .i_en  (i_en),
@@ -113,7 +119,7 @@ module mlh_recip
       .Y_OUT_W  (RECIP_Q_W),
       .Y_OUT_INT(RECIP_Q_W - Q_FRAC),
       .SPLIT_W  (SPLIT_W),
-      .SIDE_W   (RECIP_L_W)
+      .SIDE_W   (L_W)
   ) u_step2 (
       .i_clk (i_clk),
       .i_en  (i_en),
@@ -129,7 +135,7 @@ module mlh_recip
   // Correction, the estimate is zero to two units low
   // ---------------------------------------------------------------------------
   logic [RECIP_X_W-1:0] back_xn_r;
-  logic [RECIP_L_W-1:0] back_shift_r;
+  logic [      L_W-1:0] back_shift_r;
   logic [RECIP_Q_W-1:0] back_q_r;
   logic [   BACK_W-1:0] back_r;
 
@@ -140,7 +146,7 @@ module mlh_recip
   assign residue     = RESIDUE_W'(back_r) - RECIP_NUM;
   assign residue_one = residue + RESIDUE_W'(back_xn_r);
 
-  logic [RECIP_L_W-1:0] out_shift_r;
+  logic [      L_W-1:0] out_shift_r;
   logic [RECIP_Q_W-1:0] out_q_r;
 
   always_ff @(posedge i_clk) begin
@@ -163,5 +169,12 @@ module mlh_recip
 
   assign o_q     = out_q_r;
   assign o_shift = out_shift_r;
+
+  // bits of a wide input below the mantissa
+  if (X_W > RECIP_X_W) begin : g_wide
+    logic unused_low;
+
+    assign unused_low = ^x_norm[X_W-RECIP_X_W-1:0];
+  end
 
 endmodule

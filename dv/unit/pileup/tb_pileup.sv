@@ -9,7 +9,9 @@
 // filtered random pixels of filtered and unfiltered rows mixed, filtered_hand
 // the worked examples of the filtered-row rule, lane_model random pixels
 // checked also against the lane model, prob the detection probability and
-// cap by hand and in random pixels of both kinds of row. +filter_even filters the rows of
+// cap by hand and in random pixels of both kinds of row, seed_frac the
+// scaled seed, live count and corrected bins of a window whose dead span
+// starts inside a coarse bin, at one SPAD and 16 shots. +filter_even filters the rows of
 // parity 0 in the other random modes. PILEUP_LAST_BANK puts the
 // lane on bank 7, so that local pixel 15 is the last pixel of the row, and
 // PILEUP_FIRST_BANK on bank 0, so that local pixel 0 is the first.
@@ -83,6 +85,16 @@ module tb_pileup;
     q = ((64'd1 << 37) + xn - 1) / xn;
   endfunction
 
+  // reciprocal of a live count in 1/256, normalized in 23 bits and truncated
+  // to its top 16
+  function automatic void recip_live(input longint x, output longint q, output int l);
+    longint xn;
+    l = 0;
+    while ((x << l) < (64'd1 << 22)) l++;
+    xn = (x << l) >> 7;
+    q  = ((64'd1 << 37) + xn - 1) / xn;
+  endfunction
+
   typedef struct {
     lane_item_t item;
     pix_ctx_t   ctx;
@@ -91,7 +103,7 @@ module tb_pileup;
   stim_t stim_q[$];
   cbin_item_t exp_q[$];
   pix_ctx_t exp_ctx_q[$];
-  longint exp_live_q[$];  // live count of the even and odd bin, for checks
+  longint exp_live_q[$];  // live count in 1/256 of the even and odd bin, for checks
 
   // coarse record of each parity and local pixel: raw bins of its last coarse block
   int record[2][PPB][512];
@@ -192,7 +204,7 @@ module tb_pileup;
         end else begin
           m = longint'((i < span) ? i : span) << cs;
         end
-        reject[i] = (dens * m + (longint'(1) << (15 + cs))) >> (16 + cs);
+        reject[i] = (dens * m + (longint'(1) << (7 + cs))) >> (8 + cs);
       end
       power = (cfg.coinc_min >= 2 && pixel != 0 && pixel != 8 * PPB - 1) ? 2 : 1;
       powers[power]++;
@@ -200,7 +212,7 @@ module tb_pileup;
     end else begin
       unfiltered_blocks++;
     end
-    if (!fine) foreach (seed[i]) seed[i] = reject[i];
+    if (!fine) foreach (seed[i]) seed[i] = (reject[i] > (1 << 24) - 1) ? (1 << 24) - 1 : reject[i];
     if (fine) begin
       longint qc;
       int     lc;
@@ -279,21 +291,21 @@ module tb_pileup;
         st.item.bin_ok[b] = ok;
         ex.bin_ok[b]      = ok;
         ex.raw[b]         = BIN_W'(hv);
-        live              = s - dead[i] - seed[i];
-        clamped           = (live < 1);
-        if (live < 1) begin
-          live = 1;
+        live              = (s << 8) - (dead[i] << 8) - seed[i];
+        clamped           = (live < 256);
+        if (live < 256) begin
+          live = 256;
           if (ok && d != 0) begin
             ex.live_clamp = 1'b1;
             clamps++;
           end
         end
-        recip(live, q, l);
-        c = (hv * s * q) >> (29 - l);
+        recip_live(live, q, l);
+        c = (hv * s * q) >> (28 - l);
         if (c > (1 << 28) - 1) c = (1 << 28) - 1;
         if (!ok || d == 0) c = 0;
         if (filtered) begin
-          longint ratio = (s * q) >> (21 - l);
+          longint ratio = (s * q) >> (20 - l);
           if (ratio > (1 << 24) - 1) ratio = (1 << 24) - 1;
           for (int k = 0; k < power; k++) begin
             c = (c * ratio) >> 16;
@@ -305,7 +317,7 @@ module tb_pileup;
 
         // detection probability from the same reciprocal, never the neighbor fraction
         begin
-          longint p = (hv * q) >> (21 - l);
+          longint p = (hv * q) >> (20 - l);
           bit     at_cap;
           if (p > PROB_MAX) p = PROB_MAX;
           at_cap = (hv == BIN_MAX) || clamped || (p == PROB_MAX);
@@ -403,14 +415,16 @@ module tb_pileup;
     end
   endtask
 
-  // coarse events of the record before step t, linear inside a coarse bin
+  // coarse events of the record before step t in 1/256, linear inside a
+  // coarse bin
   function automatic longint coarse_before(input bit parity, input int lpix, input int t,
                                            input int cs);
     longint total = 0;
     int     k = t >> cs;
     int     r = t - (k << cs);
     for (int j = 0; j < k; j++) total += record[parity][lpix][j];
-    if (r > 0) total += (longint'(record[parity][lpix][k]) * r) >> cs;
+    total = total << 8;
+    if (r > 0) total += (longint'(record[parity][lpix][k]) * r) << (8 - cs);
     return total;
   endfunction
 
@@ -564,7 +578,7 @@ module tb_pileup;
     foreach (h[i]) h[i] = $urandom_range(0, 30);
     add_block(1'b1, 1'b1, lpix, 0, 32, h, ctx, 1'b1, 1'b1);
     // live count of bin 0 is 768 - seed x 0.75, never 768 - seed
-    if (exp_live_q[exp_live_q.size()-32] != 768 - (seed * 3 + 2) / 4)
+    if (exp_live_q[exp_live_q.size()-32] != 768 * 256 - seed * 192)
       $error("model: live %0d at bin 0 with seed %0d", exp_live_q[exp_live_q.size()-32], seed);
     mode_checks++;
   endtask
@@ -598,6 +612,53 @@ module tb_pileup;
     h[20] = 10;
     seed_leave_start = exp_q.size();
     add_block(1'b1, 1'b1, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
+  endtask
+
+  // Seed inside a coarse bin at one SPAD and 16 shots in both passes, D = C
+  // = 16, so rho is one. Coarse bins of 16 steps hold 4, 6, 1, 0 and 3
+  // events in bins 96 to 100, the window starts at step 1,608 (half way into
+  // bin 100) and the fine dead span is 48 bins of one step, so u_0 = 1,560
+  // lies half way into bin 97. Q'(s) = 11 x 256 + (3 x 8) << 4 = 3,200 and
+  // Q'(u_0) = 4 x 256 + (6 x 8) << 4 = 1,792, so sigma'_0 = e'_0 = 1,408
+  // (5.5 events). The other values follow from the formulas of the
+  // specification, bin by bin for bins 0 to 7.
+  localparam int FRAC_START = 1608;
+  localparam int FRAC_BINS = 8;
+  localparam int FRAC_RAW[FRAC_BINS] = '{2, 1, 1, 2, 0, 3, 1, 2};
+  localparam int FRAC_SIGMA[FRAC_BINS] = '{1408, 1312, 1216, 1120, 1024, 928, 832, 736};
+  localparam int FRAC_LIVE[FRAC_BINS] = '{2688, 2272, 2112, 1952, 1536, 1632, 960, 800};
+  localparam int FRAC_CBIN[FRAC_BINS] = '{780, 461, 496, 1074, 0, 1927, 1092, 2621};
+
+  int frac_start_index;
+  int frac_sigma_checks = 0;
+  int frac_live_checks = 0;
+  int frac_cbin_checks = 0;
+
+  task automatic seed_frac_pixel(input bit parity, input int lpix);
+    pix_ctx_t ctx = random_ctx();
+    int       coarse             [] = new[256];
+    int       h                  [] = new[64];
+    row_cfg[parity].coinc_en          = 1'b0;
+    row_cfg[parity].coarse_width      = 2'd0;
+    row_cfg[parity].coarse_spads_log2 = 3'd0;
+    row_cfg[parity].coarse_dead_span  = 4;
+    row_cfg[parity].fine_spads_log2   = 3'd0;
+    row_cfg[parity].fine_dead_span    = 48;
+    row_cfg[parity].fine_width        = 2'd0;
+    ctx.denom                         = 16;
+    foreach (coarse[i]) coarse[i] = 0;
+    coarse[96]  = 4;
+    coarse[97]  = 6;
+    coarse[98]  = 1;
+    coarse[100] = 3;
+    add_block(1'b0, parity, lpix, 0, 256, coarse, ctx, 1'b1, 1'b1);
+    zoom[parity][lpix]                  = '0;
+    zoom[parity][lpix].coarse_denom     = 16;
+    zoom[parity][lpix].windows[0].valid = 1'b1;
+    zoom[parity][lpix].windows[0].start = STAMP_W'(FRAC_START);
+    foreach (h[i]) h[i] = (i < FRAC_BINS) ? FRAC_RAW[i] : 0;
+    frac_start_index = exp_q.size();
+    add_block(1'b1, parity, lpix, 0, 64, h, ctx, 1'b1, 1'b1);
   endtask
 
   // Worked examples of the filtered-row rule: a coarse pass with D = 1,000,
@@ -659,7 +720,8 @@ module tb_pileup;
     base = exp_live_q.size();
     add_block(1'b1, parity, lpix, 0, 32, fine_h, ctx, 1'b1, 1'b1);
     for (int k = base; k < exp_live_q.size(); k++) begin
-      if (exp_live_q[k] != 960) $error("model: fine live count %0d, 960 expected", exp_live_q[k]);
+      if (exp_live_q[k] != 960 * 256)
+        $error("model: fine live count %0d, 960 x 256 expected", exp_live_q[k]);
       mode_checks++;
     end
   endtask
@@ -700,9 +762,9 @@ module tb_pileup;
     fine_h[16] = 100;
     base       = exp_live_q.size();
     add_block(1'b1, parity, lpix, 0, 32, fine_h, ctx, 1'b1, 1'b1);
-    if (exp_live_q[base] != 960) begin
+    if (exp_live_q[base] != 960 * 256) begin
       errors++;
-      $error("model: far window live count %0d at bin 0, 960 expected", exp_live_q[base]);
+      $error("model: far window live count %0d at bin 0, 960 x 256 expected", exp_live_q[base]);
     end
     mode_checks++;
   endtask
@@ -735,13 +797,13 @@ module tb_pileup;
     row_cfg[0].coarse_dead_span  = 1;
     ctx.denom                    = 1000;
     foreach (h[i]) h[i] = 0;
-    h[9]  = 100;
-    h[10] = 300;
-    h[20] = 2000;
-    h[30] = 4095;
-    h[31] = 5;
+    h[9]   = 100;
+    h[10]  = 300;
+    h[20]  = 2000;
+    h[30]  = 4095;
+    h[31]  = 5;
     h[128] = 1;
-    base  = exp_q.size();
+    base   = exp_q.size();
     add_block(1'b0, 1'b0, lpix, 0, 129, h, ctx, 1'b1, 1'b1);
     expect_prob(base + 5, 0, 21845, 1'b0);
     expect_prob(base + 10, 0, PROB_MAX, 1'b1);
@@ -779,7 +841,7 @@ module tb_pileup;
     h[60] = 4095;
     for (int i = 200; i < 216; i++) h[i] = 4095;
     h[216] = 3;
-    base = exp_q.size();
+    base   = exp_q.size();
     add_block(1'b0, 1'b1, lpix, 0, 300, h, ctx, 1'b1, 1'b1);
     expect_prob(base + 10, 0, 209, 1'b0);
     expect_prob(base + 30, 0, 16942, 1'b1);
@@ -903,6 +965,10 @@ module tb_pileup;
         far_window_pixel(1'b0, 0);
         far_window_pixel(1'b1, 1);
       end
+      "seed_frac": begin
+        seed_frac_pixel(1'b0, 0);
+        seed_frac_pixel(1'b1, 3);
+      end
       "interleave": begin
         random_zoom();
         interleave_pair(1'b0);
@@ -949,6 +1015,40 @@ module tb_pileup;
     in_valid = 1'b0;
   end
 
+  // scaled seed and live count of the seed_frac window, where the lane forms
+  // them
+  always @(posedge clk) begin
+    if (rst_n && dut.enable && test_name == "seed_frac") begin
+      if (dut.valid_r[dut.ST_SIGMA] &&
+          dut.pixel_r[dut.carry_r[dut.ST_SIGMA].slot].pass.pass == PASS_FINE &&
+          dut.carry_r[dut.ST_SIGMA].word < FRAC_BINS / 2) begin
+        for (int b = 0; b < 2; b++) begin
+          automatic int i = 2 * int'(dut.carry_r[dut.ST_SIGMA].word) + b;
+          if (longint'(dut.u_live.sigma_r[b]) != longint'(FRAC_SIGMA[i])) begin
+            errors++;
+            $error("seed_frac: sigma' of bin %0d is %0d, %0d expected", i, dut.u_live.sigma_r[b],
+                   FRAC_SIGMA[i]);
+          end
+          frac_sigma_checks++;
+        end
+      end
+      if (dut.valid_r[dut.ST_LIVE] &&
+          dut.pixel_r[dut.carry_r[dut.ST_LIVE].slot].pass.pass == PASS_FINE &&
+          dut.carry_r[dut.ST_LIVE].word < FRAC_BINS / 2) begin
+        for (int b = 0; b < 2; b++) begin
+          automatic int i = 2 * int'(dut.carry_r[dut.ST_LIVE].word) + b;
+          if (longint'(dut.u_live.live_r[b]) != longint'(FRAC_LIVE[i]) ||
+              dut.u_live.clamp_r[b] !== 1'b0) begin
+            errors++;
+            $error("seed_frac: live' of bin %0d is %0d clamp %0d, %0d expected", i,
+                   dut.u_live.live_r[b], dut.u_live.clamp_r[b], FRAC_LIVE[i]);
+          end
+          frac_live_checks++;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycles++;
     if (rst_n && dut.order_hold && !dut.buf_empty) order_holds++;
@@ -988,6 +1088,18 @@ module tb_pileup;
           void'(prob_bin.pop_front());
           void'(prob_value.pop_front());
           void'(prob_cap.pop_front());
+        end
+        if (test_name == "seed_frac" && out_item.ctx.pass == PASS_FINE &&
+            out_item.word < FRAC_BINS / 2) begin
+          for (int b = 0; b < 2; b++) begin
+            automatic int i = 2 * int'(out_item.word) + b;
+            if (out_item.cbins[b] != CBIN_W'(FRAC_CBIN[i])) begin
+              errors++;
+              $error("seed_frac: c of bin %0d is %0d, %0d expected", i, out_item.cbins[b],
+                     FRAC_CBIN[i]);
+            end
+            frac_cbin_checks++;
+          end
         end
         if (test_name == "seed_leave") begin
           // Worked by hand from the definition: bin 4 has u = 3,080, half of
@@ -1071,6 +1183,13 @@ module tb_pileup;
           errors++;
           $error("%0d probability examples not reached, or a probability case not seen",
                  prob_index.size());
+        end
+        if (test_name == "seed_frac" &&
+            (frac_sigma_checks != 2 * FRAC_BINS || frac_live_checks != 2 * FRAC_BINS ||
+             frac_cbin_checks != 2 * FRAC_BINS)) begin
+          errors++;
+          $error("seed_frac: %0d sigma, %0d live and %0d corrected bins checked, %0d each expected",
+                 frac_sigma_checks, frac_live_checks, frac_cbin_checks, 2 * FRAC_BINS);
         end
         if (test_name == "filtered_hand" && hand_index.size() != 0) begin
           errors++;
