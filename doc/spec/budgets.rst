@@ -48,12 +48,12 @@ the last pixel. Readout takes one word a cycle over 16 pixels, and the peak
 detector adds three padding cycles after every pixel, so 512 bins take
 16 x 256 + 15 x 3 = 4,141 cycles. The padding of the last pixel is counted in
 the pipeline term, which runs from the last readout command to
-``o_zoom_done``: two cycles to the lane, 32 in pile-up correction, about 59 in
+``o_zoom_done``: two cycles to the lane, 33 in pile-up correction, about 59 in
 the peak detector (filter, padding, ambient and threshold) and 21 in the zoom
-controller, about 114 cycles in all. A ghost row adds the ghost stage's cycles
+controller, about 115 cycles in all. A ghost row adds the ghost stage's cycles
 from the row's last result to its last result handed to placement, at most
 32 (26 measured by ``make test TESTS=gh_period``), so its pipeline term is
-about 146 cycles (0.32 us). The budget for the cases of the requirements is
+about 147 cycles (0.33 us). The budget for the cases of the requirements is
 given below, with the retire-time terms of the example above. At 8 ns those
 terms allow at most 234 bins, because the range and the margins must fit
 32,768 steps.
@@ -63,20 +63,20 @@ terms allow at most 234 bins, because the range and the margins must fit
    ===========================  =========  ===========  ==========  =========
    Coarse pass                  Drain      Readout      Pipeline    Total
    ===========================  =========  ===========  ==========  =========
-   512 bins of 1 ns             1.80 us    9.20 us      0.25 us     11.3 us
-   512 bins of 2 ns             2.31 us    9.20 us      0.25 us     11.8 us
-   234 bins of 8 ns             3.16 us    4.26 us      0.25 us     7.7 us
-   512 bins of 1 ns, ghost row  1.80 us    9.20 us      0.32 us     11.3 us
-   512 bins of 2 ns, ghost row  2.31 us    9.20 us      0.32 us     11.8 us
-   128 bins of 1 ns, ghost row  1.41 us    2.35 us      0.32 us     4.1 us
+   512 bins of 1 ns             1.80 us    9.20 us      0.26 us     11.3 us
+   512 bins of 2 ns             2.31 us    9.20 us      0.26 us     11.8 us
+   234 bins of 8 ns             3.16 us    4.26 us      0.26 us     7.7 us
+   512 bins of 1 ns, ghost row  1.80 us    9.20 us      0.33 us     11.3 us
+   512 bins of 2 ns, ghost row  2.31 us    9.20 us      0.33 us     11.8 us
+   128 bins of 1 ns, ghost row  1.41 us    2.35 us      0.33 us     4.1 us
    ===========================  =========  ===========  ==========  =========
 
-Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.24 us,
-and 0.17 us in a ghost row. The 128-bin case takes 16 x 64 + 15 x 3 = 1,059
+Every case meets the 12 us target. The 512-bin case at 2 ns leaves 0.23 us,
+and 0.16 us in a ghost row. The 128-bin case takes 16 x 64 + 15 x 3 = 1,059
 readout cycles, and its drain is that of the example with a coarse range of
 128 ns, 0.30 us in steps and 498 cycles.
 Of its drain, 1.20 us is the window in steps and the other 498 cycles are
-counted in cycles. With the readout and the pipeline that makes 4,753 cycles
+counted in cycles. With the readout and the pipeline that makes 4,754 cycles
 in 10.8 us, so the target holds down to about 440 MHz. The fine-pass seed does
 not enter this budget, because the coarse readout never waits for the coarse
 record.
@@ -103,7 +103,7 @@ sent 2 x 128 + 2 beats plus the error records. The terms for four windows of
    Padding, three cycles after every window      192           0.43 us
    Seed wait, about four cycles a used window    256           0.57 us
    Threshold wait, about seven cycles a pixel    112           0.25 us
-   Pipeline and the last records                 about 127     0.28 us
+   Pipeline and the last records                 about 128     0.28 us
    Total                                                       about 9.2 us
    ============================================  ============  =========
 
@@ -113,7 +113,7 @@ Correction, Fine-pass seed). It lasts six cycles, of which about two are
 absorbed by the padding of the window before. The threshold wait is the stall
 of the peak detector at the end of the first window of a pixel until the
 threshold of the pixel is known (section Peak Detector, Handshake and order).
-The pipeline term covers pile-up correction (32 cycles), the echo measurement
+The pipeline term covers pile-up correction (33 cycles), the echo measurement
 of the last window (about 15), the
 range estimator, which takes the 32 measurements of the last eight pixels at
 one a cycle and gives each 26 cycles later, and the last 16 beats of the
@@ -127,7 +127,7 @@ about 250 MHz.
 A fine dump of four 64-bin windows is 4,096 beats, and the readout slows to
 the pace of the DMA, one beat of eight bins a cycle. The 2,048 words then take
 4,096 cycles, which also cover the padding. With the seed wait, the threshold
-wait and the pipeline that is 4,591 cycles (10.2 us), and with the largest
+wait and the pipeline that is 4,592 cycles (10.2 us), and with the largest
 drain about 13.4 us, so a row with a fine dump keeps the row target.
 
 Coincidence marker

@@ -23,10 +23,10 @@ a cycle, and an item is held while ``i_ready`` is low. An item leaves the input
 buffer when the pipeline can move and, for the first item of a used fine window,
 once the reads of the coarse record for that window are done (section Fine-pass
 seed), which holds it at the head of the buffer for six cycles. With ``i_ready``
-high an item of an unfiltered row appears on ``o_valid`` 31 cycles after the
-cycle in which it left the buffer, which is 32 cycles after it was taken when
+high an item of an unfiltered row appears on ``o_valid`` 32 cycles after the
+cycle in which it left the buffer, which is 33 cycles after it was taken when
 the buffer was empty. An item of a filtered row (section Filtered rows) takes
-four cycles more, 35 and 36. Nothing is dropped.
+four cycles more, 36 and 37. Nothing is dropped.
 
 To keep the order, an item of an unfiltered row does not leave the buffer
 while an item of a filtered row is in one of the first four stages after it,
@@ -57,6 +57,8 @@ A block is the run of bins that the dead-span sum covers. It is one pixel in a
 coarse pass and one window in a fine pass, and it starts at an item with
 ``first`` set. Bin ``i`` of the block is bin ``b`` of the item with word
 ``word``, where ``i = 2 x word + b``. All quantities below are exact integers.
+Seeds, rejects and live counts carry eight fraction bits, and a name marked
+``'`` (``e'_i``) is such a value, an integer in units of 1/256 count.
 
 .. table:: Per-item quantities
 
@@ -167,39 +169,51 @@ zoom[ctx.parity][lpix]``.
 The coarse count before step ``t`` is taken linearly inside a coarse bin, with
 ``k = t >> cs`` and ``r = t - (k << cs)``::
 
-   Q(t) = P_k + ((g_k x r) >> cs)        r > 0
-   Q(t) = P_k                            r = 0
+   Q'(t) = (P_k << 8) + ((g_k x r) << (8 - cs))     r > 0
+   Q'(t) = P_k << 8                                 r = 0
 
 and the raw seed of bin ``i`` is::
 
-   e_i = Q(s) - Q(u_i)                   z.windows[window].valid set
-   e_i = 0                               otherwise
+   e'_i = Q'(s) - Q'(u_i)                z.windows[window].valid set
+   e'_i = 0                              otherwise
 
-``e_i`` counts the coarse bins from ``u_i`` up to the window start. A coarse
+``e'_i`` counts the coarse bins from ``u_i`` up to the window start. A coarse
 bin that lies wholly in ``[u_i, s)`` counts whole, and the bins under ``u_i``
-and ``s`` count by the share of their steps that lies in that interval,
-rounded down at each end. As ``i`` grows, ``u_i`` moves by one fine bin, and
-once ``t_i - X`` reaches ``s`` the seed is zero. With ``fine_dead_span`` = 0
-the whole coarse range before the window counts for every bin. Note that
-``Q(s) >= Q(u_i)``, so ``e_i`` is never negative, and that ``e_i < 2^21``.
+and ``s`` count by the share of their steps that lies in that interval. Since
+``cs`` is at most 7, the share is exact in 1/256 count. As ``i`` grows,
+``u_i`` moves by one fine bin, and once ``t_i - X`` reaches ``s`` the seed is
+zero. With ``fine_dead_span`` = 0 the whole coarse range before the window
+counts for every bin. Note that ``Q'(s) >= Q'(u_i)``, so ``e'_i`` is never
+negative, and that ``e'_i < 2^29``.
 
 The lane scales the seed by the ratio of the fine to the coarse denominator.
 With ``C = max(z.coarse_denom, 1)`` and ``(q, l)`` the reciprocal of ``C``
 (section below)::
 
-   rho     = (D x q) >> (21 - l)                          ratio, UQ11.16
-   sigma_i = min((e_i x rho + 32,768) >> 16, 2^24 - 1)    scaled seed
+   rho      = (D x q) >> (21 - l)                           ratio, UQ11.16
+   sigma'_i = min((e'_i x rho + 32,768) >> 16, 2^24 - 1)    scaled seed, UQ16.8
 
-In a coarse pass ``sigma_i`` is 0, except in a filtered row (section Filtered
+In a coarse pass ``sigma'_i`` is 0, except in a filtered row (section Filtered
 rows).
 
 As an example, take ``D`` = 1,000 in both passes, one SPAD, coarse bins of
 1 ns, fine bins of 125 ps, a dead span of 64 fine bins (8 ns), a window start
 ``s`` = 3,200 and 600 coarse events in coarse bin 192 (steps 3,072 to 3,087,
 7.5 to 8 ns before the window) and none in bins 193 to 199. Then ``u_0`` =
-3,072, the start of bin 192, so ``e_0`` = 600. Fine bin ``i`` has ``u_i =
-3,072 + 2i`` and ``e_i = 600 - floor(600 x 2i / 16)``, which is 525 at ``i`` =
-1 and 0 from ``i`` = 8 on, where the live count is back at ``D``.
+3,072, the start of bin 192, so ``e'_0`` = 153,600 (600 events). Fine bin
+``i`` has ``u_i = 3,072 + 2i`` and ``e'_i = 153,600 - (600 x 2i) << 4``, which
+is 134,400 (525 events) at ``i`` = 1 and 0 from ``i`` = 8 on, where the live
+count is back at ``D``.
+
+With one SPAD and 16 shots the fraction matters. Take ``D = C`` = 16, so
+``rho`` is one, coarse bins of 1 ns holding 4, 6, 1, 0 and 3 events in bins 96
+to 100, fine bins of 62.5 ps, a fine dead span of 48 bins and a window start
+``s`` = 1,608, half way into bin 100. Then ``u_0`` = 1,560 lies half way into
+bin 97, ``Q'(s)`` = 2,816 + 384 = 3,200 and ``Q'(u_0)`` = 1,024 + 768 =
+1,792, so ``sigma'_0`` = 1,408 (5.5 events). With ``h_0`` = 2 and no fine event
+before it, ``live'_0`` = 4,096 - 1,408 = 2,688 (10.5) and ``c_0`` = 780
+(3.047). Rounded to whole events, the live count would be 10 or 11 and
+``c_0`` about 5% off.
 
 The first item of a window whose ``valid`` bit is set reads five words of the
 coarse record before it leaves the input buffer: two for ``Q(s)`` and three for
@@ -216,19 +230,26 @@ readout never waits, so the zoom latency is unchanged.
 Live count and correction
 -------------------------
 
-The live count of bin ``i`` and the corrected bin ``c_i`` are::
+The live count of bin ``i``, in 1/256 count, and the corrected bin ``c_i``
+are::
 
-   live_i = S - E_i - sigma_i        when this is at least 1
-   live_i = 1                        otherwise, and live_clamp is set
+   live'_i = (S << 8) - (E_i << 8) - sigma'_i     when this is at least 256
+   live'_i = 256                                  otherwise, and live_clamp is set
 
-   (q, l) = reciprocal of live_i
-   c_i    = min((h_i x S x q) >> (29 - l), 2^28 - 1)
+   (q, l)  = reciprocal of live'_i, 23-bit input
+   c_i     = min((h_i x S x q) >> (28 - l), 2^28 - 1)
+
+``live'_i`` is below ``2^23``, because ``S`` is at most 16,384. Its reciprocal
+is that of the 16-bit mantissa (section Reciprocal), with ``l`` the number of
+leading zeros of ``live'_i`` in 23 bits, at most 14, and the top 16 bits of
+``live'_i << l`` as ``xn``. Then ``1 / live_i = q x 2^(l + 1) / 2^37``.
 
 ``c_i`` is unsigned Q20.8 (``CBIN_W``). The product ``h_i x S x q`` is exact,
 and the shift truncates. A bin with ``bin_ok`` clear gives ``c_i`` = 0 and
 does not set ``live_clamp``. With no events in the dead span and no seed,
-``live_i = S`` and ``c_i = h_i x 256`` exactly, whatever ``D`` and ``G``.
-A filtered row multiplies ``c_i`` further, as section Filtered rows sets out.
+``live'_i = S << 8``, which has at most 15 significant bits and is exact in
+``xn``, so ``c_i = h_i x 256`` exactly, whatever ``D`` and ``G``. A filtered
+row multiplies ``c_i`` further, as section Filtered rows sets out.
 
 A pixel with ``D`` = 0 is not corrected. Every bin gives ``c_i`` = 0,
 ``no_denom`` is set on every item of the pixel and ``live_clamp`` is clear.
@@ -276,30 +297,30 @@ before the first item of the row. The reciprocal is not cleared by a reset,
 but while ``i_rst_n`` is low only that of parity 0 is formed. The first item
 of a filtered row must leave the buffer at least 14 cycles after the row set
 was last changed and at least 14 cycles after the first reset following
-power-up has ended. The rejects in the dead span of bin ``i``, ``a_i``, are
-rounded to the nearest integer::
+power-up has ended. The rejects in the dead span of bin ``i``, ``a'_i``, are
+rounded to the nearest 1/256 count::
 
    (q_B, l_B) = reciprocal of B
    d          = (R x q_B) >> (21 - l_B)                         UQ9.16, < 2^25
-   a_i        = (d x m_i + 2^(15 + cs)) >> (16 + cs)            < 2^17
+   a'_i       = (d x m_i + 2^(7 + cs)) >> (8 + cs)              < 2^25
 
-``a_i`` enters the live count through ``sigma_i`` as shown below. In a coarse
-pass it counts as it stands, and in a fine pass it joins the coarse seed before
-the scaling by ``rho``, since both are coarse counts::
+``a'_i`` enters the live count through ``sigma'_i`` as shown below. In a
+coarse pass it counts as it stands, and in a fine pass it joins the coarse seed
+before the scaling by ``rho``, since both are coarse counts::
 
-   sigma_i = a_i                                                coarse pass
-   sigma_i = min(((e_i + a_i) x rho + 32,768) >> 16, 2^24 - 1)  fine pass
+   sigma'_i = min(a'_i, 2^24 - 1)                                    coarse pass
+   sigma'_i = min(((e'_i + a'_i) x rho + 32,768) >> 16, 2^24 - 1)    fine pass
 
-In a coarse pass ``m_i`` is a multiple of ``2^cs``, so ``a_i = (d x min(i, L)
-+ 2^15) >> 16``. In an unfiltered row ``R`` is 0, so ``a_i`` is 0 and both
-forms give the ``sigma_i`` of section Fine-pass seed.
+In a coarse pass ``m_i`` is a multiple of ``2^cs``, so ``a'_i = (d x min(i,
+L) + 2^7) >> 8``. In an unfiltered row ``R`` is 0, so ``a'_i`` is 0 and both
+forms give the ``sigma'_i`` of section Fine-pass seed.
 
-The live count ``live_i`` and its reciprocal ``(q, l)`` are formed as in
+The live count ``live'_i`` and its reciprocal ``(q, l)`` are formed as in
 section Live count and correction, and ``c_i^0`` is the corrected bin given
 there. A filtered row multiplies it ``M`` times more by the ratio ``r_i =
 S / live_i``, in UQ8.16, and saturates after every product::
 
-   r_i     = min((S x q) >> (21 - l), 2^24 - 1)
+   r_i     = min((S x q) >> (20 - l), 2^24 - 1)
    c_i^1   = min((c_i^0 x r_i) >> 16, 2^28 - 1)
    c_i^2   = min((c_i^1 x r_i) >> 16, 2^28 - 1)
    c_i     = c_i^M
@@ -309,35 +330,36 @@ All shifts truncate. Note that ``r_i`` is at least ``2^16``, because
 so every product is at least its input and a saturated value stays saturated.
 The result is therefore the same as saturating once at the end. A bin with
 ``bin_ok`` clear, or a pixel with ``D`` = 0, gives ``c_i`` = 0 as before, and
-``live_clamp`` is set as before. A clamped live count of 1 gives ``r_i =
-min(S << 16, 2^24 - 1)``.
+``live_clamp`` is set as before. A clamped live count (``live'_i`` = 256) gives
+``r_i = min(S << 16, 2^24 - 1)``.
 
 As an example, take a coarse pass with ``D`` = 1,000, one SPAD, ``B`` = 300
 bins of 2 ns (``cs`` = 5), ``L`` = 16 and ``R`` = 3,000. Then ``q_B`` =
 3,579,140, ``l_B`` = 7 and ``d`` = 655,360, which is 10 rejects a bin. Bin 20
-has ``m_20 = 16 << 5``, so ``a_20`` = 160. With ``h_20`` = 50 and ``E_20`` =
-200 the live count is 640, ``c_20^0`` = 20,000 (78.125) and ``r_20`` =
+has ``m_20 = 16 << 5``, so ``a'_20`` = 40,960 (160 rejects). With ``h_20`` =
+50 and ``E_20`` = 200 the live count ``live'_20`` is 163,840 (640),
+``(q, l)`` = (3,355,444, 5), ``c_20^0`` = 20,000 (78.125) and ``r_20`` =
 102,400 (1.5625), which give ``c_20`` = 31,250 for ``M`` = 1 and 48,828 for
 ``M`` = 2. Bin 5 of the same pixel with ``h_5`` = 50 and ``E_5`` = 200 has
-``m_5 = 5 << 5``, ``a_5`` = 50, a live count of 750, ``c_5^0`` = 17,066,
-``r_5`` = 87,381 and ``c_5`` = 22,754 for ``M`` = 1.
+``m_5 = 5 << 5``, ``a'_5`` = 12,800 (50), a live count of 192,000 (750),
+``c_5^0`` = 17,066, ``r_5`` = 87,381 and ``c_5`` = 22,754 for ``M`` = 1.
 
 In a fine pass with ``D = C`` = 1,000, the same ``d``, ``cs`` = 5, fine bins of
 two steps and a fine dead span of 64 bins (``X`` = 128), every bin of a window
-that starts at step 3,200 has ``m_i`` = 128 and ``a_i`` = 40, which is added to
-``e_i``.
+that starts at step 3,200 has ``m_i`` = 128 and ``a'_i`` = 10,240 (40), which
+is added to ``e'_i``.
 
 Detection probability
 ---------------------
 
 Every bin also gets its detection probability per SPAD and shot, for the
 ghost stage (section Ghost Rejection). With ``(q, l)`` the reciprocal of
-``live_i`` of section Live count and correction::
+``live'_i`` of section Live count and correction::
 
-   prob_i = min((h_i x q) >> (21 - l), 65,535)      UQ0.16
+   prob_i = min((h_i x q) >> (20 - l), 65,535)      UQ0.16
 
-``live_i`` is the live count after the clamp at one, and in a filtered row it
-includes the reject term ``a_i``, but ``prob_i`` never includes the neighbor
+``live'_i`` is the live count after the clamp at one count, and in a filtered
+row it includes the reject term ``a'_i``, but ``prob_i`` never includes the neighbor
 fraction. The bin is at the cap when ``h_i`` is 4,095, when its live count was
 clamped or when ``prob_i`` is 65,535. A bin with ``bin_ok`` clear, or any bin
 of a pixel with ``D`` = 0, has ``prob_i`` = 0 and is not at the cap. The
@@ -350,8 +372,8 @@ filtered row it is held for the four stages of the neighbor fraction.
 
 As an example, take a coarse pass with ``D`` = 1,000, one SPAD and a dead
 span of one bin. Bin 10 with ``h_10`` = 300 after 100 events in bin 9 has a
-live count of 900, ``(q, l)`` = (2,386,093, 6) and ``prob_10`` = 21,845
-(0.333). A bin of 2,000 events against a live count of 1,000 saturates at
+live count ``live'_10`` of 230,400 (900), ``(q, l)`` = (2,386,093, 5) and
+``prob_10`` = 21,845 (0.333). A bin of 2,000 events against a live count of 1,000 saturates at
 65,535 and is at the cap, as is the bin after a full bin of 4,095, whose
 live count is clamped. With 16 SPADs (``S`` = 16,384) a full bin with no
 event before it gives ``prob`` = 16,380 and is at the cap because ``h`` is
@@ -422,7 +444,14 @@ Reciprocal
 
 so that ``1 / x`` is ``q x 2^(l - 37)`` with a relative error below
 ``2^-21``, never below the true value. An input of 0 gives the result for 1.
-The result is exact as given. The pipeline normalizes ``x``, takes a 10-bit
+The result is exact as given.
+
+The live counts take the same unit with a 23-bit input (parameter ``X_W``).
+``l`` is then the number of leading zeros in 23 bits, ``xn`` is bits 22 to 7
+of ``x << l``, truncated, and ``q`` is formed from ``xn`` as above, so that
+``1 / x`` is ``q x 2^(l - 44)``, never below the true value and less than
+``2^-14`` above it. An input with at most 16 significant bits is exact in
+``xn``. The shift output is five bits wide. The pipeline normalizes ``x``, takes a 10-bit
 seed from a 64-entry table indexed by ``xn[14:9]``, runs two Newton-Raphson
 steps and then corrects the estimate, which is at most two units low, by a
 multiply-back of ``q x xn`` against ``2^37``. Both steps are one module,
