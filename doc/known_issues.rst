@@ -532,8 +532,8 @@ The weaknesses below were found by tests, probes or reasoning.
   checked in the standalone model only.
 - In a fine pass the lane takes the rejects from the coarse reject density
   scaled to the fine denominator, not from the fine pass's own reject
-  total. The reject term is rounded to whole coarse counts before the
-  scaling (up to half a count a bin), and the ratio ``S / live`` saturates
+  total. The reject term is rounded to 1/256 coarse count before the
+  scaling (up to 1/512 count a bin), and the ratio ``S / live`` saturates
   at 256, where the live count is near its clamp.
 - The lane's reciprocal of ``coarse_bins`` needs 14 cycles after a change
   of the row set. A simulation assertion checks it, not the hardware.
