@@ -216,8 +216,8 @@ before it, ``live'_0`` = 4,096 - 1,408 = 2,688 (10.5) and ``c_0`` = 780
 ``c_0`` about 5% off.
 
 The first item of a window whose ``valid`` bit is set reads five words of the
-coarse record before it leaves the input buffer: two for ``Q(s)`` and three for
-``Q(u_0)`` and the bins that follow. Later items of the window read at most one
+coarse record before it leaves the input buffer: two for ``Q'(s)`` and three for
+``Q'(u_0)`` and the bins that follow. Later items of the window read at most one
 more word each, without a wait, because ``u_i`` moves by at most one coarse bin
 an item (a fine bin is at most 8 steps and a coarse bin at least 16), so the
 record word under it moves by at most one every two items. The wait at the first
