@@ -12,11 +12,14 @@ Input and output
 ----------------
 
 The estimator has one ``i_valid``/``o_ready`` pair for each lane, carrying
-``echo_meas_t``. The lane index is the bank of the pixel. A round-robin arbiter
-grants one requesting lane a cycle, starting after the last lane granted, and
-``o_ready`` is high only for the granted lane, so ``o_ready`` depends on
-``i_valid``. Measurements of one lane leave in the order they came, and
-measurements of different lanes leave in the order they were taken.
+``echo_meas_t``. The lane index is the bank of the pixel. A lane requests when
+it holds a measurement that the pixel order below lets go and the output
+buffer has a free place. A round-robin arbiter grants one requesting lane a
+cycle, starting after the last lane granted, so a lane that keeps requesting
+is granted before seven grants to other lanes have passed. ``o_ready`` is high
+only for the granted lane, so ``o_ready`` depends on ``i_valid``. Measurements
+of one lane leave in the order they came, and measurements of different lanes
+leave in the order they were taken.
 
 Every measurement gives exactly one ``range_out_t`` on ``o_valid``,
 ``o_echo`` and ``i_ready``, found or not. The results wait in an output
@@ -25,8 +28,9 @@ reserved place, so nothing is dropped under backpressure. Each group of
 result fields is written into the reserved place as soon as it is computed,
 and the place is presented when the last group is due. While all 32 places are
 reserved, ``o_ready`` is low for every lane. With ``i_ready`` held high the
-estimator takes one measurement a cycle, and each result is presented on
-``o_valid`` 26 cycles after the cycle in which it was taken.
+buffer never fills, so a measurement is taken in every cycle in which a lane
+requests, and each result is presented on ``o_valid`` 26 cycles after the
+cycle in which it was taken.
 The output fields are listed below.
 
 .. table:: Output item
@@ -56,9 +60,45 @@ saturates at 2^32 - 1 and is cleared by ``i_stats_clear``. An item accepted
 in the cycle of a clear is not counted.
 
 While ``i_rst_n`` is low, ``o_ready`` is low, and ``o_valid`` is low from the
-first clock edge of the reset. The reset returns the arbiter to lane 0, empties
-the pipeline and the output FIFO and clears ``o_stat_echoes``. A measurement
+first clock edge of the reset. The reset returns the arbiter to lane 0, clears
+the pixel counts of the lanes, empties the pipeline and the output FIFO and
+clears ``o_stat_echoes``. A measurement
 that was taken and not yet accepted on the output is lost.
+
+Pixel order
+-----------
+
+The output formatter puts the pixels of a row back in order with one slot a
+bank (section Output Stream, Pixel records), so the estimator takes the
+measurements in an order that keeps the formatter's input contract at any
+backpressure. Each lane delivers the pixels of its bank in ascending order,
+every pixel of every row with the same number of windows, and ``pix_last`` on
+the last window of each (section Peak Detector). The estimator counts, for
+each lane, the pixels whose ``pix_last`` measurement it has taken. The counts
+run on from row to row and are cleared by a reset, which empties the lanes
+too.
+
+A lane with a count of ``n`` holds a measurement of the pixel at position
+``8 x n + lane`` of the run. That measurement may be taken when both hold:
+
+- every lower lane has a count of ``n`` or more,
+- every higher lane has a count of ``n - 1`` or more, or of ``n`` or more
+  when the measurement has ``lpix`` 0 and so belongs to the first pixel of a
+  row.
+
+No item of pixel ``p + 8`` or later is then taken before the last item of
+pixel ``p``, and no item of a row before the last item of the row before it.
+The lane with the smallest count, the lowest such lane when several share it,
+may always be taken, so the order never holds back every lane. No two counts
+differ by more than two, and the estimator compares them modulo four.
+
+The decision is registered. It is made from the counts at the start of the
+previous cycle. A lane that held no measurement in that cycle is judged as if
+its measurement started a row, and a lane whose ``pix_last`` measurement was
+taken in that cycle may not be taken. With every lane holding measurements and
+``i_ready`` high, one measurement is taken a cycle, except for one idle cycle
+at the start of each row. With three windows a pixel this is 1,995
+measurements in 2,000 cycles (``make test TESTS=rg_rate``).
 
 Sub-bin offset
 --------------

@@ -218,8 +218,10 @@ in pixel order with a buffer of one group (one slot per bank). An item of
 pixel ``p`` waits until the slot of bank ``p mod 8`` is free, that is until
 pixel ``p - 8`` has been sent. The source must therefore deliver the last item
 of pixel ``p`` before any item of pixel ``p + 8`` or later, and every item of
-a row before any item of the next row. Items of the next row may be taken while
-the current row's error records and trailer are still being sent.
+a row before any item of the next row. The range estimator keeps this order
+at any backpressure by the order in which it takes measurements from the
+lanes (section Range Estimator, Pixel order). Items of the next row may be
+taken while the current row's error records and trailer are still being sent.
 
 A record is built from the items of its pixel as follows.
 

@@ -83,10 +83,16 @@ module mlh_range
   localparam int PEND_W = $clog2(FIFO_DEPTH + 1);
   localparam int PTR_W = $clog2(FIFO_DEPTH);
 
+  // pixels finished by a lane, compared modulo four
+  localparam int PIX_DONE_W = 2;
+  localparam logic [PIX_DONE_W-1:0] PIX_DONE_BEHIND = 2'd3;  // -1
+  localparam logic [PIX_DONE_W-1:0] PIX_DONE_TWO_BEHIND = 2'd2;  // -2
+
   // ---------------------------------------------------------------------------
   // Lane arbitration and credit
   // ---------------------------------------------------------------------------
   logic [NUM_BANKS-1:0] grant;
+  logic [NUM_BANKS-1:0] may_go_r;
   logic                 room;
   logic                 take;
   logic                 pop;
@@ -103,7 +109,7 @@ module mlh_range
   ) u_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_req     (i_valid & {NUM_BANKS{room}}),
+    .i_req     (i_valid & may_go_r & {NUM_BANKS{room}}),
     .i_advance (take),
     .o_grant   (grant)
   );
@@ -133,6 +139,58 @@ module mlh_range
         2'b01:   pending_r <= pending_r - 1'b1;
         default: pending_r <= pending_r;
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pixel order across lanes
+  // ---------------------------------------------------------------------------
+  // The formatter keeps one slot a bank, so an item of pixel p + 8 must not be
+  // taken before the last item of pixel p. Each lane counts the pixels whose
+  // last item was taken. The counts of two lanes never differ by more than
+  // two, so two bits compare them across the wrap. The decision is registered
+  // and made from last cycle's counts, and a lane whose last item of a pixel
+  // was just taken sits out one cycle because its own count has moved.
+  logic [NUM_BANKS-1:0][PIX_DONE_W-1:0] pix_done_r;
+  logic [NUM_BANKS-1:0]                 pix_finish;
+  logic [NUM_BANKS-1:0]                 row_start;
+  logic [NUM_BANKS-1:0]                 may_go;
+
+  assign pix_finish = grant & {NUM_BANKS{take_meas.pix_last}};
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      // an idle lane is judged as if its next item started a row
+      row_start[lane] = !i_valid[lane] || (i_meas[lane].lpix == '0);
+      may_go[lane]    = 1'b1;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        logic [PIX_DONE_W-1:0] ahead;
+        ahead = pix_done_r[other] - pix_done_r[lane];
+        if (other < lane) begin
+          // a lower lane must have finished as many pixels
+          if (ahead == PIX_DONE_BEHIND) begin
+            may_go[lane] = 1'b0;
+          end
+        end else if (other > lane) begin
+          // a higher lane one fewer, or as many when this item starts a row
+          if ((ahead == PIX_DONE_TWO_BEHIND)
+              || (row_start[lane] && (ahead == PIX_DONE_BEHIND))) begin
+            may_go[lane] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pix_done_r <= '0;
+      may_go_r   <= '1;
+    end else begin
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        pix_done_r[lane] <= pix_done_r[lane] + PIX_DONE_W'(pix_finish[lane]);
+      end
+      may_go_r <= may_go & ~pix_finish;
     end
   end
 
@@ -743,6 +801,41 @@ module mlh_range
       i_valid[lane] && !o_ready[lane] |=> i_meas[lane] == last_r);
   end
 
+  // Shadow counts of finished pixels check the taking order itself, away from
+  // the two-bit compare.
+  int unsigned shadow_done[NUM_BANKS];
+  logic        order_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int lane = 0; lane < NUM_BANKS; lane++) shadow_done[lane] <= 0;
+    end else begin
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        if (pix_finish[lane]) shadow_done[lane] <= shadow_done[lane] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int lane = 0; lane < NUM_BANKS; lane++) begin
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (grant[lane] && (other != lane)) begin
+          if (((other < lane) || (i_meas[lane].lpix == '0))
+              && (shadow_done[other] < shadow_done[lane])) begin
+            order_ok = 1'b0;
+          end
+          if (shadow_done[other] + 1 < shadow_done[lane]) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_pixel_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> order_ok)
+  else $error("lane %0d taken out of pixel order", take_bank);
   a_window_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> 32'(take_meas.window) < NUM_ECHOES);

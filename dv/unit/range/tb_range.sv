@@ -11,6 +11,9 @@ module tb_range;
   localparam int NUM_ECHOES = 4;
   localparam int LATENCY = 26;
   localparam int WATCHDOG = 200000;
+  localparam int PIX_PER_BANK = 16;
+  localparam int STUCK_LIMIT = 4000;
+  localparam int RATE_CYCLES = 2000;
 
   logic                                     clk = 1'b0;
   logic                                     rst_n;
@@ -192,17 +195,17 @@ module tb_range;
   endfunction
 
   // a filtered peak and its neighbours, mostly a maximum
-  function automatic echo_meas_t random_meas(input int window);
+  function automatic echo_meas_t random_meas(input int window, input int windows, input int pixel);
     echo_meas_t m;
     longint     scale;
     longint     peak;
     longint     prev;
     longint     next;
     m          = '0;
-    m.lpix     = LPIX_W'($urandom);
+    m.lpix     = LPIX_W'(pixel % PIX_PER_BANK);
     m.window   = WIN_W'(window);
-    m.parity   = 1'($urandom);
-    m.pix_last = (window == NUM_ECHOES - 1);
+    m.parity   = 1'((pixel / PIX_PER_BANK) % 2);
+    m.pix_last = (window == windows - 1);
     m.found    = ($urandom_range(0, 9) != 0);
     m.peak_bin = 6'($urandom);
     scale      = longint'(1) << $urandom_range(4, 36);
@@ -263,6 +266,68 @@ module tb_range;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // ---------------------------------------------------------------------------
+  // Formatter input, from the output stream section
+  // ---------------------------------------------------------------------------
+  // A two-place input buffer whose ready is the registered inverse of full,
+  // one slot a bank, and records of two beats sent in pixel order on a stream
+  // that alternates ready runs of 1 to 400 cycles with stalls of 1 to 300.
+  // Header and trailer beats are left out.
+  localparam int NUM_PIXELS = NUM_BANKS * PIX_PER_BANK;
+  localparam int SLOT_EMPTY = 0;
+  localparam int SLOT_OPEN = 1;
+  localparam int SLOT_DONE = 2;
+
+  bit         use_sink = 0;
+  bit         drift = 0;
+  int         lane_pause          [NUM_BANKS];
+  range_out_t sink_in_q           [        $];
+  bit         sink_ready = 1'b1;
+  int         slot_state          [NUM_BANKS];
+  int         slot_pixel          [NUM_BANKS];
+  int         emit_pixel = 0;
+  int         emit_beat = 0;
+  int         records_sent = 0;
+  bit         stream_ready = 1'b0;
+  int         stream_left = 0;
+  longint     last_move = 0;
+
+  task automatic sink_step();
+    range_out_t head;
+    int         slot;
+    if (out_valid && out_ready) begin
+      sink_in_q.push_back(out_echo);
+    end
+    if (stream_left == 0) begin
+      stream_ready = !stream_ready;
+      stream_left  = stream_ready ? $urandom_range(1, 400) : $urandom_range(1, 300);
+    end
+    stream_left--;
+    slot = emit_pixel % NUM_BANKS;
+    if (stream_ready && (slot_state[slot] == SLOT_DONE) && (slot_pixel[slot] == emit_pixel)) begin
+      emit_beat++;
+      last_move = cycle;
+      if (emit_beat == 2) begin
+        slot_state[slot] = SLOT_EMPTY;
+        emit_beat        = 0;
+        emit_pixel       = (emit_pixel + 1) % NUM_PIXELS;
+        records_sent++;
+      end
+    end
+    if (sink_in_q.size() != 0) begin
+      head = sink_in_q[0];
+      slot = int'(head.pixel) % NUM_BANKS;
+      if ((slot_state[slot] == SLOT_EMPTY)
+          || ((slot_state[slot] == SLOT_OPEN) && (slot_pixel[slot] == int'(head.pixel)))) begin
+        slot_state[slot] = head.pix_last ? SLOT_DONE : SLOT_OPEN;
+        slot_pixel[slot] = int'(head.pixel);
+        void'(sink_in_q.pop_front());
+        last_move = cycle;
+      end
+    end
+    sink_ready = (sink_in_q.size() < 2);
+  endtask
+
   // drivers hold valid and data until taken, also through a reset, so that a
   // measurement waits at the first cycle after reset
   always @(posedge clk) begin
@@ -276,18 +341,45 @@ module tb_range;
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
         logic keep;
         keep = in_valid[lane] && !in_ready[lane];
-        if (!keep) begin
-          int depth;
-          depth = send_q[lane].size() - ((in_valid[lane] && in_ready[lane]) ? 1 : 0);
-          if (depth > 0 && $urandom_range(1, 100) <= valid_percent) begin
+        if (lane_pause[lane] > 0) begin
+          lane_pause[lane]--;
+        end else if (!keep) begin
+          // the item taken at this edge has already left the queue
+          if (send_q[lane].size() > 0 && $urandom_range(1, 100) <= valid_percent) begin
             in_valid[lane] <= 1'b1;
-            in_meas[lane]  <= send_q[lane][(in_valid[lane] && in_ready[lane]) ? 1 : 0];
+            in_meas[lane]  <= send_q[lane][0];
+            if (drift && ($urandom_range(1, 40) == 1)) begin
+              lane_pause[lane] = $urandom_range(20, 250);
+            end
           end
         end
       end
-      out_ready <= !hold_ready_low && ($urandom_range(1, 100) <= ready_percent);
+      if (use_sink) begin
+        sink_step();
+        out_ready <= sink_ready;
+      end else begin
+        out_ready <= !hold_ready_low && ($urandom_range(1, 100) <= ready_percent);
+      end
     end
   end
+
+  // Pixels whose last item was taken, by lane. A lane may be taken when every
+  // lower lane has finished as many pixels and every higher lane one fewer, or
+  // as many when the item starts a row.
+  int done_count[NUM_BANKS];
+  int held_cycles = 0;
+  int max_spread = 0;
+  bit allowed_q[NUM_BANKS] = '{default: 1'b1};
+
+  function automatic bit order_allows(input int lane, input bit row_start);
+    for (int other = 0; other < NUM_BANKS; other++) begin
+      if ((other < lane) && (done_count[other] < done_count[lane])) return 1'b0;
+      if ((other > lane) && (done_count[other] + (row_start ? 0 : 1) < done_count[lane])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // model at the handshake, order and fairness
   always @(posedge clk) begin
@@ -300,17 +392,43 @@ module tb_range;
           sent++;
         end
       end
-      // a waiting lane sees at most seven grants to others
+      // a lane that the pixel order lets go sees at most seven grants to others
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        if (in_valid[lane] && !in_ready[lane] && (|in_ready)) begin
+        logic eligible;
+        eligible = in_valid[lane] && allowed_q[lane];
+        if (eligible && !in_ready[lane] && (|in_ready)) begin
           wait_count[lane]++;
           if (wait_count[lane] > max_wait) max_wait = wait_count[lane];
           if (wait_count[lane] > NUM_BANKS - 1) begin
             $error("lane %0d passed over %0d times", lane, wait_count[lane]);
             errors++;
           end
-        end else if (!in_valid[lane] || in_ready[lane]) begin
+        end else if (!eligible || in_ready[lane]) begin
           wait_count[lane] = 0;
+        end
+      end
+
+      // taking order, and the order decision for the next cycle
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        if (in_valid[lane] && in_ready[lane] && !order_allows(lane, in_meas[lane].lpix == '0)) begin
+          $error("lane %0d pixel %0d taken with pixels finished %p", lane,
+                 8 * in_meas[lane].lpix + lane, done_count);
+          errors++;
+        end
+      end
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        allowed_q[lane] = order_allows(lane, !in_valid[lane] || (in_meas[lane].lpix == '0)) &&
+          !(in_valid[lane] && in_ready[lane] && in_meas[lane].pix_last);
+      end
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        if (in_valid[lane] && in_ready[lane] && in_meas[lane].pix_last) done_count[lane]++;
+        if (in_valid[lane] && !allowed_q[lane]) held_cycles++;
+      end
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        for (int other = 0; other < NUM_BANKS; other++) begin
+          if (done_count[lane] - done_count[other] > max_spread) begin
+            max_spread = done_count[lane] - done_count[other];
+          end
         end
       end
       if ($countones(in_ready) > 1 || (in_ready & ~in_valid) != 0) begin
@@ -330,13 +448,44 @@ module tb_range;
         $error("ready %b in reset", in_ready);
         errors++;
       end
-      for (int lane = 0; lane < NUM_BANKS; lane++) wait_count[lane] = 0;
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        wait_count[lane] = 0;
+        done_count[lane] = 0;
+        allowed_q[lane]  = 1'b1;
+      end
       if (reset_edges > 1 && out_valid !== 1'b0) begin
         $error("output valid in reset");
         errors++;
       end
     end else begin
       reset_edges = 0;
+    end
+  end
+
+  // Output order contract: no item of a pixel already done in the row, and
+  // none of pixel p + 8 or later before the last item of pixel p.
+  bit [NUM_PIXELS-1:0] out_done = '0;
+  int                  order_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_done = '0;
+    end else if (out_valid && out_ready) begin
+      int pixel;
+      pixel = int'(out_echo.pixel);
+      for (int low = 0; low < NUM_PIXELS; low++) begin
+        if ((out_done[low] && (low == pixel)) || (!out_done[low] && (low + NUM_BANKS <= pixel))) begin
+          if (order_errors < 5) begin
+            $error("item of pixel %0d window %0d leaves before pixel %0d is done", pixel,
+                   out_echo.window, low);
+          end
+          order_errors++;
+          errors++;
+          break;
+        end
+      end
+      if (out_echo.pix_last) out_done[pixel] = 1'b1;
+      if (out_done == '1) out_done = '0;
     end
   end
 
@@ -472,10 +621,36 @@ module tb_range;
     queue_meas(7, m);
   endtask
 
+  // Every lane delivers the pixels of its bank in order, each with the same
+  // number of windows, rows of PIX_PER_BANK pixels one after the other.
+  int next_pixel[NUM_BANKS];
+  int next_window[NUM_BANKS];
+  int windows = NUM_ECHOES;
+
+  function automatic echo_meas_t next_meas(input int lane);
+    echo_meas_t m;
+    m = random_meas(next_window[lane], windows, next_pixel[lane]);
+    if (next_window[lane] == windows - 1) begin
+      next_window[lane] = 0;
+      next_pixel[lane]++;
+    end else begin
+      next_window[lane]++;
+    end
+    return m;
+  endfunction
+
   task automatic random_load(input int count);
     for (int idx = 0; idx < count; idx++) begin
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        queue_meas(lane, random_meas(idx % NUM_ECHOES));
+        queue_meas(lane, next_meas(lane));
+      end
+    end
+  endtask
+
+  task automatic row_load(input int rows);
+    for (int idx = 0; idx < rows * PIX_PER_BANK * windows; idx++) begin
+      for (int lane = 0; lane < NUM_BANKS; lane++) begin
+        queue_meas(lane, next_meas(lane));
       end
     end
   endtask
@@ -490,7 +665,7 @@ module tb_range;
     echo_meas_t m;
     for (int idx = 0; idx < count; idx++) begin
       for (int lane = 0; lane < NUM_BANKS; lane++) begin
-        m        = random_meas(idx % NUM_ECHOES);
+        m        = next_meas(lane);
         m.found  = ((idx + lane) % 3) != 0;
         m.retro  = ((idx + lane) % 2) != 0;
         m.ghosts = GHOST_CNT_W'((idx * NUM_BANKS + lane) % (NUM_CANDS + 1));
@@ -575,6 +750,18 @@ module tb_range;
           lost += sent - received;
           sent = received;
           found_out = 0;
+          // the lanes are reset too and start again at the first pixel of a
+          // row, whose first item waits at the release
+          for (int lane = 0; lane < NUM_BANKS; lane++) begin
+            send_q[lane].delete();
+            next_pixel[lane]  = 0;
+            next_window[lane] = 0;
+          end
+          random_load(80);
+          for (int lane = 0; lane < NUM_BANKS; lane++) begin
+            in_valid[lane] = 1'b1;
+            in_meas[lane]  = send_q[lane][0];
+          end
           @(posedge clk);
           rst_n <= 1'b1;
           @(posedge clk);
@@ -638,6 +825,53 @@ module tb_range;
           $error("no ghost fields sent");
           errors++;
         end
+      end
+      "drift": begin
+        // Lanes pause at random and drift apart by whole pixels while the
+        // stream stalls for long runs. Four rows of three windows a pixel.
+        windows  = 3;
+        drift    = 1'b1;
+        use_sink = 1'b1;
+        start_cycle = cycle;
+        row_load(4);
+        while ((records_sent < 4 * NUM_PIXELS) && (cycle - last_move < STUCK_LIMIT)) begin
+          @(posedge clk);
+        end
+        if (records_sent < 4 * NUM_PIXELS) begin
+          $error("nothing moved for %0d cycles: %0d records sent, %0d items taken, %0d left",
+                 STUCK_LIMIT, records_sent, sent, sent - received);
+          for (int lane = 0; lane < NUM_BANKS; lane++) begin
+            $display("  lane %0d: %0d pixels finished, %0d items waiting, slot %0d state %0d", lane,
+                     done_count[lane], send_q[lane].size(), slot_pixel[lane], slot_state[lane]);
+          end
+          errors++;
+        end
+        if (order_errors != 0) begin
+          $error("%0d items left out of pixel order", order_errors);
+        end
+        $display(
+          "drift: %0d cycles, lanes held by the pixel order %0d lane-cycles, spread %0d pixels",
+          cycle - start_cycle, held_cycles, max_spread);
+      end
+      "rate": begin
+        // every lane always valid and the output always ready, three windows
+        windows       = 3;
+        valid_percent = 100;
+        ready_percent = 100;
+        row_load(6);
+        repeat (60) @(posedge clk);
+        takes = 0;
+        repeat (RATE_CYCLES) begin
+          @(posedge clk);
+          if (|(in_valid & in_ready)) takes++;
+        end
+        $display("rate: %0d measurements taken in %0d cycles", takes, RATE_CYCLES);
+        // one idle cycle at the start of each row
+        if (takes + RATE_CYCLES / (NUM_PIXELS * windows) + 1 < RATE_CYCLES) begin
+          $error("%0d measurements taken in %0d cycles", takes, RATE_CYCLES);
+          errors++;
+        end
+        drain();
       end
       "random": begin
         // random centroid and parabola measurements under backpressure
