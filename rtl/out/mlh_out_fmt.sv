@@ -753,6 +753,41 @@ module mlh_out_fmt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_LAST) || (state_r == ST_CLOSE) |-> tvalid_r)
   else $error("closing beat missing from the output register");
+
+  // Input order contract. A pixel is done at its last item, and the row ends
+  // when every pixel is done. An item may not belong to a pixel already done
+  // in the row, nor to pixel p + 8 or later while pixel p is not done.
+  logic [NUM_PIXELS-1:0] order_done_r;
+  logic [NUM_PIXELS-1:0] order_done_nxt;
+  logic                  order_ok;
+
+  always_comb begin
+    order_ok       = (int'(i_echo.pixel) < NUM_PIXELS);
+    order_done_nxt = order_done_r;
+    for (int pixel = 0; pixel < NUM_PIXELS; pixel++) begin
+      if (order_done_r[pixel] && (pixel == int'(i_echo.pixel))) begin
+        order_ok = 1'b0;
+      end
+      if (!order_done_r[pixel] && (pixel + NUM_BANKS <= int'(i_echo.pixel))) begin
+        order_ok = 1'b0;
+      end
+      if (i_valid && o_ready && i_echo.pix_last && (pixel == int'(i_echo.pixel))) begin
+        order_done_nxt[pixel] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_done_r <= '0;
+    end else begin
+      order_done_r <= (order_done_nxt == '1) ? '0 : order_done_nxt;
+    end
+  end
+
+  a_input_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |-> order_ok)
+  else $error("item of pixel %0d breaks the input order", i_echo.pixel);
 `endif
 
 `ifdef FORMAL
