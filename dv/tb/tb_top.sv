@@ -1054,7 +1054,23 @@ module tb_top;
     q = ((64'd1 << 37) + xn - 1) / xn;
   endfunction
 
-  // coarse events of a pixel before step t, linear inside a coarse bin
+  // reciprocal of a live count of 23 bits in 1/256 count, the top 16 bits
+  // after normalizing
+  function automatic void spec_recip_live(input longint x, output longint q, output int l);
+    longint xn;
+    if (x == 0) x = 1;
+    l  = 0;
+    xn = x;
+    while (xn < (64'd1 << 22)) begin
+      xn = xn << 1;
+      l++;
+    end
+    xn = xn >> 7;
+    q  = ((64'd1 << 37) + xn - 1) / xn;
+  endfunction
+
+  // coarse events of a pixel before step t, linear inside a coarse bin, in
+  // 1/256 count
   function automatic longint coarse_before(mlh_row row, int pixel, int t);
     int     cs;
     int     k;
@@ -1065,7 +1081,8 @@ module tb_top;
     r     = t - (k << cs);
     total = 0;
     for (int j = 0; j < k; j++) total += row.hist[pixel][j];
-    if (r > 0) total += (longint'(row.hist[pixel][k]) * r) >> cs;
+    total = total << 8;
+    if (r > 0) total += (longint'(row.hist[pixel][k]) * r) << (8 - cs);
     return total;
   endfunction
 
@@ -1135,10 +1152,10 @@ module tb_top;
           leaving++;
         sigma = (e * rho + 32768) >> 16;
         if (sigma > (1 << 24) - 1) sigma = (1 << 24) - 1;
-        live = spads - dead - sigma;
-        if (live < 1) live = 1;
-        spec_recip(live, ql, ll);
-        expected = (longint'(hist[i]) * spads * ql) >> (29 - ll);
+        live = (spads << 8) - (dead << 8) - sigma;
+        if (live < 256) live = 256;
+        spec_recip_live(live, ql, ll);
+        expected = (longint'(hist[i]) * spads * ql) >> (28 - ll);
         if (expected > (1 << 28) - 1) expected = (1 << 28) - 1;
         total_bins++;
         if (expected != longint'(item.cbins[b])) begin
