@@ -1011,3 +1011,76 @@ Each is fixed as given, or listed in the known issues.
      - None. The rule follows the specification, and the case is listed in
        the known issues.
      - not covered by a test
+
+Release 1.3 defects
+===================
+
+The defects below were found in release 1.3 by tests beyond its lists. Each
+is fixed as given, and each fixed unit was laid out again.
+
+.. list-table:: Release 1.3 defects
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RD-1
+     - high
+     - Large build, four rows of 128 coarse bins of 1 ns and three fine
+       windows a pixel, with stream stalls of 1 to 300 cycles between
+       ready runs of 1 to 400. The range estimator granted its lanes
+       round-robin, so it took an item of pixel 103 ahead of the last item
+       of pixel 88. The formatter held pixel 95 in the slot of bank 7 and
+       waited for pixel 88, whose last item sat behind pixel 103 in the
+       estimator's buffer, and the stream stopped for good.
+     - The estimator counts the finished pixels of each lane and takes a
+       lane's item only while every lower lane has finished as many pixels
+       and every higher lane one fewer (as many at a row's first pixel), so
+       it keeps the formatter's order at any backpressure. An assertion at
+       the formatter input checks the order.
+     - ``rg_drift``, ``rg_rate``, ``top_stall_hang_*``
+   * - RD-2
+     - high
+     - Both builds, retire time 550 at its minimum: events that time
+       correction forwarded in the last two live cycles of their tag
+       reached the router in the retire cycle or after it and became
+       orphans, so their histogram lost them while the denominator kept
+       the shot.
+     - The router takes the shot table and the retire through two
+       registers, the latency of time correction, so admission and the
+       coincidence markers see every forwarded event inside its live
+       pixel-shot. The router section's same-cycle row for an event and
+       the retire of its tag is gone.
+     - ``rt_retire_edge``, the router proofs (delayed view invariant),
+       ``top_retire_last_live``, ``top_retire_last_live_small``
+   * - RD-3
+     - medium
+     - A set committed and taken by a one-row run was dropped by the next
+       run, whose row 0 copied the stale set of the other parity (set A, or
+       the reset defaults after a first one-row run).
+     - A row start without a pending commit takes the set of the latest
+       row start. The register section states the rule.
+     - ``rg_regs_runs``, ``top_commit_next_run_*``,
+       ``top_commit_second_run_*``
+   * - RD-4
+     - medium
+     - A reset of one clock edge after rows stopped any simulation: the
+       active-set assertion compared the reset set with a copy registered
+       before the reset edge. Next-cycle assertions of 14 other modules
+       had the same hazard in the simulator.
+     - The copies and next-cycle checks exclude the cycle after a reset
+       edge and are unchanged otherwise.
+     - ``rg_regs_short_reset``, ``top_reset_one_*``
+   * - RD-5
+     - medium
+     - One SPAD a pixel at 16 shots with 512 coarse bins of 1 ns: the
+       fine-pass seed was floored inside a coarse bin and rounded to whole
+       counts, which moved live counts of 10 or less by 2% to 5%, and
+       accuracy fell to 96.0% to 98.8%.
+     - The seed, the reject term and the live count carry 8 fraction
+       bits, and the live-count reciprocal takes the 23-bit value. The
+       pile-up section gives the arithmetic.
+     - ``pu_seed_frac``, ``lm_directed``, ``top_meas_sp1_*``
