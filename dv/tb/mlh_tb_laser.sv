@@ -34,6 +34,8 @@ module mlh_tb_laser
   int        late_cycles = 0;
   longint    stray_cycle                    [$];
   int        force_ref = -1;
+  // strobe on the port this many cycles after each fire, when not negative
+  int        strobe_after = -1;
 
   // ---------------------------------------------------------------------------
   // Record
@@ -77,6 +79,7 @@ module mlh_tb_laser
         s.fire_cycle = cycle;
         s.strobe_cycle = cycle + longint'($ceil(real'(s.dither + s.ref_delay) / STEPS_PER_CYCLE)) +
             pd_latency;
+        if (strobe_after >= 0) s.strobe_cycle = cycle + strobe_after - 1;
         s.strobe_dropped = in_list(shot_count, drop_strobe);
         if (in_list(shot_count, late_shot)) s.strobe_cycle += late_cycles;
         shots.push_back(s);

@@ -60,6 +60,20 @@ module mlh_tb_sensor
   inject_e            half_fault                     [NUM_PORTS];
   int                 halves_sent                    [NUM_PORTS];
 
+  // Placed events, each with its upper half on the port exactly offset cycles
+  // after the fire of its shot and its lower half in the next cycle. The
+  // scene's events of the port wait for them.
+  typedef struct {
+    int shot;
+    int pixel;
+    int stamp;
+    int offset;
+  } placed_t;
+
+  placed_t placed          [        $];
+  int      placed_of       [NUM_PORTS] [$];
+  int      placed_late = 0;
+
   initial begin
     foreach (prbs_state[p]) prbs_state[p] = 15'h7fff;
   end
@@ -84,6 +98,10 @@ module mlh_tb_sensor
       return 1'b1;
     return strip_more_from.exists(pixel) && shot >= strip_more_from[pixel]
         && (shot - strip_more_from[pixel]) % strip_more_every[pixel] == 0;
+  endfunction
+
+  function automatic void place(int shot, int pixel, int stamp, int offset);
+    placed.push_back('{shot, pixel, stamp, offset});
   endfunction
 
   function automatic void reseed(longint value);
@@ -186,6 +204,39 @@ module mlh_tb_sensor
         add_event(e);
       end
     end
+
+    // placed events, sent from the cycle before they are due on the port
+    foreach (placed[i]) begin
+      event_t e;
+      int     pos;
+      if (placed[i].shot != s.index) continue;
+      e.shot        = s.index;
+      e.tag         = s.tag;
+      e.pixel       = placed[i].pixel;
+      e.port        = placed[i].pixel / TB_PIX_PER_PORT;
+      e.stamp       = placed[i].stamp;
+      e.tot         = shot_scene.tot_of(rng, KIND_SIGNAL);
+      e.first       = 1'b1;
+      e.kind        = KIND_SIGNAL;
+      e.ready_cycle = s.fire_cycle + placed[i].offset - 1;
+      e.sent_cycle  = -1;
+      e.fault       = INJ_NONE;
+      e.lost        = 1'b0;
+      events.push_back(e);
+      pos = placed_of[e.port].size();
+      while (pos > 0 && events[placed_of[e.port][pos-1]].ready_cycle > e.ready_cycle) pos--;
+      placed_of[e.port].insert(pos, events.size() - 1);
+    end
+  endfunction
+
+  function automatic bit placed_due(int port, longint at);
+    return placed_of[port].size() > 0 && events[placed_of[port][0]].ready_cycle <= at;
+  endfunction
+
+  // a scene event starts only if its lower half leaves the next cycle free
+  function automatic bit queued_due(int port);
+    if (queue_of[port].size() == 0 || events[queue_of[port][0]].ready_cycle > cycle) return 1'b0;
+    return !placed_due(port, cycle + 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -206,6 +257,7 @@ module mlh_tb_sensor
     if (!i_rst_n) begin
       events.delete();
       foreach (queue_of[p]) queue_of[p].delete();
+      foreach (placed_of[p]) placed_of[p].delete();
       second_pending = '{default: 1'b0};
       down_left      = '{default: 0};
       half_fault     = '{default: INJ_NONE};
@@ -277,15 +329,18 @@ module mlh_tb_sensor
           if (half_fault[port] == INJ_SINGLE_LO) data = flip(data, 1);
           second_pending[port] = 1'b0;
           half_fault[port]     = INJ_NONE;
-        end else if (queue_of[port].size() > 0 && events[queue_of[port][0]].ready_cycle <= cycle) begin
+        end else if (placed_due(port, cycle) || queued_due(port)) begin
           int             idx;
           event_t         e;
           logic    [31:0] w;
           inject_e        k;
-          idx = queue_of[port].pop_front();
-          e   = events[idx];
-          w   = event_word(e.pixel, e.stamp, e.tot, e.tag, e.first);
-          k   = INJ_NONE;
+          if (placed_due(port, cycle)) begin
+            idx = placed_of[port].pop_front();
+            if (events[idx].ready_cycle < cycle) placed_late++;
+          end else idx = queue_of[port].pop_front();
+          e = events[idx];
+          w = event_word(e.pixel, e.stamp, e.tot, e.tag, e.first);
+          k = INJ_NONE;
           if (inject_q[port].size() > 0 && inject_q[port][0] != INJ_DOWN)
             k = inject_q[port].pop_front();
           e.fault      = k;
