@@ -2186,11 +2186,6 @@ package mlh_model_pkg;
         at_router = look + ROUTER_DELAY;
         row       = rows[s.row];
         seen      = admit_seen(ev[i].port, at_router, pixel, int'(w[3:1]), first);
-        if (at_router > s.last_live()) begin
-          stats[STAT_ORPHANS]++;
-          admit_outcome(seen, 1'b1);
-          continue;
-        end
         key = k * 128 + pixel;
         if (!state.exists(key)) state[key] = 0;
         if (marked.exists(k * num_ports + ev[i].port)) begin
@@ -2351,7 +2346,6 @@ package mlh_model_pkg;
 
       foreach (ev[i]) begin
         longint       look;
-        longint       at_router;
         int           k;
         int           pixel;
         mlh_shot      s;
@@ -2364,11 +2358,6 @@ package mlh_model_pkg;
         if (s.invalid && s.invalid_at <= look) continue;
         row = rows[s.row];
         if (!row.cfg.coinc_en) continue;
-        at_router = look + ROUTER_DELAY;
-        if (at_router + MARGIN > s.last_live() && at_router <= s.last_live() + MARGIN)
-          note($sformatf("event of pixel %0d shot %0d at the router in cycle %0d, tag live until %0d",
-                         int'(ev[i].word[31:25]), k, at_router, s.last_live()));
-        if (at_router > s.last_live()) continue;
         pixel   = int'(ev[i].word[31:25]);
         e.index = i;
         e.shot  = k;
