@@ -870,6 +870,7 @@ module tb_top;
     met = below ? (value <= target) : (value >= target);
     $display("MEASURE %s %0.3f %s target %0.3f %s", name, value, unit, target,
              met ? "met" : "missed");
+    if ($test$plusargs("meas_judge")) check(met, $sformatf("%s missed its target", name));
   endfunction
 
   function automatic void measure_latency(int r);
@@ -1505,6 +1506,7 @@ module tb_top;
   `include "dv/tb/tb_top_ghost_physics.svh"
   `include "dv/tb/tb_top_coinc_tests.svh"
   `include "dv/tb/tb_top_ghost_tests.svh"
+  `include "dv/tb/tb_top_retire_tests.svh"
 
   // ===========================================================================
   // Tests by name
@@ -2412,6 +2414,7 @@ module tb_top;
         cfg.coarse_dead_span = (64 + (16 << bin_width) - 1) / (16 << bin_width);
         cfg.fine_dead_span   = 64 >> fine_bin_width;
       end
+      if ($test$plusargs("meas_one_spad")) meas_one_spad_cfg();
       if ($test$plusargs("meas_coarse_dump")) begin
         test_name       = {"top_dr10_", test_name.substr(4, test_name.len() - 1)};
         cfg.dump_coarse = 1'b1;
@@ -2471,6 +2474,7 @@ module tb_top;
         u_sensor.scene.burst_every = 1;
       end
       u_sink.stall_percent = 25;
+      if ($test$plusargs("meas_one_spad")) meas_one_spad_scene();
 
       // both passes of every row, their readout and the register setup
       u_watchdog.limit = longint'(rows_run) *
@@ -2539,6 +2543,7 @@ module tb_top;
         );
         check(code == 0, $sformatf("floating-point model exit code %0d on %s", code, name));
       end
+      if ($test$plusargs("meas_judge")) meas_judge_accuracy(measure_name, rows_run, photon_seed);
     end
     begin
       int dropped;
@@ -2629,6 +2634,7 @@ module tb_top;
       "ghost_phys":    ghost_physics_test();
       "coinc":         coinc_test();
       "ghost":         ghost_test();
+      "retire_edge":   retire_last_live_test();
       default:         $fatal(1, "unknown test '%s'", test_selected);
     endcase
 
