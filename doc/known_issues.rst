@@ -141,9 +141,13 @@ The parts below are not built, or not predicted by the transaction model.
 - The model assumes that the admission stage of a neighbor port sees a port
   go down in the same cycle as the port's own stage. No pin shows the
   offset.
-- The model numbers rows over one run. A second run after a run end is not
-  scored, so ``top_cover_commit_phases`` checks the second run only at its
-  commit registers and its header.
+- The model scores every run since the last reset, and numbers the rows of
+  each run from 0. It takes a run's start as the first ``RUN_START`` written
+  after the trailer of the run before, and does not see a run in which no
+  row fired, so ``STATUS.RUN_INTERLEAVED`` is predicted from the latest run
+  that fired. Only runs without interleaving follow one another in the tests
+  (``top_cover_commit_phases``, ``top_commit_*``), so two interleaved runs,
+  or runs of both modes, are not scored by any test.
 
 Known weaknesses
 ================

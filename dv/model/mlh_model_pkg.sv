@@ -691,6 +691,7 @@ package mlh_model_pkg;
     bit                commit_refused;
     int                commit_row;
     longint            commit_start_cycle;
+    int                latest_parity;
 
     // global settings with the cycle they take effect
     longint            link_cycle         [$];
@@ -728,6 +729,7 @@ package mlh_model_pkg;
       commit_rules      = 0;
       commit_refused    = 1'b0;
       commit_row        = 0;
+      latest_parity     = 1;
       row_count         = 0;
       dma_base          = '0;
       coinc_hold        = COINC_HOLD_RESET;
@@ -947,8 +949,11 @@ package mlh_model_pkg;
         commit_row     = row;
         irq_set[IRQ_COMMIT_DONE].push_back(c);
       end else begin
-        active[parity] = active[1-parity].copy();
+        // the set of the latest row start, which is the other parity's inside
+        // a run, so a commit holds for every later row of later runs too
+        active[parity] = active[latest_parity].copy();
       end
+      latest_parity = parity;
       return active[parity];
     endfunction
 
@@ -1200,6 +1205,8 @@ package mlh_model_pkg;
   class mlh_row;
     int                     number;
     int                     parity;
+    int                     index;
+    int                     run;
     mlh_row_cfg             cfg;
     int                     first_shot;
     int                     shots       [ 2];
@@ -1233,6 +1240,8 @@ package mlh_model_pkg;
     function new(int number, mlh_row_cfg cfg, int num_pixels, int first_shot);
       this.number     = number;
       this.parity     = number % 2;
+      this.index      = number;
+      this.run        = 0;
       this.cfg        = cfg;
       this.first_shot = first_shot;
       shots[0]        = cfg.coarse_shots;
@@ -1376,6 +1385,21 @@ package mlh_model_pkg;
   } pass_rec_t;
 
   // ---------------------------------------------------------------------------
+  // Run since reset, with its first row, pass and fire in the model's lists
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint start;
+    bit     interleaved;
+    int     rows;
+    longint stop;
+    int     hold;
+    int     first_row;
+    int     first_pass;
+    int     first_fire;
+    int     expected;
+  } run_rec_t;
+
+  // ---------------------------------------------------------------------------
   // Transaction model
   // ---------------------------------------------------------------------------
   // Works from the pin records after the run: receiver, shot table, time
@@ -1407,6 +1431,10 @@ package mlh_model_pkg;
     longint        pass_wait;
     pass_rec_t     passes         [$];
     string         schedule_misses[$];
+    run_rec_t      runs           [$];
+    int            run_index;
+    int            run_base;
+    int            run_end;
 
     function new(int num_pixels, int num_ports, int num_echoes);
       this.num_pixels = num_pixels;
@@ -1501,7 +1529,7 @@ package mlh_model_pkg;
       int       n;
       bit [1:0] halves;
       bit [1:0] parities;
-      if (!interleaved) begin
+      if (!mode_at(c)) begin
         pass_at(c, row, pass);
         raise(c, SRC_RX, code, (row < 0) ? 0 : rows[row].parity, port, 0);
         return;
@@ -1705,25 +1733,177 @@ package mlh_model_pkg;
              "%0d commit decisions within %0d cycles of a row start", regs.ambiguous, MARGIN));
     endfunction
 
-    // run start, mode, row count and stop from the register writes seen
+    // --------------------------------------------------------------------------
+    // Runs
+    // --------------------------------------------------------------------------
+    // Every run start and stop written since reset, each start with its mode
+    // and the row count and hold written before it. The first start is
+    // selected until the fires show the runs.
+    run_rec_t run_writes [$];
+    longint   stop_writes[$];
+
     function void scan_run(mlh_pin_log log);
-      interleaved     = 1'b0;
-      run_start_cycle = -1;
-      stop_cycle      = -1;
-      run_rows        = 0;
+      int rows_written;
+      int hold_written;
+      run_writes.delete();
+      stop_writes.delete();
+      runs.delete();
+      rows_written = 0;
+      hold_written = COINC_HOLD_RESET;
       foreach (log.apb[i]) begin
         pin_apb_t t;
         t = log.apb[i];
         if (!t.write || t.slverr) continue;
-        if (t.addr == REG_GLB_ROWS && run_start_cycle < 0)
-          run_rows = int'(regs.merge(32'(run_rows), t.wdata, t.strb) & 32'hffff);
+        if (t.addr == REG_GLB_ROWS)
+          rows_written = int'(regs.merge(32'(rows_written), t.wdata, t.strb) & 32'hffff);
+        if (t.addr == REG_GLB_COINC)
+          hold_written = int'(regs.merge(32'(hold_written), t.wdata, t.strb) & 32'h3ff);
         if (t.addr != REG_CTRL || !t.strb[0]) continue;
-        if (t.wdata[CTRL_RUN_START] && run_start_cycle < 0) begin
-          run_start_cycle = t.cycle + 1;
-          interleaved     = t.wdata[CTRL_INTERLEAVE];
-        end else if (t.wdata[CTRL_RUN_STOP] && run_start_cycle >= 0 && stop_cycle < 0)
-          stop_cycle = t.cycle + 1;
+        if (t.wdata[CTRL_RUN_START]) begin
+          run_rec_t w;
+          w.start       = t.cycle + 1;
+          w.interleaved = t.wdata[CTRL_INTERLEAVE];
+          w.rows        = rows_written;
+          w.stop        = -1;
+          w.hold        = hold_written;
+          w.first_row   = 0;
+          w.first_pass  = 0;
+          w.first_fire  = 0;
+          w.expected    = 0;
+          run_writes.push_back(w);
+        end
+        if (t.wdata[CTRL_RUN_STOP]) stop_writes.push_back(t.cycle + 1);
       end
+      interleaved     = 1'b0;
+      run_start_cycle = -1;
+      stop_cycle      = -1;
+      run_rows        = rows_written;
+      run_index       = 0;
+      run_base        = 0;
+      run_end         = 0;
+      if (run_writes.size() > 0) begin
+        interleaved     = run_writes[0].interleaved;
+        run_start_cycle = run_writes[0].start;
+        run_rows        = run_writes[0].rows;
+        foreach (stop_writes[j])
+        if (stop_writes[j] > run_start_cycle) begin
+          stop_cycle = stop_writes[j];
+          break;
+        end
+      end
+    endfunction
+
+    // The run whose row 0 fires in fire i. It is the first start written
+    // after the run before it ended, at its last trailer, since a start
+    // while a run is in progress is ignored.
+    function longint run_after(mlh_pin_log log, int i);
+      longint after;
+      after = log.fires[i-1].cycle;
+      if (rows.size() - 1 < closes.size() && closes[rows.size()-1] > after)
+        after = closes[rows.size()-1];
+      return after;
+    endfunction
+
+    function int run_write(mlh_pin_log log, int i);
+      longint after;
+      after = (runs.size() > 0) ? run_after(log, i) : -1;
+      foreach (run_writes[j])
+      if (run_writes[j].start > after
+          && (runs.size() == 0 || run_writes[j].start < log.fires[i].cycle))
+        return j;
+      return -1;
+    endfunction
+
+    // Fire i of row 0 belongs to a new run after a start written since the
+    // run before ended, or once row 0 of this run has fired all its shots.
+    function bit new_run(mlh_pin_log log, int i, int fired_row0);
+      if (runs.size() == 0) return 1'b1;
+      if (log.fires[i].row != 0 || rows.size() <= run_base) return 1'b0;
+      if (run_write(log, i) >= 0) return 1'b1;
+      return fired_row0 >= rows[run_base].cfg.coarse_shots + rows[run_base].cfg.fine_shots;
+    endfunction
+
+    function void open_run(mlh_pin_log log, int i);
+      run_rec_t r;
+      longint   after;
+      int       k;
+      after = (runs.size() > 0) ? run_after(log, i) : -1;
+      k     = run_write(log, i);
+      if (k >= 0) begin
+        r = run_writes[k];
+        if (runs.size() > 0 && r.start <= after + MARGIN)
+          note($sformatf("run start in cycle %0d within %0d cycles of the end of the run before",
+                         r.start, MARGIN));
+      end else if (runs.size() > 0) begin
+        schedule_miss($sformatf("row 0 fires again in cycle %0d with no run start since cycle %0d",
+                                log.fires[i].cycle, after));
+        r       = runs[$];
+        r.start = log.fires[i].cycle - ROW_START_LEAD;
+      end else begin
+        r.start       = -1;
+        r.interleaved = 1'b0;
+        r.rows        = run_rows;
+        r.hold        = regs.coinc_hold;
+      end
+      r.stop       = -1;
+      r.first_row  = rows.size();
+      r.first_pass = passes.size();
+      r.first_fire = i;
+      r.expected   = 0;
+      runs.push_back(r);
+      select_run(runs.size() - 1);
+    endfunction
+
+    // the stop of each run, written after its start and before the next
+    function void finish_runs();
+      foreach (runs[k]) begin
+        runs[k].stop = -1;
+        foreach (stop_writes[j])
+        if (stop_writes[j] > runs[k].start
+            && (k + 1 == runs.size() || stop_writes[j] < runs[k+1].start)) begin
+          runs[k].stop = stop_writes[j];
+          break;
+        end
+      end
+    endfunction
+
+    // settings of run k for the schedule rules
+    function void select_run(int k);
+      run_index       = k;
+      interleaved     = runs[k].interleaved;
+      run_start_cycle = runs[k].start;
+      run_rows        = runs[k].rows;
+      stop_cycle      = runs[k].stop;
+      run_base        = runs[k].first_row;
+      run_end         = (k + 1 < runs.size()) ? runs[k+1].first_row : rows.size();
+      rows_expected   = runs[k].expected;
+    endfunction
+
+    // mode of the latest run started by cycle c
+    function bit mode_at(longint c);
+      bit m;
+      m = (runs.size() > 0) ? runs[0].interleaved : interleaved;
+      foreach (runs[k]) if (runs[k].start >= 0 && runs[k].start <= c) m = runs[k].interleaved;
+      return m;
+    endfunction
+
+    // Rows the runs must send: the row count of a run that was not stopped,
+    // or the rows the schedule started. The last run takes the row count
+    // as last written.
+    function int expected_rows();
+      int total;
+      if (runs.size() == 0) return regs.row_count;
+      total = 0;
+      foreach (runs[k]) begin
+        int count;
+        int fired;
+        count = (k + 1 == runs.size()) ? regs.row_count : runs[k].rows;
+        fired = ((k + 1 < runs.size()) ? runs[k+1].first_row : rows.size()) - runs[k].first_row;
+        if (runs[k].stop >= 0) total += runs[k].expected;
+        else if (count != 0) total += count;
+        else total += fired;
+      end
+      return total;
     endfunction
 
     // Row start of the row whose first fire is fire i. An interleaved row
@@ -1736,18 +1916,21 @@ package mlh_model_pkg;
       longint latest;
       latest = log.fires[i].cycle - ROW_START_LEAD;
       if (!interleaved) return latest;
-      if (i == 0) c = (run_start_cycle >= 0) ? run_start_cycle + 2 : latest;
+      if (i == runs[$].first_fire) c = (run_start_cycle >= 0) ? run_start_cycle + 2 : latest;
       else c = interleaved_start(log.fires[i].row, log.fires[i-1].cycle);
       return (c < latest) ? c : latest;
     endfunction
 
-    // row start of interleaved row n chosen after the fire in cycle last
+    // row start of interleaved row n of the selected run, chosen after the
+    // fire in cycle last
     longint closes[$];
 
     function longint interleaved_start(int n, longint last);
       longint c;
+      int     g;
       c = last + 2;
-      if (n >= 2 && n - 2 < closes.size() && closes[n-2] + 2 > c) c = closes[n-2] + 2;
+      g = run_base + n - 2;
+      if (n >= 2 && g < closes.size() && closes[g] + 2 > c) c = closes[g] + 2;
       return c;
     endfunction
 
@@ -1766,16 +1949,19 @@ package mlh_model_pkg;
         mlh_row    row;
         mlh_shot   s;
         f = log.fires[i];
-        r = f.row;
-        if (r < 0 || r > rows.size()) begin
+        if (new_run(log, i, count.exists(run_base) ? count[run_base] : 0)) open_run(log, i);
+        r = run_base + f.row;
+        if (f.row < 0 || r > rows.size()) begin
           schedule_miss($sformatf("fire %0d in cycle %0d names row %0d, row %0d is the next new row",
-                                  i, f.cycle, r, rows.size()));
+                                  i, f.cycle, f.row, rows.size() - run_base));
           r = rows.size();
         end
         if (r == rows.size()) begin
           mlh_row_cfg c;
-          c   = regs.row_start(r, row_start_cycle(log, i));
-          row = new(r, c, num_pixels, i);
+          c         = regs.row_start(r - run_base, row_start_cycle(log, i));
+          row       = new(r - run_base, c, num_pixels, i);
+          row.index = r;
+          row.run   = run_index;
           rows.push_back(row);
           count[r] = 0;
         end
@@ -1795,12 +1981,12 @@ package mlh_model_pkg;
                                     pass ? "fine" : "coarse", r, f.cycle));
           n.row        = r;
           n.pass       = pass;
-          n.half       = interleaved ? passes.size() % 2 : pass;
+          n.half       = interleaved ? (passes.size() - runs[$].first_pass) % 2 : pass;
           n.start      = f.cycle - 1;
           n.first_fire = f.cycle;
           n.last_fire  = f.cycle;
           n.fired      = 0;
-          if (interleaved && passes.size() > 0) begin
+          if (interleaved && passes.size() > runs[$].first_pass) begin
             longint gap;
             int     period;
             period = (row.cfg.shot_period == 0) ? 1 : row.cfg.shot_period;
@@ -1838,9 +2024,13 @@ package mlh_model_pkg;
         if (shots.size() > 0 && shots[$].live_end >= s.live_end) s.live_end = shots[$].live_end + 1;
         shots.push_back(s);
       end
+      finish_runs();
       check_fire_rules();
       check_schedule();
-      if (interleaved) take_pass_starts();
+      foreach (runs[k]) if (runs[k].interleaved) begin
+        take_pass_starts();
+        break;
+      end
     endfunction
 
     // Interleaved pass starts from the tap where there is one, each with the
@@ -1853,14 +2043,16 @@ package mlh_model_pkg;
       foreach (passes[i]) begin
         pin_pass_start_t t;
         string           name;
-        name = $sformatf("%s pass of row %0d", passes[i].pass ? "fine" : "coarse", passes[i].row);
+        mlh_row          row;
+        row  = rows[passes[i].row];
+        name = $sformatf("%s pass of row %0d", passes[i].pass ? "fine" : "coarse", row.number);
         if (next >= pass_start_pins.size()) begin
           schedule_miss($sformatf("%s fired, no pass start seen", name));
           continue;
         end
         t = pass_start_pins[next];
         next++;
-        if (t.row != passes[i].row || t.pass != passes[i].pass || t.half != passes[i].half) begin
+        if (t.row != row.number || t.pass != passes[i].pass || t.half != passes[i].half) begin
           schedule_miss($sformatf("%s in half %0d: pass start of %s pass of row %0d in half %0d seen",
                                   name, passes[i].half, t.pass ? "fine" : "coarse", t.row,
                                   t.half));
@@ -1871,8 +2063,9 @@ package mlh_model_pkg;
                                   t.cycle, passes[i].first_fire));
           continue;
         end
+        if (!runs[row.run].interleaved) continue;
         passes[i].start = t.cycle;
-        rows[passes[i].row].pass_start[passes[i].pass] = t.cycle;
+        row.pass_start[passes[i].pass] = t.cycle;
       end
     endfunction
 
@@ -1888,7 +2081,9 @@ package mlh_model_pkg;
         s      = shots[i];
         p      = shots[i-1];
         period = (rows[s.row].cfg.shot_period == 0) ? 1 : rows[s.row].cfg.shot_period;
-        if ((interleaved || (p.row == s.row && p.pass == s.pass)) && s.fire - p.fire < period) begin
+        if (rows[s.row].run == rows[p.row].run
+            && (runs[rows[s.row].run].interleaved || (p.row == s.row && p.pass == s.pass))
+            && s.fire - p.fire < period) begin
           schedule_miss($sformatf("shot %0d fired %0d cycles after the one before, shot period %0d",
                                   i, s.fire - p.fire, period));
           bad++;
@@ -1916,7 +2111,7 @@ package mlh_model_pkg;
       int left;
       bit fired;
       left  = row_left(n, lo, hi);
-      fired = n < rows.size();
+      fired = n < run_end - run_base;
       if (left == 2) begin
         note($sformatf("stop in cycle %0d within %0d cycles of the start decision of row %0d",
                        stop_cycle, MARGIN, n));
@@ -1928,21 +2123,40 @@ package mlh_model_pkg;
       if ((left == 1 || fired) && rows_expected < n + 1) rows_expected = n + 1;
     endfunction
 
-    // Pass order of the run by the schedule rules, against the passes that
+    // Pass order of each run by the schedule rules, against the passes that
     // fired, and the shot count of each pass.
     function void check_schedule();
-      int order[$];
-      int r;
-      rows_expected = (rows.size() > 0) ? 1 : 0;
+      foreach (runs[k]) begin
+        select_run(k);
+        check_run_schedule();
+        runs[k].expected = rows_expected;
+      end
+      if (runs.size() > 0) select_run(runs.size() - 1);
+    endfunction
+
+    // the selected run, its rows numbered from 0
+    function void check_run_schedule();
+      int     order[$];
+      int     r;
+      int     count;
+      int     first;
+      int     fired;
+      mlh_row in_run[$];
+      count = run_end - run_base;
+      for (int n = 0; n < count; n++) in_run.push_back(rows[run_base+n]);
+      first         = runs[run_index].first_pass;
+      fired         = ((run_index + 1 < runs.size()) ? runs[run_index+1].first_pass :
+                       passes.size()) - first;
+      rows_expected = (count > 0) ? 1 : 0;
       r             = 0;
-      while (r < rows.size()) begin
+      while (r < count) begin
         mlh_row row;
-        row = rows[r];
+        row = in_run[r];
         order.push_back(2 * r);
         if (!interleaved || row.cfg.dump_coarse) begin
           // the next row waits for this row's fine pass end
           order.push_back(2 * r + 1);
-          decide(r + 1, row.last_fire[1] + 1, (r + 1 < rows.size()) ? rows[r+1].first_fire[0] -
+          decide(r + 1, row.last_fire[1] + 1, (r + 1 < count) ? in_run[r+1].first_fire[0] -
                  ROW_START_LEAD : row.last_fire[1] + row.cfg.retire_time + 16);
           r++;
           continue;
@@ -1951,12 +2165,12 @@ package mlh_model_pkg;
         // the partner row is chosen after the coarse pass of the first row
         decide(r + 1, interleaved_start(r + 1, row.last_fire[0]),
                interleaved_start(r + 1, row.last_fire[0]));
-        if (r + 1 >= rows.size()) begin
+        if (r + 1 >= count) begin
           order.push_back(2 * r + 1);
           r++;
           continue;
         end
-        if (!rows[r+1].cfg.dump_coarse) begin
+        if (!in_run[r+1].cfg.dump_coarse) begin
           order.push_back(2 * r + 2);
           order.push_back(2 * r + 1);
         end else begin
@@ -1964,31 +2178,33 @@ package mlh_model_pkg;
           order.push_back(2 * r + 2);
         end
         order.push_back(2 * r + 3);
-        if (rows[r+1].cfg.dump_coarse)
-          decide(r + 2, rows[r+1].last_fire[1] + 1, (r + 2 < rows.size()) ?
-                 rows[r+2].first_fire[0] - ROW_START_LEAD :
-                 rows[r+1].last_fire[1] + rows[r+1].cfg.retire_time + 16);
+        if (in_run[r+1].cfg.dump_coarse)
+          decide(r + 2, in_run[r+1].last_fire[1] + 1, (r + 2 < count) ?
+                 in_run[r+2].first_fire[0] - ROW_START_LEAD :
+                 in_run[r+1].last_fire[1] + in_run[r+1].cfg.retire_time + 16);
         else
-          decide(r + 2, interleaved_start(r + 2, rows[r+1].last_fire[1]),
-                 interleaved_start(r + 2, rows[r+1].last_fire[1]));
+          decide(r + 2, interleaved_start(r + 2, in_run[r+1].last_fire[1]),
+                 interleaved_start(r + 2, in_run[r+1].last_fire[1]));
         r += 2;
       end
 
-      for (int i = 0; i < order.size() || i < passes.size(); i++) begin
+      for (int i = 0; i < order.size() || i < fired; i++) begin
         string expected;
         string seen;
         expected = (i < order.size()) ? $sformatf(
             "%s pass of row %0d", (order[i] % 2) ? "fine" : "coarse", order[i] / 2) : "no pass";
-        seen = (i < passes.size()) ? $sformatf(
-            "%s pass of row %0d", passes[i].pass ? "fine" : "coarse", passes[i].row) : "no pass";
+        seen = (i < fired) ? $sformatf("%s pass of row %0d", passes[first+i].pass ? "fine" :
+                                       "coarse", rows[passes[first+i].row].number) : "no pass";
         if (expected != seen)
-          schedule_miss($sformatf("pass %0d of the run: %s expected, %s fired", i, expected, seen));
-        if (i < passes.size()) begin
+          schedule_miss($sformatf("pass %0d of run %0d: %s expected, %s fired", i, run_index,
+                                  expected, seen));
+        if (i < fired) begin
           int n;
-          n = passes[i].pass ? rows[passes[i].row].cfg.fine_shots
-              : rows[passes[i].row].cfg.coarse_shots;
-          if (passes[i].fired != n)
-            schedule_miss($sformatf("%s: %0d shots fired, %0d set", seen, passes[i].fired, n));
+          n = passes[first+i].pass ? rows[passes[first+i].row].cfg.fine_shots
+              : rows[passes[first+i].row].cfg.coarse_shots;
+          if (passes[first+i].fired != n)
+            schedule_miss($sformatf("%s: %0d shots fired, %0d set", seen, passes[first+i].fired,
+                                    n));
         end
       end
     endfunction
@@ -2044,7 +2260,7 @@ package mlh_model_pkg;
           stats[STAT_STRAY_STROBES]++;
           pass_at(st.cycle, row, pass);
           raise(st.cycle + 1, SRC_SEQ, 2, (row < 0) ? 0 : rows[row].parity, 0, 0);
-          if (interleaved)
+          if (mode_at(st.cycle))
             foreach (passes[k])
             if (passes[k].start >= st.cycle - MARGIN && passes[k].start <= st.cycle + MARGIN)
               note($sformatf("stray strobe in cycle %0d within %0d cycles of a pass start",
@@ -2282,7 +2498,7 @@ package mlh_model_pkg;
         bit [1:0] halves;
         bit [1:0] parities;
         c = pulses[i].cycle + DOWN_DELAY;
-        if (!interleaved) begin
+        if (!mode_at(c)) begin
           pass_at(c, row, pass);
           if (row >= 0) link_flag(row, pass, pulses[i].pixel);
           continue;
@@ -2393,6 +2609,7 @@ package mlh_model_pkg;
         int           need;
         e     = entries[n];
         row   = rows[shots[e.shot].row];
+        hold  = (row.run == 0) ? regs.coinc_hold_run : runs[row.run].hold;
         sides = 0;
         for (int side = -1; side <= 1; side += 2) begin
           int q;
@@ -2551,7 +2768,7 @@ package mlh_model_pkg;
         fine_time.push_back(t);
         fine_tot.push_back(tot);
         fine_pix.push_back(pixel);
-        fine_row.push_back(row.number);
+        fine_row.push_back(row.index);
       end
     endfunction
 
@@ -2808,6 +3025,7 @@ package mlh_model_pkg;
     int compared    = 0;
     int max_print   = 30;
     bit quiet       = 1'b0;
+    int row_misses  [int];
 
     function new(int num_pixels, int num_echoes);
       this.num_pixels = num_pixels;
@@ -2816,6 +3034,7 @@ package mlh_model_pkg;
 
     function void miss(int row, int pixel, string field, longint expected, longint seen);
       mismatches++;
+      row_misses[row] = row_misses.exists(row) ? row_misses[row] + 1 : 1;
       if (!quiet && mismatches <= max_print)
         $error(
             "row %0d pixel %0d %s: expected %0d (0x%0h), seen %0d (0x%0h)",
@@ -2858,7 +3077,7 @@ package mlh_model_pkg;
       int           per;
       bit           used     [$];
       packets++;
-      r   = row.number;
+      r   = row.index;
       per = row.beats_per_pixel();
       if (count < per * num_pixels + 2) begin
         miss(r, -1, "packet beats", per * num_pixels + 2, count);
@@ -2978,7 +3197,7 @@ package mlh_model_pkg;
       // trailer
       h = beats[first+count-1];
       field(r, -1, "trailer type", BEAT_TRAILER, h[127:124]);
-      field(r, -1, "trailer row", r & 16'hffff, h[123:108]);
+      field(r, -1, "trailer row", row.number & 16'hffff, h[123:108]);
       field(r, -1, "trailer error records", n_err, h[107:92]);
       field(r, -1, "trailer lost records", lost, h[91:76]);
       field(r, -1, "trailer reserved", 0, h[75:0]);

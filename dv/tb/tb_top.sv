@@ -590,6 +590,11 @@ module tb_top;
     dma_lost_rows = stopped.size();
   endfunction
 
+  // a row of a later run may have the parity of the row before it
+  function automatic int packet_parity(int packet);
+    return (packet < model.rows.size()) ? model.rows[packet].parity : packet % 2;
+  endfunction
+
   // error records of each packet, by parity and the cycle of its snapshot
   function automatic void check_packets(ref int lost_total);
     mlh_err_rec per_packet[] [$];
@@ -603,7 +608,7 @@ module tb_top;
       e = model.errs[i];
       for (int r = 0; r < u_sink.packets; r++) begin
         longint snap;
-        if (r % 2 != e.parity) continue;
+        if (packet_parity(r) != e.parity) continue;
         snap = u_sink.beat_cycle[u_sink.packet_start[r]+pixel_beats(r)*NUM_PIXELS];
         if (snap <= e.cycle - MARGIN) continue;
         e.loose = (snap <= e.cycle + MARGIN);
@@ -633,8 +638,11 @@ module tb_top;
       lost_total += lost[r];
       board.check_packet(model.rows[r], u_sink.beats, u_sink.lasts, u_sink.packet_start[r],
                          packet_beats(r), per_packet[r], lost[r]);
-      if (r + 2 < u_sink.packets)
-        foreach (per_packet[r][i]) per_packet[r+2].push_front(per_packet[r][i]);
+      for (int n = r + 1; n < u_sink.packets; n++)
+      if (packet_parity(n) == packet_parity(r)) begin
+        foreach (per_packet[r][i]) per_packet[n].push_front(per_packet[r][i]);
+        break;
+      end
     end
   endfunction
 
@@ -656,8 +664,7 @@ module tb_top;
     check_dma();
 
     // packets
-    rows_expected = (model.regs.row_count != 0) ? model.regs.row_count : model.rows.size();
-    if (model.stop_cycle >= 0) rows_expected = model.rows_expected;
+    rows_expected = model.expected_rows();
     foreach (model.schedule_misses[i]) begin
       board.mismatches++;
       $error("schedule: %s", model.schedule_misses[i]);
@@ -706,7 +713,7 @@ module tb_top;
     for (int p = 0; p < NUM_PORTS; p++)
       board.field(-1, -1, $sformatf("STATUS PORT_DOWN %0d", p), model.port_down_end[p],
                   status[8+p]);
-    board.field(-1, -1, "STATUS ROW_NUMBER", (model.rows.size() > 0) ? model.rows.size() - 1 : 0,
+    board.field(-1, -1, "STATUS ROW_NUMBER", (model.rows.size() > 0) ? model.rows[$].number : 0,
                 status[31:16]);
     board.field(-1, -1, "COMMIT_ROW", model.regs.commit_row, commit_row_seen[15:0]);
     board.field(-1, -1, "COMMIT_RULES", model.regs.commit_rules, commit_rules_seen);

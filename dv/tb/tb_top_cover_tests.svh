@@ -135,12 +135,14 @@ task automatic cover_commit_phases();
   u_apb.read(REG_STATUS, status);
   check(status[STATUS_COMMIT_PENDING], "run end commit not pending after the run");
 
-  // The next run takes the pending set at its first row. The model numbers
-  // rows over one run only, so this run is checked at the registers and the
-  // header that carry the set, not scored.
+  // the next run takes the pending set at its first row, scored with both runs
   u_apb.write(REG_GLB_ROWS, 32'd1);
   u_apb.write(REG_CTRL, 32'(1 << CTRL_RUN_START));
   wait_packets(3);
+  num_rows = 3;
+  check_rows();
+  check(model.rows.size() == 3 && model.rows[2].number == 0 && model.rows[2].cfg.interp_parabola,
+        "the model does not run the next run's row on the run end set");
   u_apb.read(REG_COMMIT_ROW, data);
   check(data[15:0] == 16'd0, $sformatf("COMMIT_ROW %0d after the next run, 0 expected", data[15:0]
         ));
