@@ -1504,6 +1504,7 @@ module tb_top;
 
   `include "dv/tb/tb_top_cover_tests.svh"
   `include "dv/tb/tb_top_overrun_tests.svh"
+  `include "dv/tb/tb_top_fix_tests.svh"
   `include "dv/tb/tb_top_admit_tests.svh"
   `include "dv/tb/tb_top_interleave_tests.svh"
   `include "dv/tb/tb_top_coinc_cf_tests.svh"
@@ -2629,6 +2630,7 @@ module tb_top;
       "cover_rows":    cover_row_ends();
       "cover_relock":  cover_relock_parities();
       "overrun":       test_overrun();
+      "fix":           fix_test();
       "admit":         admit_test();
       "il":            interleave_test();
       "coinc_cf":      coinc_cf_test();
