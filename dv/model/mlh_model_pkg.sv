@@ -1814,13 +1814,15 @@ package mlh_model_pkg;
       return -1;
     endfunction
 
-    // Fire i of row 0 belongs to a new run after a start written since the
-    // run before ended, or once row 0 of this run has fired all its shots.
-    function bit new_run(mlh_pin_log log, int i, int fired_row0);
+    // Fire i of row 0 belongs to a new run once every row of this run has
+    // fired all its shots, since a run ends only after its last fine pass.
+    function bit new_run(mlh_pin_log log, int i);
       if (runs.size() == 0) return 1'b1;
       if (log.fires[i].row != 0 || rows.size() <= run_base) return 1'b0;
-      if (run_write(log, i) >= 0) return 1'b1;
-      return fired_row0 >= rows[run_base].cfg.coarse_shots + rows[run_base].cfg.fine_shots;
+      for (int n = run_base; n < rows.size(); n++)
+      if (rows[n].fired[0] + rows[n].fired[1] < rows[n].cfg.coarse_shots + rows[n].cfg.fine_shots)
+        return 1'b0;
+      return 1'b1;
     endfunction
 
     function void open_run(mlh_pin_log log, int i);
@@ -1949,7 +1951,7 @@ package mlh_model_pkg;
         mlh_row    row;
         mlh_shot   s;
         f = log.fires[i];
-        if (new_run(log, i, count.exists(run_base) ? count[run_base] : 0)) open_run(log, i);
+        if (new_run(log, i)) open_run(log, i);
         r = run_base + f.row;
         if (f.row < 0 || r > rows.size()) begin
           schedule_miss($sformatf("fire %0d in cycle %0d names row %0d, row %0d is the next new row",
