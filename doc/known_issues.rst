@@ -142,12 +142,13 @@ The parts below are not built, or not predicted by the transaction model.
   go down in the same cycle as the port's own stage. No pin shows the
   offset.
 - The model scores every run since the last reset, and numbers the rows of
-  each run from 0. It takes a run's start as the first ``RUN_START`` written
-  after the trailer of the run before, and does not see a run in which no
-  row fired, so ``STATUS.RUN_INTERLEAVED`` is predicted from the latest run
-  that fired. Only runs without interleaving follow one another in the tests
-  (``top_cover_commit_phases``, ``top_commit_*``), so two interleaved runs,
-  or runs of both modes, are not scored by any test.
+  each run from 0. A run starts with the first fire of row 0 after every row
+  of the run before has fired, and its settings are those of the first
+  ``RUN_START`` written after that run's last trailer. A run in which no row
+  fired is not seen, so ``STATUS.RUN_INTERLEAVED`` is predicted from the
+  latest run that fired. Runs follow one another in ``top_cover_commit_phases``
+  and ``top_commit_*`` (``top_commit_next_run_il_*`` interleaved), and no
+  test scores runs of both modes after one reset.
 
 Known weaknesses
 ================
