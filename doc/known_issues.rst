@@ -147,9 +147,14 @@ The parts below are not built, or not predicted by the transaction model.
 - The model assumes that the admission stage of a neighbor port sees a port
   go down in the same cycle as the port's own stage. No pin shows the
   offset.
-- The model numbers rows over one run. A second run after a run end is not
-  scored, so ``top_cover_commit_phases`` checks the second run only at its
-  commit registers and its header.
+- The model scores every run since the last reset, and numbers the rows of
+  each run from 0. A run starts with the first fire of row 0 after every row
+  of the run before has fired, and its settings are those of the first
+  ``RUN_START`` written after that run's last trailer. A run in which no row
+  fired is not seen, so ``STATUS.RUN_INTERLEAVED`` is predicted from the
+  latest run that fired. Runs follow one another in ``top_cover_commit_phases``
+  and ``top_commit_*`` (``top_commit_next_run_il_*`` interleaved), and no
+  test scores runs of both modes after one reset.
 
 Known weaknesses
 ================
