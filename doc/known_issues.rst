@@ -239,6 +239,39 @@ The weaknesses below were found by tests, probes or reasoning.
   the next packet of the same parity. Its information field names the row.
 - The range estimator's saturation flag cannot be reached with legal
   settings, so no test sets it.
+- The router takes the shot table and the retire two cycles late, as its
+  events, but takes a port going down as the receiver signals it. A port
+  that goes down in the two cycles after a shot's ``o_retire`` therefore
+  marks that shot's pixel-shots on the port as discarded, although no event
+  of the shot can be lost then, and their denominators lose the shot. No
+  test places a port-down edge there, and the model does not predict it.
+- The range estimator takes a lane's item only while the lanes' counts of
+  finished pixels stay in step, so it relies on every lane delivering every
+  pixel of every row with the same number of windows. A lane that skipped a
+  pixel would hold the others for good. The order and the absence of a
+  deadlock are checked in simulation (``rg_drift``, ``top_stall_hang_*`` and
+  the assertions at the estimator output and the formatter input), not by a
+  proof of the estimator and formatter together. The drift test's
+  formatter model leaves out header and trailer beats.
+- The reciprocal of a live count of more than 16 significant bits (in 1/256
+  count) is formed from its top 16 bits, so ``q`` can exceed the exact
+  reciprocal by up to 2^-14 of it. It is never below it.
+- The pile-up unit testbench's reference follows the same formulas as the
+  lane RTL and was written with it. The independent checks of the
+  fractional seed and live count are the lane model (``pu_lane_model*``,
+  ``lm_*``) and the hand-computed values of ``pu_seed_frac``.
+- In the simulator, an assertion started at the clock edge that releases a
+  reset of one edge is not disabled, so every next-cycle assertion carries
+  ``i_rst_n`` in its antecedent. Verilator does not behave this way.
+- The testbench's minimum retire time adds 4 cycles where the sequencer's
+  rule adds 2, so the quick and random rows never run at the rule's
+  minimum. Only ``top_retire_last_live`` and ``top_retire_last_live_small``
+  do.
+- The one-SPAD measurement points (``top_meas_sp1_*``) leave out the
+  64-event burst, which one SPAD with a dead time of 40 steps cannot
+  detect, so the burst part of the throughput target is not run there.
+  The retire-edge tests turn the sensor-contract check off without counting
+  the late halves they place on purpose.
 - The top-level model takes the start cycle of each interleaved pass from
   the router's pass start input, because the pins do not show it. A pass
   start at the wrong cycle between the fires is therefore not caught at the
