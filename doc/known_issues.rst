@@ -94,14 +94,18 @@ target that measured it.
        filter fixes, took 73.0 minutes, so a 2-core run now is expected to
        come close to the 120-minute limit of the CI.
    * - Zoom latency with a coarse dump
-     - 20.58 us
+     - 20.79 us
      - ``make test`` (``top_dr10_coarse_dump``): 512 coarse bins of 2 ns,
        64 fine bins of 125 ps in four windows, 16 coarse and 16 fine
        shots, a retire time of the rule minimum for the testbench's link
        latency of 4 cycles with no calibration offset, and a memory that
        takes one write beat a cycle. The latency contains the retire time
-       of the last coarse shot. 512 bins of 1 ns gave 20.07 us with the same
-       settings, and 512 bins of 4 ns are longer than the window. Missed by
+       of the last coarse shot. At the worst end of the ranges, 512 coarse
+       bins of 2 ns with the retire time of the sequencer section's worked
+       example (1,038 cycles), it is 20.79 us (``make measure``,
+       ``top_dr10_coarse_dump_r1038``). 512 bins of 1 ns gave 20.07 us with
+       the rule minimum, and 512 bins of 4 ns are longer than the window.
+       Missed by
        design, because a 512-bin dump cannot leave through the 128-bit port
        in 12 us, as the DMA section states.
 

@@ -2446,6 +2446,9 @@ module tb_top;
       end else begin
         cfg.dump_coarse = 1'b0;
       end
+      // a retire time above the rule minimum, such as that of a longer link
+      cfg.retire_time = meas_setting("meas_retire", cfg.retire_time);
+
       // 8 tags in flight bound the shot rate at one shot an eighth retire time
       cfg.shot_period = period;
       if (cfg.retire_time > 8 * cfg.shot_period) cfg.shot_period = cfg.retire_time / 8 + 1;
