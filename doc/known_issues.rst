@@ -103,8 +103,8 @@ target that measured it.
        of the last coarse shot. At the worst end of the ranges, 512 coarse
        bins of 2 ns with the retire time of the sequencer section's worked
        example (1,038 cycles), it is 20.79 us (``make measure``,
-       ``top_dr10_coarse_dump_r1038``). 512 bins of 1 ns gave 20.07 us with
-       the rule minimum, and 512 bins of 4 ns are longer than the window.
+       ``top_dr10_coarse_dump_r1038``). 512 bins of 4 ns are longer than the
+       window.
        Missed by
        design, because a 512-bin dump cannot leave through the 128-bit port
        in 12 us, as the DMA section states.
