@@ -95,19 +95,16 @@ target that measured it.
        come close to the 120-minute limit of the CI.
    * - Zoom latency with a coarse dump
      - 20.79 us
-     - ``make test`` (``top_dr10_coarse_dump``): 512 coarse bins of 2 ns,
-       64 fine bins of 125 ps in four windows, 16 coarse and 16 fine
-       shots, a retire time of the rule minimum for the testbench's link
-       latency of 4 cycles with no calibration offset, and a memory that
+     - ``make measure`` (``top_dr10_coarse_dump_r1038``), at the worst end
+       of the ranges: 512 coarse bins of 2 ns, 64 fine bins of 125 ps in
+       four windows, 16 coarse and 16 fine shots, the retire time of the
+       sequencer section's worked example (1,038 cycles) and a memory that
        takes one write beat a cycle. The latency contains the retire time
-       of the last coarse shot. At the worst end of the ranges, 512 coarse
-       bins of 2 ns with the retire time of the sequencer section's worked
-       example (1,038 cycles), it is 20.79 us (``make measure``,
-       ``top_dr10_coarse_dump_r1038``). 512 bins of 4 ns are longer than the
-       window.
-       Missed by
-       design, because a 512-bin dump cannot leave through the 128-bit port
-       in 12 us, as the DMA section states.
+       of the last coarse shot, so with the testbench's own minimum retire
+       time the same row takes 20.58 us (``make test``,
+       ``top_dr10_coarse_dump``). 512 bins of 4 ns are longer than the
+       window. Missed by design, because a 512-bin dump cannot leave
+       through the 128-bit port in 12 us, as the DMA section states.
 
 Unbuilt features and unpredicted fields
 =======================================
