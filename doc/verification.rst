@@ -615,6 +615,27 @@ review row they cover.
                                  2 ambient photons a SPAD per 512 ns, so that about 15% of the    of the reject
                                  detections fall outside the range                                density
    ``top_coinc_physics_b128m2``  the same with ``coinc_min`` 2                                    CF-5
+   ``top_stall_hang_*``          four rows of 128 bins of 1 ns, 16 shots at 120 cycles, three     RD-1
+                                 windows of 16 bins of 125 ps (one to four in the ``_il_``
+                                 variants), stream ready runs of 1 to 400 cycles and stalls of
+                                 1 to 300, in both builds and modes
+   ``top_retire_last_live``      retire time 550 at the rule minimum, strobe 3 cycles after the   RD-2
+                                 fire, an event of the last pixel looked up by time correction
+                                 at fire + 546 + k in shots k = 0 to 7 of each pass, so in the
+                                 last two live cycles and after them; ``_small`` in the small
+                                 build
+   ``top_commit_next_run_*``     set A over two rows, set B committed and taken by a one-row      RD-3
+                                 run, then a one-row run with no commit, scored in full; ``_il_``
+                                 in interleaved runs
+   ``top_commit_second_run_*``   a first one-row run from reset with a committed set, then a      RD-3
+                                 second one-row run with no commit
+   ``top_reset_one_*``           a reset of one clock edge after two rows (``_mid_`` during a     RD-4
+                                 row, ``_mid_il_`` during an interleaved pair), an ID read in the
+                                 first cycle after it, a commit and two rows
+   ``top_meas_sp1_*``            the measurement point of 512 bins of 1 ns and 62.5 ps with one   RD-5
+                                 SPAD a pixel, dead spans of 4 and 48 bins and no burst, at 16
+                                 shots (four seeds large, five small) and in ``make measure``
+                                 also at 1,024
    ============================  ===============================================================  ================
 
 Interleaved rows
@@ -1276,7 +1297,8 @@ bins of 2 ns with 125 ps, 246 bins of 8 ns with 500 ps, and 128 bins of
 1 ns at 1 MHz, each at 16 and 1,024 shots, two rows a point with four
 targets a pixel, a 64-event burst on one pixel and the stream stalled 25% of
 cycles. The 16-shot points also run in ``make test``. The watchdog of each
-point is sized to its shot count.
+point is sized to its shot count. Every point fails on a missed target
+(``+meas_judge``), the accuracy judged over the rows of its run.
 
 The same ten points run again in interleaved mode (``top_meas_il_*``, with
 ``+interleave``). The points of 512 bins of 1 ns with 62.5 ps at 400 kHz and
