@@ -76,10 +76,10 @@ target that measured it.
        no router DRC violation, and the routed netlist proved equal to its
        RTL in 1.6 minutes. The eight full markers of the large build have
        not been laid out together in the router. Even reduced, the router
-       is 70,729 placed cells.
+       is 70,944 placed cells.
        The peak detector (131,381 placed cells), the pile-up lane
-       (86,556), the ghost stage (67,418), the registers, the range
-       estimator (58,267), the pile-up lane's live stage (46,748) and the
+       (92,407), the ghost stage (67,418), the registers, the range
+       estimator (58,945), the pile-up lane's live stage (50,415) and the
        formatter (43,063) are laid out whole, above the 40,000-cell unit
        size. Of the peak detector's modules laid out as units of their own,
        the filter and the collector fit that size, and the ambient and
