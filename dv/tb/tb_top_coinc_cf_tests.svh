@@ -515,10 +515,24 @@ endtask
 // Design review CF-3: partners entering adjacent ports in the same cycle and
 // back to back on one port, with row ends, and two partners needed
 task automatic tc_coinc_cf3();
+  int stamp;
+  int offset;
   test_name = "tc_coinc_cf3";
   cf_cfg(2, 8);
   cf_scene(0.0);
-  u_sensor.scene.add_span(12, 19, real'(cfg.coarse_range() / 3), 0.0, 3.0);
+  u_sensor.scene.add_span(12, 14, real'(cfg.coarse_range() / 3), 0.0, 3.0);
+  u_sensor.scene.add_span(17, 19, real'(cfg.coarse_range() / 3), 0.0, 3.0);
+
+  // Pixels 15 and 16 sit on adjacent ports. One event each, placed at the
+  // same cycle in every coarse shot, so that the pair enters both ports in
+  // one cycle whatever the fire timing. The stamp clears any dither and
+  // reference delay.
+  stamp  = cfg.coarse_range() / 3 + 255 + cfg.ref_limit;
+  offset = int'($ceil(real'(stamp) / STEPS_PER_CYCLE)) + u_sensor.scene.link_latency + 1;
+  for (int shot = 0; shot < cfg.coarse_shots; shot++) begin
+    u_sensor.place(shot, 15, stamp, offset);
+    u_sensor.place(shot, 16, stamp, offset);
+  end
   u_sensor.scene.add_span(0, 1, real'(cfg.coarse_range() / 2), 0.0, 3.0);
   u_sensor.scene.add_span(NUM_PIXELS - 2, NUM_PIXELS - 1, real'(cfg.coarse_range() / 4), 0.0,
                           3.0);
