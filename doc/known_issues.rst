@@ -85,14 +85,14 @@ target that measured it.
        the filter and the collector fit that size, and the ambient and
        threshold stage (46,548) and the measurement stage (49,965) do not.
    * - CI time, 30 minutes on 8 cores
-     - 39.2 minutes on 8 cores
-     - ``.ci/run`` on a clean clone of commit e2190a7 with no other long
-       job: lint 27 s, elaboration 3 s, test 530 s, coverage 1,020 s,
-       formal 303 s, mutants 470 s. Ghost rejection added 93 test runs, a
-       bounded proof of about 21 CPU-minutes and 8 faults. No run held to 2
-       cores was made for releases 1.2 and 1.3; the last one, before the
-       filter fixes, took 73.0 minutes, so a 2-core run now is expected to
-       come close to the 120-minute limit of the CI.
+     - 45.5 minutes on 8 cores
+     - ``.ci/run`` on a clean clone of commit 8862174 with no other long
+       job: lint 22 s, elaboration 3 s, test 561 s, coverage 1,071 s,
+       formal 340 s, mutants 728 s. The fixes of release 1.3.1 added 50
+       test runs, a deeper filtered-row router proof and 7 faults. No run
+       held to 2 cores was made for releases 1.2, 1.3 and 1.3.1; the last
+       one, before the filter fixes, took 73.0 minutes, so a 2-core run
+       now is expected to come close to the 120-minute limit of the CI.
    * - Zoom latency with a coarse dump
      - 20.79 us
      - ``make measure`` (``top_dr10_coarse_dump_r1038``), at the worst end
