@@ -834,7 +834,7 @@ transaction model.
        the simulator.
      - ``make formal`` (tasks ``line`` and ``deep`` of ``dv/formal/coinc``,
        induction at depth 4 with lines of 4 and 8 copies; the router task
-       ``coinc`` stays bounded, now to depth 19), ``cm_track_fv``,
+       ``coinc`` is bounded to depth 19), ``cm_track_fv``,
        ``cm_track_fv_mixed``, assertion ``a_account``
    * - CFF-6
      - medium
