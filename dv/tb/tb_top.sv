@@ -1065,16 +1065,11 @@ module tb_top;
   // reciprocal of a live count of 23 bits in 1/256 count, the top 16 bits
   // after normalizing
   function automatic void spec_recip_live(input longint x, output longint q, output int l);
-    longint xn;
+    int mantissa_shift;
     if (x == 0) x = 1;
-    l  = 0;
-    xn = x;
-    while (xn < (64'd1 << 22)) begin
-      xn = xn << 1;
-      l++;
-    end
-    xn = xn >> 7;
-    q  = ((64'd1 << 37) + xn - 1) / xn;
+    l = 0;
+    while ((x << l) < (64'd1 << 22)) l++;
+    spec_recip((x << l) >> 7, q, mantissa_shift);
   endfunction
 
   // coarse events of a pixel before step t, linear inside a coarse bin, in
